@@ -1,0 +1,341 @@
+// =============================================================================
+// nsd_pkg.sv
+// Shared widths, formats and types of Nisida-DPD
+// =============================================================================
+
+package nsd_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int MAX_ELEMENTS    = 4;
+  localparam int ELEM_W          = 2;
+  localparam int ADC_W           = 10;
+  localparam int POW_W           = 20;
+  localparam int PHI_W           = 16;
+  localparam int ACC_W           = 48;
+  localparam int SEQ_W           = 8;
+  localparam int LOG2N_W         = 5;
+  localparam int LOG2N_MIN       = 10;
+  localparam int LOG2N_MIN_SMALL = 4;
+  localparam int LOG2N_MAX       = 16;
+  localparam int COUNT_W         = 17;
+  localparam int HIST_BINS       = 64;
+  localparam int HIST_BIN_W      = 6;
+  localparam int SEGMENTS        = 8;
+  localparam int RAILS           = 4;
+  localparam int CODE_W          = 8;
+  localparam int SKEW_W          = 6;
+  localparam int R3_W            = 24;
+  localparam int R3_FRAC         = 20;
+  localparam int RHO2_W          = 16;
+  localparam int JAC_W           = 24;
+  localparam int JAC_FRAC        = 24;
+  localparam int K_W             = 18;
+  localparam int K_EXP_W         = 6;
+  localparam int RES_W           = 14;
+  localparam int ERR_W           = 21;
+  localparam int CODE_FRAC       = 12;
+  localparam int METRIC_W        = 32;
+  localparam int EVENT_CNT_W     = 32;
+
+  // ---------------------------------------------------------------------------
+  // Samples and window tags
+  // ---------------------------------------------------------------------------
+  typedef logic signed [ADC_W-1:0] sample_t;
+
+  typedef struct packed {
+    sample_t re;
+    sample_t im;
+  } cplx_sample_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    logic [ELEM_W-1:0]  elem;
+    logic [LOG2N_W-1:0] log2n;
+  } win_tag_t;
+
+  // Rail order in every per-rail vector
+  localparam int RAIL_REF_I = 0;
+  localparam int RAIL_REF_Q = 1;
+  localparam int RAIL_OBS_I = 2;
+  localparam int RAIL_OBS_Q = 3;
+
+  // ---------------------------------------------------------------------------
+  // Outcome causes, listed in priority order (lowest nonzero value wins)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    CAUSE_NONE       = 4'd0,
+    CAUSE_ABORT      = 4'd1,
+    CAUSE_HALT       = 4'd2,
+    CAUSE_TAIL       = 4'd3,
+    CAUSE_OVERRUN    = 4'd4,
+    CAUSE_GAP        = 4'd5,
+    CAUSE_GAIN_STEP  = 4'd6,
+    CAUSE_CLIP       = 4'd7,
+    CAUSE_POWER_LOW  = 4'd8,
+    CAUSE_POWER_HIGH = 4'd9,
+    CAUSE_PAPR_LOW   = 4'd10,
+    CAUSE_PAPR_HIGH  = 4'd11,
+    CAUSE_OCCUPANCY  = 4'd12
+  } cause_e;
+
+  localparam int CAUSES = 13;
+
+  typedef logic [CAUSES-1:0] cause_mask_t;
+
+  // ---------------------------------------------------------------------------
+  // Front end to qualifier and correlation engine
+  // ---------------------------------------------------------------------------
+  // One entry per cycle. pair marks a pair of the open window. abort marks a
+  // cycle without a pair in which the open window (tag) ends early.
+  typedef struct packed {
+    logic             pair;
+    logic             first;
+    logic             last;
+    logic             clip;
+    logic [RAILS-1:0] rail_hit;
+    logic             abort;
+    cause_e           abort_cause;
+    win_tag_t         tag;
+    cplx_sample_t     x;
+    cplx_sample_t     y;
+    logic [POW_W-1:0] x_pow;
+    logic [POW_W-1:0] y_pow;
+  } sample_bus_t;
+
+  // End of the tail guard of a closed window
+  typedef struct packed {
+    logic     valid;
+    logic     ok;
+    win_tag_t tag;
+  } tail_event_t;
+
+  typedef struct packed {
+    logic signed [ADC_W-1:0] dc_est_ref_i;
+    logic signed [ADC_W-1:0] dc_est_ref_q;
+    logic signed [ADC_W-1:0] dc_est_obs_i;
+    logic signed [ADC_W-1:0] dc_est_obs_q;
+    logic                    window_open;
+    logic                    tail_pending;
+    logic [SEQ_W-1:0]        next_seq;
+  } fe_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Correlation engine
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic     valid;
+    logic     overrun;
+    win_tag_t tag;
+  } corr_close_t;
+
+  typedef struct packed {
+    win_tag_t                tag;
+    logic        [ACC_W-1:0] a;
+    logic signed [ACC_W-1:0] b_re;
+    logic signed [ACC_W-1:0] b_im;
+    logic        [ACC_W-1:0] c;
+    logic signed [ACC_W-1:0] c1_re;
+    logic signed [ACC_W-1:0] c1_im;
+    logic signed [ACC_W-1:0] c2_re;
+    logic signed [ACC_W-1:0] c2_im;
+    logic        [ACC_W-1:0] py;
+  } snapshot_t;
+
+  // ---------------------------------------------------------------------------
+  // Qualifier
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        valid;
+    logic        accept;
+    cause_e      cause;
+    cause_mask_t cause_mask;
+    win_tag_t    tag;
+  } verdict_t;
+
+  typedef struct packed {
+    win_tag_t                    tag;
+    logic [POW_W-1:0]            pwr_x;
+    logic [POW_W-1:0]            pwr_y;
+    logic [POW_W-1:0]            peak_x;
+    logic [RAILS-1:0][COUNT_W-1:0] clip_rail;
+    logic [COUNT_W-1:0]          clip_pair;
+    logic [COUNT_W-1:0]          occ_count;
+    logic signed [7:0]           gain_dev_max;
+  } qual_stats_t;
+
+  // ---------------------------------------------------------------------------
+  // Solver
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    RES_OK       = 3'd0,
+    RES_SINGULAR = 3'd1,
+    RES_RANGE    = 3'd2,
+    RES_RESIDUAL = 3'd3,
+    RES_JAC_OK   = 3'd4,
+    RES_JAC_ILL  = 3'd5
+  } res_status_e;
+
+  // Jacobian: d r3 / d code, 2^-24 of full-scale r3 per code.
+  // Row 0 is r3.re, row 1 is r3.im; column 0 is the I code, column 1 the Q code.
+  typedef struct packed {
+    logic signed [JAC_W-1:0] j00;
+    logic signed [JAC_W-1:0] j01;
+    logic signed [JAC_W-1:0] j10;
+    logic signed [JAC_W-1:0] j11;
+  } jmat_t;
+
+  // Inverse Jacobian, mantissas with one shared exponent
+  typedef struct packed {
+    logic signed [K_W-1:0]     k00;
+    logic signed [K_W-1:0]     k01;
+    logic signed [K_W-1:0]     k10;
+    logic signed [K_W-1:0]     k11;
+    logic signed [K_EXP_W-1:0] k_exp;
+  } kmat_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ELEM_W-1:0]      elem;
+    jmat_t                  jac;
+  } jac_req_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    jacobian;
+    res_status_e             status;
+    win_tag_t                tag;
+    logic signed [R3_W-1:0]  r3_re;
+    logic signed [R3_W-1:0]  r3_im;
+    logic [RHO2_W-1:0]       rho2;
+    kmat_t                   kinv;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // Element modes and engine state
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MODE_DISABLED = 3'd0,
+    MODE_SKEW     = 3'd1,
+    MODE_IDENTIFY = 3'd2,
+    MODE_ADAPT    = 3'd3,
+    MODE_TRACK    = 3'd4,
+    MODE_PARKED   = 3'd5
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    RUN_HOLD  = 2'd0,
+    RUN_DRAIN = 2'd1,
+    RUN_RUN   = 2'd2
+  } run_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Controller status and events
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CODE_W-1:0]        code_i;
+    logic [CODE_W-1:0]        code_q;
+    logic signed [RES_W-1:0]  res_i;
+    logic signed [RES_W-1:0]  res_q;
+    logic signed [ERR_W-1:0]  err_i;
+    logic signed [ERR_W-1:0]  err_q;
+    jmat_t                    jac;
+    kmat_t                    kinv;
+    logic [2:0]               ident_step;
+    logic [2:0]               mu_log2;
+    logic                     load_pending;
+    logic                     alarm;
+    logic [CODE_W-1:0]        good_i;
+    logic [CODE_W-1:0]        good_q;
+    logic [METRIC_W-1:0]      good_metric;
+  } bank_status_t;
+
+  typedef struct packed {
+    logic              update;
+    logic              stale;
+    logic              ident_done;
+    logic              ident_fail;
+    logic              converge;
+    logic              rollback;
+    logic              alarm;
+    logic              load;
+    logic [ELEM_W-1:0] elem;
+  } ctrl_event_t;
+
+  typedef struct packed {
+    run_state_e        run_state;
+    logic [ELEM_W-1:0] obs_elem;
+    logic              obs_settled;
+    logic              hold_entry;
+    logic              switched;
+  } seq_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register file
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    // front end
+    logic                                 dc_en;
+    logic [4:0]                           dc_shift;
+    logic [5:0]                           rail_margin;
+    logic [5:0]                           tx_delay;
+    logic [7:0]                           guard_on;
+    logic [7:0]                           guard_off;
+    logic [9:0]                           settle_cycles;
+    logic [LOG2N_W-1:0]                   win_log2;
+    // qualifier
+    logic [POW_W-1:0]                     pwr_min;
+    logic [POW_W-1:0]                     pwr_max;
+    logic [7:0]                           papr_min;
+    logic [7:0]                           papr_max;
+    logic [15:0]                          clip_frac;
+    logic [4:0]                           hist_shift;
+    logic [HIST_BIN_W-1:0]                occ_bin;
+    logic [COUNT_W-1:0]                   occ_min;
+    logic [7:0]                           gain_tol;
+    logic [POW_W-1:0]                     gap_floor;
+    // solver
+    logic [15:0]                          det_tau;
+    logic [15:0]                          resid_max;
+    logic [15:0]                          jac_tau;
+    // controller
+    logic [MAX_ELEMENTS-1:0][CODE_W-1:0]  start_i;
+    logic [MAX_ELEMENTS-1:0][CODE_W-1:0]  start_q;
+    logic [CODE_W-1:0]                    code_min_i;
+    logic [CODE_W-1:0]                    code_max_i;
+    logic [CODE_W-1:0]                    code_min_q;
+    logic [CODE_W-1:0]                    code_max_q;
+    logic [3:0]                           step_max;
+    logic [2:0]                           delta_log2;
+    logic [2:0]                           ident_avg_log2;
+    logic [2:0]                           mu_adapt_log2;
+    logic [2:0]                           mu_track_log2;
+    logic [7:0]                           mu_halve_updates;
+    logic [CODE_FRAC-2:0]                 track_hyst;
+    logic [15:0]                          good_thresh;
+    logic [7:0]                           track_count;
+    logic [7:0]                           save_count;
+    logic [7:0]                           ident_holdoff;
+    logic [METRIC_W-1:0]                  wd_floor;
+    logic [3:0]                           wd_gain_log2;
+    logic [7:0]                           wd_count;
+    logic [7:0]                           adapt_limit;
+    // sequencer
+    logic [MAX_ELEMENTS-1:0]              enable;
+    logic                                 freeze;
+    logic [7:0]                           load_guard;
+    logic                                 boundary_load_en;
+    logic [7:0]                           dwell_results;
+    logic [7:0]                           dwell_windows;
+    // skew search
+    logic [MAX_ELEMENTS-1:0][SKEW_W-1:0]  skew_start;
+    logic                                 skew_en;
+    logic [2:0]                           skew_avg_log2;
+    logic [RHO2_W-1:0]                    skew_margin;
+    logic [5:0]                           skew_budget;
+    // telemetry
+    logic                                 tlm_hold;
+  } cfg_t;
+
+endpackage
