@@ -18,7 +18,8 @@ module nsd_coef_ctrl
   input  logic [SEQ_W-1:0]                        fe_next_seq,
 
   input  mode_e [NUM_ELEMENTS-1:0]                seq_ctrl_mode,
-  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_start,
+  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_enable,
+  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_ident_start,
   input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_abandon,
   input  logic                                    seq_ctrl_run,
   input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_grant,

@@ -87,7 +87,8 @@ module nsd_core
   ctrl_event_t                              ctrl_event;
 
   mode_e [NUM_ELEMENTS-1:0]                 seq_ctrl_mode;
-  logic [NUM_ELEMENTS-1:0]                  seq_ctrl_start;
+  logic [NUM_ELEMENTS-1:0]                  seq_ctrl_enable;
+  logic [NUM_ELEMENTS-1:0]                  seq_ctrl_ident_start;
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_abandon;
   logic                                     seq_ctrl_run;
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_grant;
@@ -187,7 +188,8 @@ module nsd_core
     .solver_jac_ready         (solver_jac_ready),
     .fe_next_seq              (fe_status.next_seq),
     .seq_ctrl_mode            (seq_ctrl_mode),
-    .seq_ctrl_start           (seq_ctrl_start),
+    .seq_ctrl_enable          (seq_ctrl_enable),
+    .seq_ctrl_ident_start     (seq_ctrl_ident_start),
     .seq_ctrl_abandon         (seq_ctrl_abandon),
     .seq_ctrl_run             (seq_ctrl_run),
     .seq_ctrl_grant           (seq_ctrl_grant),
@@ -235,7 +237,8 @@ module nsd_core
     .ctrl_seq_busy            (ctrl_seq_busy),
     .ctrl_seq_jac_pending     (ctrl_seq_jac_pending),
     .seq_ctrl_mode            (seq_ctrl_mode),
-    .seq_ctrl_start           (seq_ctrl_start),
+    .seq_ctrl_enable          (seq_ctrl_enable),
+    .seq_ctrl_ident_start     (seq_ctrl_ident_start),
     .seq_ctrl_abandon         (seq_ctrl_abandon),
     .seq_ctrl_run             (seq_ctrl_run),
     .seq_ctrl_grant           (seq_ctrl_grant),

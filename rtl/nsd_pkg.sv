@@ -104,10 +104,12 @@ package nsd_pkg;
     logic [POW_W-1:0] y_pow;
   } sample_bus_t;
 
-  // End of the tail guard of a closed window
+  // End of the tail guard of a closed window. halt marks a tail cut short by
+  // the sequencer stopping the framer.
   typedef struct packed {
     logic     valid;
     logic     ok;
+    logic     halt;
     win_tag_t tag;
   } tail_event_t;
 
@@ -186,7 +188,8 @@ package nsd_pkg;
     logic signed [JAC_W-1:0] j11;
   } jmat_t;
 
-  // Inverse Jacobian, mantissas with one shared exponent
+  // Inverse Jacobian, codes per r3 LSB: K(i,j) = k(i,j) * 2^(k_exp - 17),
+  // mantissas normalized so that the largest magnitude lies in [2^16, 2^17)
   typedef struct packed {
     logic signed [K_W-1:0]     k00;
     logic signed [K_W-1:0]     k01;
@@ -209,6 +212,7 @@ package nsd_pkg;
     logic signed [R3_W-1:0]  r3_re;
     logic signed [R3_W-1:0]  r3_im;
     logic [RHO2_W-1:0]       rho2;
+    logic [RHO2_W-1:0]       resid;
     kmat_t                   kinv;
   } result_t;
 

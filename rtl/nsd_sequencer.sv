@@ -32,7 +32,8 @@ module nsd_sequencer
   input  logic                            ctrl_seq_jac_pending,
 
   output mode_e [NUM_ELEMENTS-1:0]        seq_ctrl_mode,
-  output logic [NUM_ELEMENTS-1:0]         seq_ctrl_start,
+  output logic [NUM_ELEMENTS-1:0]         seq_ctrl_enable,
+  output logic [NUM_ELEMENTS-1:0]         seq_ctrl_ident_start,
   output logic [NUM_ELEMENTS-1:0]         seq_ctrl_abandon,
   output logic                            seq_ctrl_run,
   output logic [NUM_ELEMENTS-1:0]         seq_ctrl_grant,
