@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Applies each mutant to a copy and runs its test
+# =============================================================================
+"""A mutant is killed only when its test runs and reports a failure: a failed
+check, an assertion or the testbench's cycle watchdog. A copy that does not
+build, or a wall-clock time-out, is not a kill. The product files are never
+changed; each mutant lives in its own copy under the output folder.
+"""
+
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+COPIED = ["rtl", "dv", "sw"]
+
+
+def apply(row, copy):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
+    parser.add_argument("--units", required=True, help="comma-separated units whose mutants run")
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--python", default="python3")
+    args = parser.parse_args()
+
+    tests = {t["name"]: t for t in run_tests.read_list(args.list)}
+    rows = [r for r in csv.DictReader(open(args.table), delimiter="\t") if r["unit"] in args.units.split(",")]
+    survivors = []
+    for row in rows:
+        copy = Path(args.out) / row["id"]
+        shutil.rmtree(copy, ignore_errors=True)
+        for folder in COPIED:
+            if (ROOT / folder).exists():
+                shutil.copytree(ROOT / folder, copy / folder)
+        if not apply(row, copy):
+            print(f"{row['id']}  line gone      {row['file']}:{row['line']}")
+            survivors.append(row["id"])
+            continue
+        test = dict(tests[row["test"]])
+        run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python)
+        _, ok, why, _ = run_tests.run_one(test, run_args, root=copy)
+        log = (copy / "run" / test["name"] / "sim.log").read_text(errors="replace")
+        ran = "TEST PASSED" in log or "TEST FAILED" in log or "Assertion" in log or "assertion" in log
+        killed = (not ok) and ran and "time-out" not in why
+        print(f"{row['id']}  {'killed  ' if killed else 'SURVIVED'}  {row['test']:28s} {why[:80]}")
+        if not killed:
+            survivors.append(row["id"])
+    print(f"{len(rows)} mutants, {len(rows) - len(survivors)} killed")
+    sys.exit(1 if survivors else 0)
+
+
+if __name__ == "__main__":
+    main()

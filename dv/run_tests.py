@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py
+# Runs the test list in parallel and judges each log
+# =============================================================================
+"""Each line of a test list reads
+
+    name  filelist  top  seed  [timeout=S] [stim="ARGS"] [plusargs and -D/-G options...]
+
+A test passes only when its simulator exits 0 and its log holds exactly one
+"TEST PASSED <name>" line and no "TEST FAILED", error or assertion line.
+Tests named in the known-failures list are run and reported, but their result
+does not fail the run. Anything that cannot run counts as a failure.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BAD_LINE = re.compile(r"(TEST FAILED|%Error|Error:|\$error|Assertion failed|assertion .* failed|FATAL)",
+                      re.IGNORECASE)
+
+
+def read_list(path):
+    tests = []
+    for lineno, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        if len(words) < 4:
+            sys.exit(f"{path}:{lineno}: too few fields")
+        test = {"name": words[0], "filelist": words[1], "top": words[2], "seed": int(words[3]),
+                "timeout": 600, "stim": None, "args": []}
+        for word in words[4:]:
+            if word.startswith("timeout="):
+                test["timeout"] = int(word.split("=", 1)[1])
+            elif word.startswith("stim="):
+                test["stim"] = word.split("=", 1)[1]
+            else:
+                test["args"].append(word)
+        tests.append(test)
+    names = [t["name"] for t in tests]
+    if len(names) != len(set(names)):
+        sys.exit(f"{path}: a test name appears twice")
+    return tests
+
+
+def read_known(path):
+    if not path or not Path(path).exists():
+        return set()
+    known = set()
+    for line in Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            known.add(line.split()[0])
+    return known
+
+
+def judge(name, rc, log):
+    passed = [l for l in log.splitlines() if l.strip() == f"TEST PASSED {name}"]
+    bad = [l for l in log.splitlines() if BAD_LINE.search(l)]
+    if rc != 0:
+        return False, f"exit code {rc}"
+    if bad:
+        return False, bad[0].strip()[:160]
+    if len(passed) != 1:
+        return False, "no single TEST PASSED line"
+    return True, "passed"
+
+
+def run_one(test, args, root=ROOT):
+    work = Path(args.out) / test["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    log_path = work / "sim.log"
+    start = time.time()
+    try:
+        env = dict(os.environ)
+        if test["stim"] is not None:
+            stim_cmd = [args.python, str(root / "dv/stim/gen_stim.py"), "--seed", str(test["seed"]),
+                        "--out", str(work)] + shlex.split(test["stim"])
+            stim = subprocess.run(stim_cmd, cwd=root, capture_output=True, text=True, timeout=600)
+            if stim.returncode != 0:
+                log_path.write_text(stim.stdout + stim.stderr)
+                return test["name"], False, "stimulus generation failed", time.time() - start
+        plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
+        cmd = shlex.split(args.sim) + ["-F", str(root / test["filelist"]), "--top", test["top"],
+                                       "--seed", str(test["seed"])] + plusargs
+        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=test["timeout"], env=env)
+        log = proc.stdout + proc.stderr
+        log_path.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + log)
+        ok, why = judge(test["name"], proc.returncode, log)
+    except subprocess.TimeoutExpired:
+        ok, why = False, f"wall-clock time-out after {test['timeout']} s"
+    except OSError as err:
+        ok, why = False, f"cannot run: {err}"
+    return test["name"], ok, why, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known")
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
+    args = parser.parse_args()
+
+    tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
+    known = read_known(args.known)
+    if not tests:
+        sys.exit("no tests selected")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, ok, why, secs in pool.map(lambda t: run_one(t, args), tests):
+            tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
+            if ok and name in known:
+                tag = "PASS (listed as known failure)"
+            print(f"{tag:12s} {name:36s} {secs:7.1f} s  {why}", flush=True)
+            results.append((name, ok))
+
+    failed = [n for n, ok in results if not ok and n not in known]
+    print(f"{len(results)} tests, {sum(ok for _, ok in results)} passed, "
+          f"{sum(1 for n, ok in results if not ok and n in known)} known failures, {len(failed)} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
