@@ -1,0 +1,219 @@
+.. =============================================================================
+.. design_review.rst
+.. Review findings against the plan and their fixes
+.. =============================================================================
+
+####################
+Design Review Record
+####################
+
+1. Scope
+========
+
+The architecture plan was read against the customer requirements by reviewers
+with no part in it, who worked concrete cases through the plan and kept only
+faults they could show. A second reading covered the fixes of the first, and a
+third the fixes of the second. Each row below names the failing case, its
+severity, the fix now in the specification and the test or run that covers it.
+A covering entry of "not run yet" means that the fix is specified but no test
+exercises it in the current release. The known-issues list of the README
+carries every such row.
+
+2. First review
+===============
+
+Table 1 lists the findings of the first reading.
+
+.. list-table:: Table 1. First review
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An unsigned 8.12 accumulator at code 0 with a negative error wraps to
+       255.7 and the code steps up, away from the rail. At code 255 the clamp
+       255.5 + h wraps to 0.
+     - Wrong result
+     - The accumulator is the committed code plus a signed residual held
+       within 0.5 + h, and the step is saturated before the add
+       (Controller Specification, residual-form update).
+     - Not run yet
+   * - 2
+     - Adding mu times the error at a quantized code integrates a constant
+       offset, so the code limit-cycles between two values at about two
+       changes per 64 windows.
+     - Target missed
+     - The residual moves toward the error, res <- res + mu(e - res), whose
+       fixed point is the unquantized optimum.
+     - Not run yet
+   * - 3
+     - A watchdog armed from the start and testing a level trips on every
+       large start error and after every real plant shift, and rolls back to
+       a last good that is still wrong, without end.
+     - Hang
+     - Armed in TRACK only after a save since the last identification, and
+       disarmed after a trip until the next save.
+     - Not run yet
+   * - 4
+     - At N = 16 an overrun close is dropped by the correlation engine while
+       the qualifier still accepts it, so the solver waits for a snapshot
+       that never comes and the window counts twice.
+     - Hang, wrong counters
+     - The correlation engine reports the overrun and the qualifier's verdict
+       becomes the single overrun outcome.
+     - Not run yet
+   * - 5
+     - A settle blank starting at the switch, skew or load event covers the
+       wrong pairs, because the pairs arriving then were sampled up to 63
+       cycles earlier.
+     - Wrong result
+     - Blank start events pass through the tx_en alignment delay.
+     - Not run yet
+   * - 6
+     - In the four-element build an element whose windows all fail never ends
+       its dwell, and an element in lasting alarm wins every pick.
+     - Hang
+     - A dwell also ends after a count of closed or aborted windows, and each
+       alarm event earns one priority pick only.
+     - Not run yet
+   * - 7
+     - A multi-word limit written one word at a time is briefly a value the
+       host never set, and long histogram or telemetry reads mix windows.
+     - Data corruption
+     - Wide registers are read and written atomically, and a telemetry hold
+       freezes the snapshot and histogram copy with a missed-update count.
+     - Not run yet
+   * - 8
+     - A freeze during identification leaves a3 perturbed by delta for the
+       whole freeze, and the perturbed code can still load later.
+     - Wrong result
+     - Freeze or disable abandons identification and commits the centre code,
+       and only that restoring load is granted while frozen.
+     - Not run yet
+   * - 9
+     - Start codes or bounds changed while disabled can leave the committed
+       code out of bounds, and bounds closer than 2 delta leave no
+       identification centre.
+     - Wrong result
+     - Enable is refused unless min <= start <= max and max - min >= 2 delta,
+       and reloads codes, residuals and last good from the start codes.
+     - Not run yet
+   * - 10
+     - A Jacobian job following the last identification solve after TX-off
+       exceeds the hold bound.
+     - Target missed
+     - Superseded by finding 14. The hold bound includes one job.
+     - Not run yet
+   * - 11
+     - Load counts kept in the banks are written for every element at a grant,
+       which breaks the rule that a bank is written only while the switch has
+       settled on its element.
+     - Proof fails
+     - Load counts and DAC registers sit in the controller's output stage.
+     - Not run yet
+   * - 12
+     - The rejection target at N = 16,384 needs 33 M cycles per build, too
+       long for the per-landing run.
+     - Run too long
+     - Each target test states its cycle count, the rejection target runs at
+       N = 1,024, and long runs are split by seed.
+     - Not run yet
+
+3. Second review
+================
+
+Table 2 lists the findings of the second reading, which changed the plan.
+
+.. list-table:: Table 2. Second review
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - A plant change between the plus and minus measurements of one axis
+       gives a wrong-sign Jacobian column that passes the conditioning test.
+       ADAPT then drives the code to its bound, and the watchdog, armed only
+       in TRACK, never trips.
+     - Wrong result
+     - In ADAPT the watchdog compares the metric with the first ADAPT
+       result's metric times 2^g, and also trips after adapt_limit updates
+       without TRACK. Repeated trips without a save park the element.
+     - Not run yet
+   * - 14
+     - A Jacobian job deferred by HOLD either blocks HOLD beyond its bound or,
+       counted idle, lets the element switch so that K returns for an element
+       no longer observed and is discarded.
+     - Hang
+     - The job runs in HOLD as in RUN, and HOLD and every switch wait for it.
+       Freeze or disable cancels it.
+     - Not run yet
+   * - 15
+     - A 6 dB receiver step 20 pairs before the close of a 1,024-pair window
+       moves the last segment's power ratio by only 0.54 dB, inside the
+       gain-step tolerance, and shifts r3 by about 1.5 codes.
+     - Target missed
+     - The solver rejects a poor fit, when the least-squares residual exceeds
+       a programmable fraction of Py, computed without division.
+     - Not run yet
+
+4. Third review
+===============
+
+Table 3 lists the findings on the fixes of the second reading.
+
+.. list-table:: Table 3. Third review
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - With the optimum beyond a bound the error never becomes small, so the
+       ADAPT limit trips, rollback returns to the start and the element parks
+       far from its best code.
+     - Wrong result
+     - An axis held at a bound with its error pointing outward counts as
+       converged while the metric is below the ADAPT watchdog threshold, and
+       a status bit reports it.
+     - Not run yet
+   * - 17
+     - A start close to the optimum gives a small ADAPT reference, and a plant
+       change before TRACK trips the level test although the error shrinks.
+     - Behaviour stated
+     - Kept as intended, because r3 grew past its reference. trip_limit = 0
+       disables parking for fast-moving plants.
+     - Not run yet
+   * - 18
+     - After the last identification solve completes in HOLD, ADAPT commits
+       the centre before it has loaded, and a freeze then strands a3 off by
+       delta. A rollback during the drain never loads either.
+     - Wrong result
+     - IDENTIFY ends only when the centre has loaded, and restoring loads are
+       granted while frozen or disabled.
+     - Not run yet
+   * - 19
+     - A sampling skew puts every window above the poor-fit limit, so the
+       skew search, averaging accepted results only, never finishes.
+     - Hang
+     - The skew search also averages poor-fit windows, the controller never
+       uses them, and the residual fraction is reported.
+     - Not run yet
+   * - 20
+     - The hold proof with busy as a free input lets busy rise again after
+       every clear, so HOLD is never reached.
+     - Proof fails
+     - The proof takes the solve and job start pulses as inputs and assumes at
+       most one solve and then one job after hold entry. The same assumptions
+       are asserted in simulation.
+     - Not run yet
