@@ -226,6 +226,8 @@ module nsd_core
     .qual_seq_busy            (qual_seq_busy),
     .corr_seq_busy            (corr_seq_busy),
     .solver_busy              (solver_busy),
+    .solver_seq_solve_start   (qual_verdict.valid && qual_verdict.accept),
+    .solver_seq_job_start     (solver_jac_ready),
     .qual_verdict             (qual_verdict),
     .solver_result            (solver_result),
     .ctrl_seq_ident_done      (ctrl_seq_ident_done),
@@ -257,7 +259,8 @@ module nsd_core
   // Registers
   // ---------------------------------------------------------------------------
   nsd_regs #(
-    .NUM_ELEMENTS (NUM_ELEMENTS)
+    .NUM_ELEMENTS (NUM_ELEMENTS),
+    .LOG2N_LOW    (LOG2N_LOW)
   ) u_regs (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
@@ -282,6 +285,7 @@ module nsd_core
     .seq_mode            (seq_ctrl_mode),
     .seq_status          (seq_status),
     .seq_enable_refused  (seq_enable_refused),
+    .obs_skew            (obs_skew),
     .irq                 (irq)
   );
 

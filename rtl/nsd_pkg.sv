@@ -36,6 +36,7 @@ package nsd_pkg;
   localparam int RES_W           = 14;
   localparam int ERR_W           = 21;
   localparam int CODE_FRAC       = 12;
+  localparam int CODE_ACC_W      = ERR_W + 2;
   localparam int METRIC_W        = 32;
   localparam int EVENT_CNT_W     = 32;
 
@@ -237,6 +238,17 @@ package nsd_pkg;
   // ---------------------------------------------------------------------------
   // Controller status and events
   // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    IDENT_IDLE    = 3'd0,
+    IDENT_PLUS_I  = 3'd1,
+    IDENT_MINUS_I = 3'd2,
+    IDENT_PLUS_Q  = 3'd3,
+    IDENT_MINUS_Q = 3'd4,
+    IDENT_JOB     = 3'd5,
+    IDENT_CENTRE  = 3'd6,
+    IDENT_HOLDOFF = 3'd7
+  } ident_step_e;
+
   typedef struct packed {
     logic [CODE_W-1:0]        code_i;
     logic [CODE_W-1:0]        code_q;
@@ -250,6 +262,8 @@ package nsd_pkg;
     logic [2:0]               mu_log2;
     logic                     load_pending;
     logic                     alarm;
+    logic                     held_i;
+    logic                     held_q;
     logic [CODE_W-1:0]        good_i;
     logic [CODE_W-1:0]        good_q;
     logic [METRIC_W-1:0]      good_metric;
@@ -325,6 +339,7 @@ package nsd_pkg;
     logic [3:0]                           wd_gain_log2;
     logic [7:0]                           wd_count;
     logic [7:0]                           adapt_limit;
+    logic [3:0]                           trip_limit;
     // sequencer
     logic [MAX_ELEMENTS-1:0]              enable;
     logic                                 freeze;
