@@ -1,0 +1,511 @@
+.. =============================================================================
+.. frontend.rst
+.. Observation front end specification
+.. =============================================================================
+
+##########################
+Front End Specification
+##########################
+
+1. Design
+=========
+
+The observation front end turns the reference and observation ADC ports into
+one framed sample stream, fe_bus, which the qualifier and the correlation
+engine both read. It takes one pair every clock cycle and never stalls. Each
+pair is DC corrected, checked against the rails and saturated to 10 bits, and
+its powers x_pow and y_pow are formed. The control inputs (tx_en, the window
+enable, the element and the settle events) pass through one programmable
+delay, so they meet the pairs that were sampled when they changed. The framer
+then cuts the in-service pairs into windows of N = 2^L pairs and guards the end
+of each window for guard_off slots.
+
+A slot is the position of one cycle in the sample stream. Slot c is the pair
+(valid or not) present at the ADC ports in cycle c. The unit is a five-stage
+pipeline, and Table 1 gives the cycle in which each stage holds slot c.
+
+.. list-table:: Table 1. Pipeline stages
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Stage
+     - Cycle
+     - Content
+   * - S0
+     - c + 1
+     - Capture register: ADC words, adc_valid, and the first entry of the
+       control delay line
+   * - S1
+     - c + 2
+     - Aligned slot: the pair with its delayed control. DC correction, rail
+       detection, guards, blanking and the framer act on the slot in this
+       cycle, and their state holds the result from cycle c + 3.
+   * - S2
+     - c + 3
+     - Corrected pair, rail hits, framing flags and tail event
+   * - S3
+     - c + 4
+     - Squares of the four corrected components
+   * - S4
+     - c + 5
+     - Output registers fe_bus and fe_tail
+
+The latency from the ports to fe_bus is therefore 5 cycles. Every output is a
+function of registers only, so no input reaches an output in the same cycle.
+
+2. Ports
+========
+
+The unit has the ports of Table 2. The build parameter LOG2N_LOW is 10 in the
+product builds and 4 in the reduced build.
+
+.. list-table:: Table 2. Ports
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk
+     - in
+     - 1
+     - Pair clock
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous reset, active low (synchronized release)
+   * - cfg
+     - in
+     - cfg_t
+     - Register configuration, fields in Table 3
+   * - adc_valid
+     - in
+     - 1
+     - Both ADC words are valid in this cycle
+   * - ref_i, ref_q
+     - in
+     - 10 each
+     - Reference ADC words (x), two's complement
+   * - obs_i, obs_q
+     - in
+     - 10 each
+     - Observation ADC words (y), two's complement
+   * - tx_en
+     - in
+     - 1
+     - Transmit enable, not yet aligned with the ADC latency
+   * - seq_fe_win_en
+     - in
+     - 1
+     - Window enable from the sequencer
+   * - seq_fe_elem
+     - in
+     - 2
+     - Observed element, tagged on each window at its open
+   * - seq_fe_blank_start
+     - in
+     - 1
+     - Settle event, high in the cycle obs_sel or obs_skew changes
+   * - ctrl_fe_load
+     - in
+     - 1
+     - Settle event, high in the cycle any dac_load is high
+   * - fe_bus
+     - out
+     - sample_bus_t
+     - Framed sample stream, section 9
+   * - fe_tail
+     - out
+     - tail_event_t
+     - End of a tail guard, section 9
+   * - fe_status
+     - out
+     - fe_status_t
+     - DC estimates and framer state for the registers, section 9
+   * - fe_seq_busy
+     - out
+     - 1
+     - Framer not yet idle, section 9
+   * - fe_regs_open
+     - out
+     - 1
+     - One-cycle pulse with the first pair of every window on fe_bus
+
+The configuration fields of Table 3 are read by the unit. Each is read in
+the cycle the table gives, so a change affects only later slots.
+
+.. list-table:: Table 3. Configuration fields
+   :header-rows: 1
+   :widths: 18 8 14 60
+
+   * - Field
+     - Width
+     - Range
+     - Use and the cycle in which it is read
+   * - dc_en
+     - 1
+     -
+     - DC estimate update enable, read in S1
+   * - dc_shift
+     - 5
+     - 8 to 16
+     - Time constant exponent k, read in S1. Values below 8 act as 8 and
+       values above 16 as 16.
+   * - rail_margin
+     - 6
+     - 0 to 63
+     - Rail margin m in counts, read in S1
+   * - tx_delay
+     - 6
+     - 0 to 63
+     - Control delay d in cycles, read in S0
+   * - guard_on
+     - 8
+     - 0 to 255
+     - Slots of delayed tx_en high before service, read in S1
+   * - guard_off
+     - 8
+     - 0 to 255
+     - Tail guard length G, read in S1 at the window open
+   * - settle_cycles
+     - 10
+     - 0 to 1023
+     - Settle blank length S, read in S1 at the delayed event
+   * - win_log2
+     - 5
+     - LOG2N_LOW to 16
+     - Window length exponent, read in S1 at the window open
+
+3. Capture and alignment
+========================
+
+The S0 register loads ref_i, ref_q, obs_i and obs_q only in cycles with
+adc_valid high, and loads adc_valid every cycle. A slot with adc_valid low
+carries no pair, and none of its words is used.
+
+The control inputs tx_en, seq_fe_win_en, seq_fe_elem and the settle event
+(seq_fe_blank_start OR ctrl_fe_load) enter a 64-entry delay line, whose first
+entry is part of S0. The entry selected by tx_delay is registered into S1
+together with the S0 pair. Slot c is thus processed with the control inputs of
+cycle c - d, where d is the value of tx_delay in cycle c + 1. The ADC delivers
+a pair d cycles after sampling it, so the delayed control describes the
+sampling instant of the pair. A change of tx_delay while windows are enabled
+repeats or skips control entries and must be avoided.
+
+In the equations below, tx_d, win_d, elem_d and event_d are the delayed
+control values of the slot being processed.
+
+4. DC removal
+=============
+
+Each rail r (ref_i, ref_q, obs_i, obs_q) keeps an estimate D_r, a 32-bit signed
+register scaled so that D_r * 2^-22 is the offset in counts. The pair of slot c
+is corrected with the estimate left by the slots before it. With raw_r the
+captured word and k = min(max(dc_shift, 8), 16), one slot computes the values of
+Table 4, where floor(v / 2^n) is an arithmetic right shift.
+
+.. list-table:: Table 4. DC correction and update
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Value
+     - Definition
+     - Width
+   * - dc_r
+     - floor((D_r + 2^21) / 2^22)
+     - 10 bit signed, -512 to 511
+   * - corr_r
+     - raw_r - dc_r
+     - 11 bit signed
+   * - step_r
+     - floor((raw_r * 2^22 - D_r) / 2^k)
+     - 33 bit signed
+   * - D_r after the slot
+     - D_r + step_r when dc_update is 1, else D_r
+     - 32 bit signed
+
+The update condition is common to the four rails:
+
+   dc_update = adc_valid AND dc_en AND NOT blanked AND NOT raw_hit_any
+
+where blanked is defined in section 6 and raw_hit_any is the OR of the four
+raw_hit_r of section 5. D_r always lies between -512 * 2^22 and 511 * 2^22,
+because one update moves it toward raw_r * 2^22 and never past it. The
+estimate is a first-order IIR with a time constant of 2^k pairs, and its
+resolution is 2^(k-22) counts.
+
+Reset clears every D_r to 0. The first pair after reset is therefore not
+corrected, and its update sets D_r to raw_r * 2^(22-k) exactly. While dc_en is
+0 the estimates hold their value and are still subtracted, so a trimmed offset
+can be frozen. Only reset returns them to 0. A change of dc_shift applies to
+the next update and leaves D_r as it is.
+
+Note that the estimate is frozen by a raw word at the rail but not by a
+corrected word that saturates. A stale estimate, for example after a large
+offset change, would otherwise push every corrected word past full scale and
+freeze itself for good.
+
+5. Rail detection and saturation
+================================
+
+With m = rail_margin, each rail is tested as follows:
+
+* raw_hit_r is 1 when raw_r >= 511 - m or raw_r <= -512 + m.
+* sat_r is 1 when corr_r > 511 or corr_r < -512, and the corrected word is
+  then clamped to 511 or -512.
+* rail_hit_r = raw_hit_r OR sat_r, and the pair is clipped when any of the
+  four rail_hit_r is 1.
+
+The corrected reference words form x = (x.re, x.im) from ref_i and ref_q, and
+the corrected observation words form y from obs_i and obs_q. Clipped pairs
+keep their saturated values on fe_bus. The qualifier and the correlation
+engine exclude them from every sum.
+
+6. Service, guards and blanking
+===============================
+
+Two counters decide whether a slot is in service. Both update in every slot,
+whether adc_valid is high or not.
+
+The on-guard counter ON (8 bit, saturating at 255) counts the slots in a row
+with tx_d high. With ON taken before the slot,
+
+   tx_ok = tx_d AND (ON >= guard_on)
+
+and ON then becomes min(ON + 1, 255) when tx_d is 1 and 0 otherwise. The first
+guard_on slots after the delayed tx_en rises are therefore out of service.
+
+The blank counter BL (10 bit) holds the remaining blanked slots. With
+S = settle_cycles,
+
+   blanked = event_d ? (S != 0) : (BL != 0)
+
+and BL then becomes max(S - 1, 0) when event_d is 1, else max(BL - 1, 0). An
+event blanks S slots starting with its own slot, and an event during a blank
+restarts it. The sequencer raises seq_fe_blank_start in the cycle that obs_sel
+or obs_skew changes at the core ports, and ctrl_fe_load is high in the cycle
+the DAC codes change. After the delay, the first blanked slot is the first
+pair sampled after the change.
+
+A slot is in service when
+
+   in_service = adc_valid AND tx_ok AND NOT blanked.
+
+7. Window framing
+=================
+
+The framer holds an open flag, a pair count, the open window's tag (sequence
+number, element, log2n), its guard_off copy G, and next_seq, the sequence
+number that the next window will carry. At each slot exactly one row of Table
+5 applies. N is 2^log2n of the open window.
+
+.. list-table:: Table 5. Framer decisions per slot
+   :header-rows: 1
+   :widths: 10 32 28 30
+
+   * - Action
+     - Condition
+     - On fe_bus
+     - State after the slot
+   * - Open
+     - not open, win_d, in_service
+     - pair, first, new tag
+     - open, count 1, tag and G sampled, next_seq + 1
+   * - Take
+     - open, win_d, in_service, count < N - 1
+     - pair
+     - count + 1
+   * - Close
+     - open, win_d, in_service, count = N - 1
+     - pair, last
+     - not open, tail guard started (section 8)
+   * - Abort
+     - open, not in_service
+     - abort, cause ABORT
+     - not open
+   * - Halt
+     - open, in_service, not win_d
+     - abort, cause HALT
+     - not open
+   * - Idle
+     - not open, and not (win_d and in_service)
+     - nothing
+     - unchanged
+
+At the open the new tag is (next_seq, elem_d, L) with
+L = min(max(win_log2, LOG2N_LOW), 16), and G is guard_off. The 8-bit next_seq
+wraps and is 0 after reset, so the first window carries sequence number 0.
+Clipped pairs are in service and count toward N like any other pair. An abort
+or a halt takes no pair. The slot after a close, an abort or a halt may open
+the next window, so windows can run back to back.
+
+A slot that is out of service and has win_d low aborts with cause ABORT,
+because ABORT takes priority over HALT. The window enable is delayed like
+tx_en, so the framer stops d + 2 cycles after seq_fe_win_en falls.
+
+8. Tail guard
+=============
+
+A closed window stays under a tail guard of G slots, which rejects it when the
+burst ends just after the close. At most one tail guard runs at a time. It
+holds the closed window's tag and the number of slots left. In every slot
+after the close, the first row of Table 6 that matches applies.
+
+.. list-table:: Table 6. Tail guard per slot
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Action
+     - Condition
+     - Result
+   * - Halt
+     - not win_d
+     - tail event, ok 0, halt 1, guard ends
+   * - Reject
+     - not in_service
+     - tail event, ok 0, halt 0, guard ends
+   * - Complete
+     - left = 1, or the open window closes in this slot
+     - tail event, ok 1, halt 0, guard ends
+   * - Count
+     - otherwise
+     - left - 1
+
+Halt is tested first, because CAUSE_HALT outranks CAUSE_TAIL. A window that
+closes starts its tail guard with left = G. With G = 0 its tail event (ok 1)
+is issued in the close slot itself, so fe_tail.valid is high in the same cycle
+as fe_bus.last. When a tail guard is
+still running at the next window's close, the earlier guard completes in that
+slot and the new one starts with left = max(G, 1), so that the two events take
+separate cycles. This early end happens only when G is at least N, which needs
+the reduced build.
+
+The tail event of a window always follows or coincides with its last pair, and
+tail events leave in sequence order. A tail event can share a cycle with the
+next window's pair or abort, and the qualifier must then finish the earlier
+window first.
+
+9. Outputs
+==========
+
+fe_bus carries one entry per cycle, with the fields of Table 7. Every field is
+0 in an entry with neither pair nor abort, and the sample fields are 0 in an
+abort entry.
+
+.. list-table:: Table 7. fe_bus fields
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - pair
+     - 1
+     - A pair of the window named by tag
+   * - first
+     - 1
+     - The first pair of the window
+   * - last
+     - 1
+     - The Nth pair of the window
+   * - clip
+     - 1
+     - OR of rail_hit
+   * - rail_hit
+     - 4
+     - Per rail hit, bit order ref_i, ref_q, obs_i, obs_q from bit 0
+   * - abort
+     - 1
+     - The window named by tag ends here without its Nth pair
+   * - abort_cause
+     - 4
+     - CAUSE_ABORT or CAUSE_HALT with abort, else CAUSE_NONE
+   * - tag
+     - 15
+     - Sequence number, element and log2n of the window
+   * - x, y
+     - 20 each
+     - Corrected and saturated reference and observation pair
+   * - x_pow, y_pow
+     - 20 each
+     - x.re^2 + x.im^2 and y.re^2 + y.im^2, unsigned, at most 2^19
+
+The squares are taken in S3, one multiply per component, and summed in S4.
+
+fe_tail carries the tail events of section 8 in the cycle that fe_bus carries
+the slot which ended the guard. Its fields are given in Table 8 and are all 0
+while valid is 0.
+
+.. list-table:: Table 8. fe_tail fields
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - valid
+     - 1
+     - One tail event, exactly one for every window that closed
+   * - ok
+     - 1
+     - The guard completed with every slot in service
+   * - halt
+     - 1
+     - The guard was cut by the window enable falling
+   * - tag
+     - 15
+     - Tag of the closed window
+
+fe_status is read by the registers and holds the values of Table 9 in cycle t,
+which reflect every slot up to slot t - 3.
+
+.. list-table:: Table 9. fe_status fields
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Width
+     - Meaning
+   * - dc_est_ref_i to dc_est_obs_q
+     - 10 each
+     - Rounded estimates dc_r of section 4
+   * - window_open
+     - 1
+     - The framer has a window open
+   * - tail_pending
+     - 1
+     - A tail guard is running
+   * - next_seq
+     - 8
+     - Sequence number of the next window to open
+
+fe_seq_busy is high in cycle t when any of the following holds:
+
+* seq_fe_win_en was high in any cycle from t - d - 2 to t - 1,
+* fe_status.window_open or fe_status.tail_pending is high,
+* slot t - 3, t - 4 or t - 5 carries a pair, an abort or a tail event.
+
+Once seq_fe_win_en is low from cycle c on, fe_seq_busy is low by cycle
+c + d + 6, and the last front-end event has been on fe_bus by then. The
+sequencer waits for fe_seq_busy low before it switches the element.
+
+fe_regs_open equals fe_bus.first.
+
+10. Reset
+=========
+
+Every register of the unit is cleared by rst_n, including the delay line, so
+the delayed control is low for d + 2 cycles after the reset ends and no window
+opens before then. After reset the DC estimates, the guard and blank counters,
+the pair count and next_seq are 0, no window is open and no tail guard runs.
+While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
+
+11. Limitations
+===============
+
+A change of tx_delay while windows are enabled misaligns the control for up to
+the size of the change in slots. The DC estimates can only be cleared by reset.
+A window of fewer than guard_off pairs, possible only in the reduced build,
+ends the previous tail guard at its own close, so a burst end inside it is
+charged to the later window alone.

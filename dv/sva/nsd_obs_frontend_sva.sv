@@ -1,0 +1,296 @@
+// =============================================================================
+// nsd_obs_frontend_sva.sv
+// Bound assertions on the front end outputs
+// =============================================================================
+
+module nsd_obs_frontend_sva
+  import nsd_pkg::*;
+#(
+    parameter int LOG2N_LOW = LOG2N_MIN
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] tx_delay,
+
+    input logic              adc_valid,
+    input logic              tx_en,
+    input logic              seq_fe_win_en,
+    input logic [ELEM_W-1:0] seq_fe_elem,
+
+    input sample_bus_t fe_bus,
+    input tail_event_t fe_tail,
+    input logic        fe_window_open,
+    input logic        fe_tail_pending,
+    input logic        fe_seq_busy,
+    input logic        fe_regs_open
+);
+
+  localparam int LATENCY = 5;
+  localparam int HISTORY = 64 + LATENCY + 1;
+  localparam int BUSY_DRAIN = LATENCY + 1;
+
+  localparam logic [LOG2N_W-1:0] LOG2N_FLOOR = LOG2N_W'(LOG2N_LOW);
+  localparam logic [LOG2N_W-1:0] LOG2N_CEIL = LOG2N_W'(LOG2N_MAX);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Port history
+  // ---------------------------------------------------------------------------
+  // Entry i holds the port value of i cycles ago, so the control of the pair
+  // now on fe_bus sits at tx_delay + LATENCY.
+  logic [HISTORY-1:0]             valid_history;
+  logic [HISTORY-1:0]             tx_history;
+  logic [HISTORY-1:0]             win_history;
+  logic [HISTORY-1:0][ELEM_W-1:0] elem_history;
+  int                             slot_delay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_history <= '0;
+      tx_history    <= '0;
+      win_history   <= '0;
+      elem_history  <= '0;
+    end else begin
+      valid_history <= {valid_history[HISTORY-2:0], adc_valid};
+      tx_history    <= {tx_history[HISTORY-2:0], tx_en};
+      win_history   <= {win_history[HISTORY-2:0], seq_fe_win_en};
+      elem_history[HISTORY-1:1] <= elem_history[HISTORY-2:0];
+      elem_history[0] <= seq_fe_elem;
+    end
+  end
+
+  assign slot_delay = int'(tx_delay) + LATENCY - 1;
+
+  // ---------------------------------------------------------------------------
+  // Window model at the output
+  // ---------------------------------------------------------------------------
+  logic                   model_open;
+  win_tag_t               model_tag;
+  logic     [COUNT_W-1:0] model_count;
+  logic     [  SEQ_W-1:0] model_next_seq;
+  logic                   model_tail_wait;
+  win_tag_t               model_tail_tag;
+  logic     [COUNT_W-1:0] window_pairs;
+
+  assign window_pairs = COUNT_W'(1'b1) << fe_bus.tag.log2n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_open      <= 1'b0;
+      model_tag       <= '0;
+      model_count     <= '0;
+      model_next_seq  <= '0;
+      model_tail_wait <= 1'b0;
+      model_tail_tag  <= '0;
+    end else begin
+      if (fe_bus.pair && fe_bus.first) begin
+        model_open     <= !fe_bus.last;
+        model_tag      <= fe_bus.tag;
+        model_count    <= COUNT_W'(1'b1);
+        model_next_seq <= fe_bus.tag.seq + 1'b1;
+      end else if (fe_bus.pair) begin
+        model_count <= model_count + 1'b1;
+        if (fe_bus.last) model_open <= 1'b0;
+      end else if (fe_bus.abort) begin
+        model_open <= 1'b0;
+      end
+
+      if (fe_bus.last && !(fe_tail.valid && fe_tail.tag == fe_bus.tag)) begin
+        model_tail_wait <= 1'b1;
+        model_tail_tag  <= fe_bus.tag;
+      end else if (fe_tail.valid) begin
+        model_tail_wait <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry format
+  // ---------------------------------------------------------------------------
+  logic signed [POW_W:0] x_pow_model;
+  logic signed [POW_W:0] y_pow_model;
+
+  assign x_pow_model = fe_bus.x.re * fe_bus.x.re + fe_bus.x.im * fe_bus.x.im;
+  assign y_pow_model = fe_bus.y.re * fe_bus.y.re + fe_bus.y.im * fe_bus.y.im;
+
+  a_pair_or_abort :
+  assert property (!(fe_bus.pair && fe_bus.abort));
+
+  a_first_is_pair :
+  assert property (fe_bus.first |-> fe_bus.pair && !fe_bus.last);
+
+  a_last_is_pair :
+  assert property (fe_bus.last |-> fe_bus.pair);
+
+  a_idle_is_zero :
+  assert property (!fe_bus.pair && !fe_bus.abort |-> fe_bus == '0);
+
+  a_abort_fields :
+  assert property (fe_bus.abort |-> fe_bus.clip == 1'b0 && fe_bus.rail_hit == '0 && fe_bus.x == '0
+                   && fe_bus.y == '0 && fe_bus.x_pow == '0 && fe_bus.y_pow == '0);
+
+  a_abort_cause :
+  assert property (fe_bus.abort |-> fe_bus.abort_cause inside {CAUSE_ABORT, CAUSE_HALT});
+
+  a_no_cause :
+  assert property (!fe_bus.abort |-> fe_bus.abort_cause == CAUSE_NONE);
+
+  a_clip_is_or :
+  assert property (fe_bus.clip == |fe_bus.rail_hit);
+
+  a_x_power :
+  assert property (fe_bus.pair |-> x_pow_model == $signed({1'b0, fe_bus.x_pow}));
+
+  a_y_power :
+  assert property (fe_bus.pair |-> y_pow_model == $signed({1'b0, fe_bus.y_pow}));
+
+  a_log2n_range :
+  assert property (fe_bus.pair |-> fe_bus.tag.log2n >= LOG2N_FLOOR
+                   && fe_bus.tag.log2n <= LOG2N_CEIL);
+
+  a_regs_open :
+  assert property (fe_regs_open == fe_bus.first);
+
+  // ---------------------------------------------------------------------------
+  // Window order
+  // ---------------------------------------------------------------------------
+  a_open_when_closed :
+  assert property (fe_bus.first |-> !model_open);
+
+  a_open_seq :
+  assert property (fe_bus.first |-> fe_bus.tag.seq == model_next_seq);
+
+  a_pair_in_window :
+  assert property (fe_bus.pair && !fe_bus.first |-> model_open && fe_bus.tag == model_tag);
+
+  a_abort_in_window :
+  assert property (fe_bus.abort |-> model_open && fe_bus.tag == model_tag);
+
+  a_last_at_n :
+  assert property (fe_bus.pair && !fe_bus.first
+                   |-> fe_bus.last == (model_count + 1'b1 == window_pairs));
+
+  // ---------------------------------------------------------------------------
+  // Tail events
+  // ---------------------------------------------------------------------------
+  a_tail_idle_zero :
+  assert property (!fe_tail.valid |-> fe_tail == '0);
+
+  a_tail_flags :
+  assert property (fe_tail.valid |-> !(fe_tail.ok && fe_tail.halt));
+
+  a_tail_owner :
+  assert property (fe_tail.valid |-> (model_tail_wait && fe_tail.tag == model_tail_tag)
+                   || (fe_bus.last && fe_tail.tag == fe_bus.tag && !model_tail_wait));
+
+  a_tail_before_next_close :
+  assert property (fe_bus.last && model_tail_wait |-> fe_tail.valid && fe_tail.ok
+                   && fe_tail.tag == model_tail_tag);
+
+  // ---------------------------------------------------------------------------
+  // Alignment with the ports
+  // ---------------------------------------------------------------------------
+  a_pair_valid :
+  assert property (fe_bus.pair |-> valid_history[LATENCY-1]);
+
+  a_pair_tx :
+  assert property (fe_bus.pair |-> tx_history[slot_delay]);
+
+  a_pair_enabled :
+  assert property (fe_bus.pair |-> win_history[slot_delay]);
+
+  a_open_elem :
+  assert property (fe_bus.first |-> fe_bus.tag.elem == elem_history[slot_delay]);
+
+  a_halt_cause :
+  assert property (fe_bus.abort && fe_bus.abort_cause == CAUSE_HALT |-> !win_history[slot_delay]);
+
+  a_tail_halt_cause :
+  assert property (fe_tail.valid && fe_tail.halt |-> !win_history[slot_delay]);
+
+  // ---------------------------------------------------------------------------
+  // Busy
+  // ---------------------------------------------------------------------------
+  logic [7:0] win_low_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_low_cycles <= '0;
+    end else if (seq_fe_win_en) begin
+      win_low_cycles <= '0;
+    end else if (win_low_cycles != '1) begin
+      win_low_cycles <= win_low_cycles + 1'b1;
+    end
+  end
+
+  a_busy_events :
+  assert property (fe_bus.pair || fe_bus.abort || fe_tail.valid || model_open || model_tail_wait
+                   |-> fe_seq_busy);
+
+  a_busy_status :
+  assert property (fe_window_open || fe_tail_pending |-> fe_seq_busy);
+
+  a_busy_drains :
+  assert property (!seq_fe_win_en && int'(win_low_cycles) >= int'(tx_delay) + BUSY_DRAIN
+                   |-> !fe_seq_busy);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // The flag is not reset on purpose, so it says whether the previous clock
+  // edge also saw reset. The outputs may be unknown before the first edge.
+  logic reset_clocked;
+
+  always_ff @(posedge clk) begin
+    reset_clocked <= !rst_n;
+  end
+
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n && reset_clocked
+                   |-> fe_bus == '0 && fe_tail == '0 && !fe_seq_busy && !fe_regs_open);
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_close :
+  cover property (fe_bus.last);
+  c_abort :
+  cover property (fe_bus.abort && fe_bus.abort_cause == CAUSE_ABORT);
+  c_halt :
+  cover property (fe_bus.abort && fe_bus.abort_cause == CAUSE_HALT);
+  c_tail_ok :
+  cover property (fe_tail.valid && fe_tail.ok);
+  c_tail_reject :
+  cover property (fe_tail.valid && !fe_tail.ok && !fe_tail.halt);
+  c_tail_halt :
+  cover property (fe_tail.valid && fe_tail.halt);
+  c_tail_at_close :
+  cover property (fe_tail.valid && fe_bus.last);
+  c_back_to_back :
+  cover property (fe_bus.last ##1 fe_bus.first);
+  c_clipped_pair :
+  cover property (fe_bus.pair && fe_bus.clip);
+
+endmodule
+
+bind nsd_obs_frontend nsd_obs_frontend_sva #(
+    .LOG2N_LOW(LOG2N_LOW)
+) u_obs_frontend_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tx_delay       (cfg.tx_delay),
+    .adc_valid      (adc_valid),
+    .tx_en          (tx_en),
+    .seq_fe_win_en  (seq_fe_win_en),
+    .seq_fe_elem    (seq_fe_elem),
+    .fe_bus         (fe_bus),
+    .fe_tail        (fe_tail),
+    .fe_window_open (fe_status.window_open),
+    .fe_tail_pending(fe_status.tail_pending),
+    .fe_seq_busy    (fe_seq_busy),
+    .fe_regs_open   (fe_regs_open)
+);
