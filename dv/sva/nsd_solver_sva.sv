@@ -1,0 +1,225 @@
+// =============================================================================
+// nsd_solver_sva.sv
+// Bound assertions of the solver
+// =============================================================================
+
+module nsd_solver_sva
+  import nsd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Only the accept flag, the tags and the sequence numbers are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input verdict_t  qual_verdict,
+    input logic      corr_snap_valid,
+    input snapshot_t corr_snap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      solver_corr_release,
+    input jac_req_t  ctrl_jac_req,
+    input logic      solver_jac_ready,
+    input result_t   solver_result,
+    input logic      solver_busy,
+
+    input logic             start_window,
+    input logic             start_job,
+    input logic             join_discard,
+    input logic             join_stale,
+    input logic             pending_accept,
+    input logic [SEQ_W-1:0] pending_seq
+);
+
+  // ---------------------------------------------------------------------------
+  // Latencies
+  // ---------------------------------------------------------------------------
+  localparam int AGE_W = 8;
+
+  localparam logic [AGE_W-1:0] LAT_OK = 8'd112;
+  localparam logic [AGE_W-1:0] LAT_TESTED = 8'd80;
+  localparam logic [AGE_W-1:0] LAT_SINGULAR = 8'd27;
+  localparam logic [AGE_W-1:0] LAT_ZERO = 8'd4;
+  localparam logic [AGE_W-1:0] LAT_JOB = 8'd43;
+  localparam logic [AGE_W-1:0] LAT_JOB_ILL = 8'd15;
+  localparam logic [AGE_W-1:0] AGE_ONE = 8'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Job tracking
+  // ---------------------------------------------------------------------------
+  logic                  running_q;
+  logic                  running_job_q;
+  logic     [ AGE_W-1:0] age_q;
+  win_tag_t              tag_q;
+  logic     [ELEM_W-1:0] elem_q;
+  logic     [ SEQ_W-1:0] seq_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q     <= 1'b0;
+      running_job_q <= 1'b0;
+      age_q         <= '0;
+      tag_q         <= '0;
+      elem_q        <= '0;
+    end else begin
+      if (start_window || start_job) begin
+        running_q     <= 1'b1;
+        running_job_q <= start_job;
+        age_q         <= AGE_ONE;
+        tag_q         <= corr_snap.tag;
+        elem_q        <= ctrl_jac_req.elem;
+      end else if (solver_result.valid) begin
+        running_q <= 1'b0;
+      end else if (running_q && (age_q != '1)) begin
+        age_q <= age_q + AGE_ONE;
+      end
+    end
+  end
+
+  assign seq_gap = corr_snap.tag.seq - pending_seq;
+
+  // ---------------------------------------------------------------------------
+  // Pulses and handshakes
+  // ---------------------------------------------------------------------------
+  assert property (solver_result.valid |=> !solver_result.valid)
+  else $error("solver result longer than one cycle");
+
+  assert property (solver_corr_release |=> !solver_corr_release)
+  else $error("snapshot release longer than one cycle");
+
+  assert property (solver_corr_release |-> corr_snap_valid)
+  else $error("release without a snapshot");
+
+  assert property (solver_jac_ready |-> ctrl_jac_req.valid)
+  else $error("Jacobian ready without a request");
+
+  assert property (ctrl_jac_req.valid && !solver_jac_ready |=> ctrl_jac_req.valid && $stable(
+      ctrl_jac_req
+  ))
+  else $error("Jacobian request dropped or changed before it was taken");
+
+  // ---------------------------------------------------------------------------
+  // One job at a time, one result per start
+  // ---------------------------------------------------------------------------
+  assert property (start_window || start_job |-> !running_q)
+  else $error("solver started while busy");
+
+  assert property (!(start_window && start_job))
+  else $error("window solve and job started together");
+
+  assert property (solver_result.valid |-> running_q)
+  else $error("result without a start");
+
+  assert property (running_q |-> solver_busy)
+  else $error("solver_busy low during a solve");
+
+  assert property (solver_result.valid |-> solver_result.jacobian == running_job_q)
+  else $error("result type differs from the started job");
+
+  // ---------------------------------------------------------------------------
+  // Window results
+  // ---------------------------------------------------------------------------
+  assert property (solver_result.valid && !solver_result.jacobian |-> solver_result.tag == tag_q)
+  else $error("window result tag differs from the snapshot tag");
+
+  assert property (solver_result.valid && !solver_result.jacobian |->
+                   solver_result.status inside {RES_OK, RES_SINGULAR, RES_RANGE, RES_RESIDUAL})
+  else $error("window result with a job status");
+
+  assert property (solver_result.valid && !solver_result.jacobian && solver_result.status != RES_OK |->
+                   solver_result.r3_re == '0 && solver_result.r3_im == '0)
+  else $error("r3 reported for a rejected window");
+
+  assert property (solver_result.valid && !solver_result.jacobian &&
+                   solver_result.status == RES_SINGULAR |->
+                   solver_result.rho2 == '0 && solver_result.resid == '0)
+  else $error("fractions reported for a singular window");
+
+  assert property (solver_result.valid && !solver_result.jacobian && solver_result.status == RES_OK |->
+                   age_q == (LAT_OK))
+  else $error("window solve latency differs from %0d", LAT_OK);
+
+  assert property (solver_result.valid && !solver_result.jacobian &&
+                   solver_result.status inside {RES_RANGE, RES_RESIDUAL} |->
+                   age_q == (LAT_TESTED))
+  else $error("tested window latency differs from %0d", LAT_TESTED);
+
+  assert property (solver_result.valid && !solver_result.jacobian &&
+                   solver_result.status == RES_SINGULAR |->
+                   age_q == (LAT_SINGULAR) || age_q == (LAT_ZERO))
+  else $error("singular window latency differs from %0d and %0d", LAT_SINGULAR, LAT_ZERO);
+
+  // ---------------------------------------------------------------------------
+  // Job results
+  // ---------------------------------------------------------------------------
+  assert property (solver_result.valid && solver_result.jacobian |->
+                   solver_result.tag.elem == elem_q && solver_result.tag.seq == '0)
+  else $error("job result element differs from the request");
+
+  assert property (solver_result.valid && solver_result.jacobian |->
+                   solver_result.status inside {RES_JAC_OK, RES_JAC_ILL})
+  else $error("job result with a window status");
+
+  assert property (solver_result.valid && solver_result.jacobian &&
+                   solver_result.status == RES_JAC_OK |->
+                   age_q == (LAT_JOB))
+  else $error("job latency differs from %0d", LAT_JOB);
+
+  assert property (solver_result.valid && solver_result.jacobian &&
+                   solver_result.status == RES_JAC_ILL |->
+                   age_q == (LAT_JOB) || age_q == (LAT_JOB_ILL))
+  else $error("rejected job latency differs from %0d and %0d", LAT_JOB, LAT_JOB_ILL);
+
+  assert property (solver_result.valid && solver_result.jacobian &&
+                   solver_result.status == RES_JAC_ILL |-> solver_result.kinv == '0)
+  else $error("K reported for a rejected Jacobian");
+
+  // ---------------------------------------------------------------------------
+  // Join
+  // ---------------------------------------------------------------------------
+  assert property (join_discard |-> !qual_verdict.accept)
+  else $error("an accept verdict was discarded by the join");
+
+  assert property (join_stale |-> !pending_accept)
+  else $error("an accept verdict was dropped as stale");
+
+  assert property (join_stale |-> (seq_gap != '0) && !seq_gap[SEQ_W-1])
+  else $error("held snapshot is older than the pending verdict");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cover property (solver_result.valid && solver_result.status == RES_OK);
+  cover property (solver_result.valid && solver_result.status == RES_SINGULAR);
+  cover property (solver_result.valid && solver_result.status == RES_RANGE);
+  cover property (solver_result.valid && solver_result.status == RES_RESIDUAL);
+  cover property (solver_result.valid && solver_result.status == RES_JAC_OK);
+  cover property (solver_result.valid && solver_result.status == RES_JAC_ILL);
+  cover property (pending_accept && running_q);
+  cover property (ctrl_jac_req.valid && running_q && !running_job_q);
+  cover property (join_discard);
+  cover property (join_stale);
+
+endmodule
+
+bind nsd_solver nsd_solver_sva u_solver_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .qual_verdict       (qual_verdict),
+    .corr_snap_valid    (corr_snap_valid),
+    .corr_snap          (corr_snap),
+    .solver_corr_release(solver_corr_release),
+    .ctrl_jac_req       (ctrl_jac_req),
+    .solver_jac_ready   (solver_jac_ready),
+    .solver_result      (solver_result),
+    .solver_busy        (solver_busy),
+    .start_window       (start_window),
+    .start_job          (start_job),
+    .join_discard       (u_join.discard),
+    .join_stale         (u_join.stale),
+    .pending_accept     (accept_pending),
+    .pending_seq        (u_join.pending_seq_q)
+);
