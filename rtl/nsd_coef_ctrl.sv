@@ -6,42 +6,935 @@
 module nsd_coef_ctrl
   import nsd_pkg::*;
 #(
-  parameter int NUM_ELEMENTS = 1
+    parameter int NUM_ELEMENTS = 1
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
-  input  cfg_t                                    cfg,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    // Every unit takes the whole configuration and the whole result, and reads
+    // only the fields it needs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                 cfg,
+    input  result_t              solver_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output jac_req_t             ctrl_jac_req,
+    input  logic                 solver_jac_ready,
+    input  logic     [SEQ_W-1:0] fe_next_seq,
 
-  input  result_t                                 solver_result,
-  output jac_req_t                                ctrl_jac_req,
-  input  logic                                    solver_jac_ready,
-  input  logic [SEQ_W-1:0]                        fe_next_seq,
+    input mode_e [NUM_ELEMENTS-1:0] seq_ctrl_mode,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
+    input logic                     seq_ctrl_run,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
+    input logic  [      ELEM_W-1:0] seq_ctrl_obs_elem,
+    input logic                     seq_ctrl_obs_settled,
 
-  input  mode_e [NUM_ELEMENTS-1:0]                seq_ctrl_mode,
-  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_enable,
-  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_ident_start,
-  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_abandon,
-  input  logic                                    seq_ctrl_run,
-  input  logic [NUM_ELEMENTS-1:0]                 seq_ctrl_grant,
-  input  logic [ELEM_W-1:0]                       seq_ctrl_obs_elem,
-  input  logic                                    seq_ctrl_obs_settled,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_fail,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_converge,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
+    output logic                    ctrl_seq_busy,
+    output logic                    ctrl_seq_jac_pending,
 
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_ident_done,
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_ident_fail,
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_converge,
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_rollback,
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_load_pending,
-  output logic [NUM_ELEMENTS-1:0]                 ctrl_seq_restore_pending,
-  output logic                                    ctrl_seq_busy,
-  output logic                                    ctrl_seq_jac_pending,
+    output logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_i,
+    output logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_q,
+    output logic [NUM_ELEMENTS-1:0]             dac_load,
 
-  output logic [NUM_ELEMENTS-1:0][CODE_W-1:0]     dac_i,
-  output logic [NUM_ELEMENTS-1:0][CODE_W-1:0]     dac_q,
-  output logic [NUM_ELEMENTS-1:0]                 dac_load,
-
-  output bank_status_t [NUM_ELEMENTS-1:0]         ctrl_bank_status,
-  output logic [NUM_ELEMENTS-1:0][EVENT_CNT_W-1:0] ctrl_load_count,
-  output ctrl_event_t                             ctrl_event
+    output bank_status_t [NUM_ELEMENTS-1:0]                  ctrl_bank_status,
+    output logic         [NUM_ELEMENTS-1:0][EVENT_CNT_W-1:0] ctrl_load_count,
+    output ctrl_event_t                                      ctrl_event
 );
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int SUM_W = 32;
+  localparam int COUNTER_W = 8;
+  localparam int CODE_X_W = CODE_W + 2;
+  localparam int SHIFT_W = 5;
+  localparam int MU_LOG2_MAX = 6;
+  localparam int DELTA_MAX = 4;
+
+  localparam logic [CODE_W-1:0] CODE_MID = CODE_W'(2 ** (CODE_W - 1));
+
+  // d r3 / d code in 2^-24 units from an r3 sum in 2^-20 units over 2 delta
+  localparam int JAC_SHIFT_BASE = JAC_FRAC - R3_FRAC - 1;
+
+  typedef struct packed {
+    logic [CODE_W-1:0]       code_i;
+    logic [CODE_W-1:0]       code_q;
+    logic signed [RES_W-1:0] res_i;
+    logic signed [RES_W-1:0] res_q;
+    logic signed [ERR_W-1:0] err_i;
+    logic signed [ERR_W-1:0] err_q;
+    jmat_t                   jac;
+    kmat_t                   kinv;
+    ident_step_e             ident_step;
+    logic [CODE_W-1:0]       centre_i;
+    logic [CODE_W-1:0]       centre_q;
+    logic [COUNTER_W-1:0]    ident_count;
+    logic signed [SUM_W-1:0] ident_sum_re;
+    logic signed [SUM_W-1:0] ident_sum_im;
+    logic [2:0]              mu_log2;
+    logic [COUNTER_W-1:0]    halve_count;
+    logic [COUNTER_W-1:0]    good_run;
+    logic [METRIC_W-1:0]     adapt_ref;
+    logic                    adapt_ref_valid;
+    logic                    held_i;
+    logic                    held_q;
+    logic                    alarm;
+    logic [CODE_W-1:0]       good_i;
+    logic [CODE_W-1:0]       good_q;
+    logic [METRIC_W-1:0]     good_metric;
+  } bank_t;
+
+  typedef enum logic [1:0] {
+    JOB_IDLE = 2'd0,
+    JOB_REQ  = 2'd1,
+    JOB_RUN  = 2'd2
+  } job_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [CODE_X_W-1:0] clamp_x(input logic signed [CODE_X_W-1:0] value,
+                                                         input logic signed [CODE_X_W-1:0] low,
+                                                         input logic signed [CODE_X_W-1:0] high);
+    if (value < low) begin
+      return low;
+    end else if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] clamp_code(input logic signed [CODE_X_W-1:0] value,
+                                                   input logic [CODE_W-1:0] low,
+                                                   input logic [CODE_W-1:0] high);
+    return CODE_W'($unsigned(clamp_x(value, $signed({2'b00, low}), $signed({2'b00, high}))));
+  endfunction
+
+  function automatic logic signed [CODE_X_W-1:0] widen(input logic [CODE_W-1:0] code);
+    return $signed({2'b00, code});
+  endfunction
+
+  function automatic logic signed [JAC_W-1:0] jac_column(input logic signed [SUM_W-1:0] sum,
+                                                         input logic signed [SHIFT_W-1:0] shift);
+    logic signed [SUM_W+3:0] wide;
+    if (shift >= 0) begin
+      wide = (SUM_W + 4)'(sum) <<< shift;
+    end else begin
+      wide = ((SUM_W + 4)'(sum) + ((SUM_W + 4)'(1) <<< (-shift - 1))) >>> (-shift);
+    end
+    if (wide > (SUM_W + 4)'((2 ** (JAC_W - 1)) - 1)) begin
+      return $signed({1'b0, {(JAC_W - 1) {1'b1}}});
+    end else if (wide < -(SUM_W + 4)'(2 ** (JAC_W - 1))) begin
+      return $signed({1'b1, {(JAC_W - 1) {1'b0}}});
+    end
+    return JAC_W'(wide);
+  endfunction
+
+  function automatic logic [2:0] limit_mu(input logic [2:0] value);
+    return (value > 3'(unsigned'(MU_LOG2_MAX))) ? 3'(unsigned'(MU_LOG2_MAX)) : value;
+  endfunction
+
+  // Results are applied in RUN and in the drain alike, so the run flag has
+  // no use until the watchdog is built.
+  wire unused_run;
+
+  assign unused_run = seq_ctrl_run;
+
+  // ---------------------------------------------------------------------------
+  // Configuration terms
+  // ---------------------------------------------------------------------------
+  logic        [          2:0] delta_log2;
+  logic signed [ CODE_X_W-1:0] delta;
+  logic signed [ CODE_X_W-1:0] centre_low_i;
+  logic signed [ CODE_X_W-1:0] centre_high_i;
+  logic signed [ CODE_X_W-1:0] centre_low_q;
+  logic signed [ CODE_X_W-1:0] centre_high_q;
+  logic        [COUNTER_W-1:0] point_last;
+  logic signed [  SHIFT_W-1:0] jac_shift;
+  logic        [          2:0] mu_adapt;
+  logic        [          2:0] mu_track;
+  logic        [COUNTER_W-1:0] track_count;
+
+  always_comb begin
+    delta_log2    = (cfg.delta_log2 > 3'(unsigned'(DELTA_MAX))) ? 3'(unsigned'(DELTA_MAX))
+                  : cfg.delta_log2;
+    delta = CODE_X_W'(1) <<< delta_log2;
+    centre_low_i = widen(cfg.code_min_i) + delta;
+    centre_high_i = widen(cfg.code_max_i) - delta;
+    centre_low_q = widen(cfg.code_min_q) + delta;
+    centre_high_q = widen(cfg.code_max_q) - delta;
+    point_last = (COUNTER_W'(1'b1) << cfg.ident_avg_log2) - 1'b1;
+    jac_shift = SHIFT_W'(JAC_SHIFT_BASE) - $signed(SHIFT_W'(delta_log2)) -
+        $signed(SHIFT_W'(cfg.ident_avg_log2));
+    mu_adapt = limit_mu(cfg.mu_adapt_log2);
+    mu_track = limit_mu(cfg.mu_track_log2);
+    track_count = (cfg.track_count == '0) ? COUNTER_W'(1) : cfg.track_count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks and output stage
+  // ---------------------------------------------------------------------------
+  bank_t                                bank_q             [NUM_ELEMENTS];
+  bank_t                                bank_d             [NUM_ELEMENTS];
+  logic  [NUM_ELEMENTS-1:0]             bank_we;
+
+  logic  [NUM_ELEMENTS-1:0][CODE_W-1:0] bank_code_i;
+  logic  [NUM_ELEMENTS-1:0][CODE_W-1:0] bank_code_q;
+  logic  [NUM_ELEMENTS-1:0]             bank_force;
+  logic  [NUM_ELEMENTS-1:0]             bank_restore_set;
+  logic  [NUM_ELEMENTS-1:0]             bank_restore_clear;
+  logic  [NUM_ELEMENTS-1:0]             dac_pending;
+  logic  [NUM_ELEMENTS-1:0]             dac_restore;
+  logic  [NUM_ELEMENTS-1:0]             dac_fire;
+  logic  [NUM_ELEMENTS-1:0]             dac_stale;
+
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_bank_codes
+    assign bank_code_i[e] = bank_q[e].code_i;
+    assign bank_code_q[e] = bank_q[e].code_q;
+  end
+
+  nsd_ctrl_dac #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_ctrl_dac (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bank_dac_code_i       (bank_code_i),
+      .bank_dac_code_q       (bank_code_q),
+      .bank_dac_force        (bank_force),
+      .bank_dac_restore_set  (bank_restore_set),
+      .bank_dac_restore_clear(bank_restore_clear),
+      .seq_ctrl_grant        (seq_ctrl_grant),
+      .fe_next_seq           (fe_next_seq),
+      .result_dac_seq        (solver_result.tag.seq),
+      .dac_i                 (dac_i),
+      .dac_q                 (dac_q),
+      .dac_load              (dac_load),
+      .dac_load_count        (ctrl_load_count),
+      .dac_bank_pending      (dac_pending),
+      .dac_bank_restore      (dac_restore),
+      .dac_bank_load         (dac_fire),
+      .dac_bank_stale        (dac_stale)
+  );
+
+  assign ctrl_seq_load_pending    = dac_pending;
+  assign ctrl_seq_restore_pending = dac_restore;
+
+  // ---------------------------------------------------------------------------
+  // Result intake
+  // ---------------------------------------------------------------------------
+  logic                    upd_busy_q;
+  logic [NUM_ELEMENTS-1:0] intake_ident;
+  logic [NUM_ELEMENTS-1:0] intake_update;
+  logic [NUM_ELEMENTS-1:0] intake_holdoff;
+  logic [NUM_ELEMENTS-1:0] intake_stale;
+  logic [NUM_ELEMENTS-1:0] intake_track;
+  logic                    window_result;
+  logic                    bank_rule;
+
+  assign window_result = solver_result.valid && !solver_result.jacobian;
+  assign bank_rule     = solver_result.tag.elem == seq_ctrl_obs_elem && seq_ctrl_obs_settled;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      logic hit;
+      logic solved;
+      logic measuring;
+      logic adapting;
+
+      hit = window_result && bank_rule && solver_result.tag.elem == ELEM_W'(unsigned'(e));
+      solved = hit && solver_result.status == RES_OK;
+      measuring = seq_ctrl_mode[e] == MODE_IDENTIFY
+               && bank_q[e].ident_step inside {IDENT_PLUS_I, IDENT_MINUS_I,
+                                               IDENT_PLUS_Q, IDENT_MINUS_Q};
+      adapting  = (seq_ctrl_mode[e] == MODE_ADAPT || seq_ctrl_mode[e] == MODE_TRACK)
+               && bank_q[e].ident_step == IDENT_IDLE;
+
+      intake_ident[e] = solved && measuring && !dac_stale[e];
+      intake_update[e] = solved && adapting && !dac_stale[e] && !upd_busy_q;
+      intake_holdoff[e] = hit && bank_q[e].ident_step == IDENT_HOLDOFF;
+      intake_stale[e] = solved && (measuring || adapting) && !intake_ident[e] && !intake_update[e];
+      intake_track[e] = intake_update[e] && seq_ctrl_mode[e] == MODE_TRACK;
+    end
+  end
+
+  logic                     in_valid_a;
+  logic                     in_ident_a;
+  logic                     in_update_a;
+  logic                     in_holdoff_a;
+  logic                     in_stale_a;
+  logic        [ELEM_W-1:0] in_elem_a;
+  logic                     in_track_a;
+  logic signed [  R3_W-1:0] in_r3_re_a;
+  logic signed [  R3_W-1:0] in_r3_im_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_a   <= 1'b0;
+      in_ident_a   <= 1'b0;
+      in_update_a  <= 1'b0;
+      in_holdoff_a <= 1'b0;
+      in_stale_a   <= 1'b0;
+    end else begin
+      in_valid_a   <= solver_result.valid;
+      in_ident_a   <= |intake_ident;
+      in_update_a  <= |intake_update;
+      in_holdoff_a <= |intake_holdoff;
+      in_stale_a   <= |intake_stale;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_elem_a  <= '0;
+      in_track_a <= 1'b0;
+      in_r3_re_a <= '0;
+      in_r3_im_a <= '0;
+    end else if (window_result) begin
+      in_elem_a  <= solver_result.tag.elem;
+      in_track_a <= |intake_track;
+      in_r3_re_a <= solver_result.r3_re;
+      in_r3_im_a <= solver_result.r3_im;
+    end
+  end
+
+  ident_step_e                 in_step_a;
+  logic        [COUNTER_W-1:0] in_count_a;
+  logic signed [    SUM_W-1:0] in_sum_re_a;
+  logic signed [    SUM_W-1:0] in_sum_im_a;
+  kmat_t                       in_kinv_a;
+  logic signed [    RES_W-1:0] in_res_i_a;
+  logic signed [    RES_W-1:0] in_res_q_a;
+  logic        [          2:0] in_mu_log2_a;
+
+  always_comb begin
+    in_step_a    = bank_q[0].ident_step;
+    in_count_a   = bank_q[0].ident_count;
+    in_sum_re_a  = bank_q[0].ident_sum_re;
+    in_sum_im_a  = bank_q[0].ident_sum_im;
+    in_kinv_a    = bank_q[0].kinv;
+    in_res_i_a   = bank_q[0].res_i;
+    in_res_q_a   = bank_q[0].res_q;
+    in_mu_log2_a = bank_q[0].mu_log2;
+    for (int e = 1; e < NUM_ELEMENTS; e++) begin
+      if (in_elem_a == ELEM_W'(unsigned'(e))) begin
+        in_step_a    = bank_q[e].ident_step;
+        in_count_a   = bank_q[e].ident_count;
+        in_sum_re_a  = bank_q[e].ident_sum_re;
+        in_sum_im_a  = bank_q[e].ident_sum_im;
+        in_kinv_a    = bank_q[e].kinv;
+        in_res_i_a   = bank_q[e].res_i;
+        in_res_q_a   = bank_q[e].res_q;
+        in_mu_log2_a = bank_q[e].mu_log2;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Identification sums and Jacobian column
+  // ---------------------------------------------------------------------------
+  logic                    ident_minus;
+  logic                    ident_point_done;
+  logic signed [SUM_W-1:0] ident_sum_re;
+  logic signed [SUM_W-1:0] ident_sum_im;
+  logic signed [JAC_W-1:0] ident_col_re;
+  logic signed [JAC_W-1:0] ident_col_im;
+
+  always_comb begin
+    ident_minus      = in_step_a inside {IDENT_MINUS_I, IDENT_MINUS_Q};
+    ident_point_done = in_count_a == point_last;
+
+    if (ident_minus) begin
+      ident_sum_re = in_sum_re_a - SUM_W'(in_r3_re_a);
+      ident_sum_im = in_sum_im_a - SUM_W'(in_r3_im_a);
+    end else begin
+      ident_sum_re = in_sum_re_a + SUM_W'(in_r3_re_a);
+      ident_sum_im = in_sum_im_a + SUM_W'(in_r3_im_a);
+    end
+
+    ident_col_re = jac_column(ident_sum_re, jac_shift);
+    ident_col_im = jac_column(ident_sum_im, jac_shift);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update arithmetic
+  // ---------------------------------------------------------------------------
+  logic        [      ELEM_W-1:0] upd_elem_q;
+  logic                           upd_track_q;
+  logic                           upd_kill_q;
+  logic                           upd_done;
+  logic signed [       ERR_W-1:0] upd_err_i;
+  logic signed [       ERR_W-1:0] upd_err_q;
+  logic signed [  CODE_ACC_W-1:0] upd_acc_i;
+  logic signed [  CODE_ACC_W-1:0] upd_acc_q;
+  logic        [    METRIC_W-1:0] upd_metric;
+  logic                           move_valid_m1;
+  logic        [NUM_ELEMENTS-1:0] elem_kill;
+
+  logic                           kill_in;
+  logic                           kill_upd;
+
+  assign elem_kill = seq_ctrl_enable | seq_ctrl_abandon | seq_ctrl_ident_start;
+
+  always_comb begin
+    kill_in  = 1'b0;
+    kill_upd = 1'b0;
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      kill_in  = kill_in || (elem_kill[e] && in_elem_a == ELEM_W'(unsigned'(e)));
+      kill_upd = kill_upd || (elem_kill[e] && upd_elem_q == ELEM_W'(unsigned'(e)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_busy_q <= 1'b0;
+    end else if (|intake_update) begin
+      upd_busy_q <= 1'b1;
+    end else if (move_valid_m1) begin
+      upd_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_elem_q  <= '0;
+      upd_track_q <= 1'b0;
+    end else if (in_update_a) begin
+      upd_elem_q  <= in_elem_a;
+      upd_track_q <= in_track_a;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_kill_q <= 1'b0;
+    end else if (in_update_a) begin
+      upd_kill_q <= kill_in;
+    end else if (upd_busy_q && kill_upd) begin
+      upd_kill_q <= 1'b1;
+    end
+  end
+
+  nsd_coef_update u_coef_update (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_upd_start  (in_update_a),
+      .ctrl_upd_r3_re  (in_r3_re_a),
+      .ctrl_upd_r3_im  (in_r3_im_a),
+      .ctrl_upd_kinv   (in_kinv_a),
+      .ctrl_upd_res_i  (in_res_i_a),
+      .ctrl_upd_res_q  (in_res_q_a),
+      .ctrl_upd_mu_log2(in_track_a ? mu_track : in_mu_log2_a),
+      .upd_ctrl_done   (upd_done),
+      .upd_ctrl_err_i  (upd_err_i),
+      .upd_ctrl_err_q  (upd_err_q),
+      .upd_ctrl_acc_i  (upd_acc_i),
+      .upd_ctrl_acc_q  (upd_acc_q),
+      .upd_ctrl_metric (upd_metric)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Code move
+  // ---------------------------------------------------------------------------
+  logic [  CODE_W-1:0] upd_code_i;
+  logic [  CODE_W-1:0] upd_code_q;
+  logic [METRIC_W-1:0] upd_ref;
+  logic                upd_ref_valid;
+
+  always_comb begin
+    upd_code_i    = bank_q[0].code_i;
+    upd_code_q    = bank_q[0].code_q;
+    upd_ref       = bank_q[0].adapt_ref;
+    upd_ref_valid = bank_q[0].adapt_ref_valid;
+    for (int e = 1; e < NUM_ELEMENTS; e++) begin
+      if (upd_elem_q == ELEM_W'(unsigned'(e))) begin
+        upd_code_i    = bank_q[e].code_i;
+        upd_code_q    = bank_q[e].code_q;
+        upd_ref       = bank_q[e].adapt_ref;
+        upd_ref_valid = bank_q[e].adapt_ref_valid;
+      end
+    end
+  end
+
+  logic                       move_write;
+  logic        [  CODE_W-1:0] move_code_i;
+  logic        [  CODE_W-1:0] move_code_q;
+  logic signed [   RES_W-1:0] move_res_i;
+  logic signed [   RES_W-1:0] move_res_q;
+  logic signed [   ERR_W-1:0] err_i_m1;
+  logic signed [   ERR_W-1:0] err_q_m1;
+  logic        [METRIC_W-1:0] metric_m1;
+  logic                       held_i_m1;
+  logic                       held_q_m1;
+  logic                       good_m1;
+
+  nsd_ctrl_move u_ctrl_move (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .upd_move_done      (upd_done),
+      .upd_move_err_i     (upd_err_i),
+      .upd_move_err_q     (upd_err_q),
+      .upd_move_acc_i     (upd_acc_i),
+      .upd_move_acc_q     (upd_acc_q),
+      .upd_move_metric    (upd_metric),
+      .bank_move_track    (upd_track_q),
+      .bank_move_code_i   (upd_code_i),
+      .bank_move_code_q   (upd_code_q),
+      .bank_move_ref      (upd_ref),
+      .bank_move_ref_valid(upd_ref_valid),
+      .move_bank_valid    (move_valid_m1),
+      .move_bank_code_i   (move_code_i),
+      .move_bank_code_q   (move_code_q),
+      .move_bank_res_i    (move_res_i),
+      .move_bank_res_q    (move_res_q),
+      .move_bank_err_i    (err_i_m1),
+      .move_bank_err_q    (err_q_m1),
+      .move_bank_metric   (metric_m1),
+      .move_bank_held_i   (held_i_m1),
+      .move_bank_held_q   (held_q_m1),
+      .move_bank_good     (good_m1)
+  );
+
+  assign move_write = move_valid_m1 && !upd_kill_q;
+
+  // ---------------------------------------------------------------------------
+  // Jacobian job slot
+  // ---------------------------------------------------------------------------
+  job_state_e                    job_state_q;
+  logic       [      ELEM_W-1:0] job_elem_q;
+  logic                          job_cancel_q;
+  jmat_t                         job_jac_q;
+  logic       [NUM_ELEMENTS-1:0] job_wanted;
+  logic       [      ELEM_W-1:0] job_pick;
+  logic                          job_result;
+  logic                          job_apply;
+  logic                          job_ok;
+
+  jmat_t                         job_pick_jac;
+
+  always_comb begin
+    job_pick     = '0;
+    job_pick_jac = bank_q[0].jac;
+    for (int e = NUM_ELEMENTS - 1; e >= 0; e--) begin
+      job_wanted[e] = bank_q[e].ident_step == IDENT_JOB;
+      if (job_wanted[e]) begin
+        job_pick     = ELEM_W'(unsigned'(e));
+        job_pick_jac = bank_q[e].jac;
+      end
+    end
+  end
+
+  assign job_result = solver_result.valid && solver_result.jacobian && job_state_q == JOB_RUN;
+  assign job_ok     = solver_result.status == RES_JAC_OK;
+
+  always_comb begin
+    job_apply = 1'b0;
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      if (job_elem_q == ELEM_W'(unsigned'(e)) && job_wanted[e]) begin
+        job_apply = job_result && !job_cancel_q
+                 && job_elem_q == seq_ctrl_obs_elem && seq_ctrl_obs_settled;
+      end
+    end
+  end
+
+  job_state_e              job_state_d;
+  logic       [ELEM_W-1:0] job_elem_d;
+  logic                    job_cancel_d;
+  logic                    job_start;
+
+  always_comb begin
+    job_state_d  = job_state_q;
+    job_elem_d   = job_elem_q;
+    job_cancel_d = job_cancel_q;
+    job_start    = 1'b0;
+
+    case (job_state_q)
+      JOB_IDLE: begin
+        if (|job_wanted) begin
+          job_state_d  = JOB_REQ;
+          job_elem_d   = job_pick;
+          job_cancel_d = 1'b0;
+          job_start    = 1'b1;
+        end
+      end
+      JOB_REQ: begin
+        if (solver_jac_ready) begin
+          job_state_d = JOB_RUN;
+        end
+      end
+      JOB_RUN: begin
+        if (job_result) begin
+          job_state_d = JOB_IDLE;
+        end
+      end
+      default: job_state_d = JOB_IDLE;
+    endcase
+
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      if (job_state_d != JOB_IDLE && job_elem_d == ELEM_W'(unsigned'(e)) && elem_kill[e]) begin
+        job_cancel_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_state_q  <= JOB_IDLE;
+      job_elem_q   <= '0;
+      job_cancel_q <= 1'b0;
+    end else begin
+      job_state_q  <= job_state_d;
+      job_elem_q   <= job_elem_d;
+      job_cancel_q <= job_cancel_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_jac_q <= '0;
+    end else if (job_start) begin
+      job_jac_q <= job_pick_jac;
+    end
+  end
+
+  assign ctrl_jac_req.valid = job_state_q == JOB_REQ;
+  assign ctrl_jac_req.elem = job_elem_q;
+  assign ctrl_jac_req.jac = job_jac_q;
+
+  assign ctrl_seq_jac_pending = job_state_q != JOB_IDLE || |job_wanted;
+
+  // ---------------------------------------------------------------------------
+  // Bank next state
+  // ---------------------------------------------------------------------------
+  logic [NUM_ELEMENTS-1:0] done_d;
+  logic [NUM_ELEMENTS-1:0] fail_d;
+  logic [NUM_ELEMENTS-1:0] converge_d;
+  logic [NUM_ELEMENTS-1:0] bank_update;
+
+  function automatic bank_t adapt_entry(input bank_t bank, input logic [2:0] mu);
+    bank_t next;
+    next             = bank;
+    next.ident_step  = IDENT_IDLE;
+    next.mu_log2     = mu;
+    next.halve_count = '0;
+    next.good_run    = '0;
+    next.alarm       = 1'b0;
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      bank_t bank;
+      logic  restart;
+      logic  ident_hit;
+      logic  upd_hit;
+      logic  job_hit;
+
+      bank                  = bank_q[e];
+      bank_we[e]            = 1'b0;
+      bank_force[e]         = 1'b0;
+      bank_restore_set[e]   = 1'b0;
+      bank_restore_clear[e] = 1'b0;
+      done_d[e]             = 1'b0;
+      fail_d[e]             = 1'b0;
+      bank_update[e]        = 1'b0;
+      converge_d[e]         = 1'b0;
+      restart               = 1'b0;
+      ident_hit             = in_ident_a && in_elem_a == ELEM_W'(unsigned'(e));
+      upd_hit               = move_write && upd_elem_q == ELEM_W'(unsigned'(e));
+      job_hit               = job_apply && job_elem_q == ELEM_W'(unsigned'(e));
+
+      if (seq_ctrl_enable[e]) begin
+        // Enable
+        bank.code_i           = cfg.start_i[e];
+        bank.code_q           = cfg.start_q[e];
+        bank.res_i            = '0;
+        bank.res_q            = '0;
+        bank.err_i            = '0;
+        bank.err_q            = '0;
+        bank.ident_step       = IDENT_IDLE;
+        bank.centre_i         = cfg.start_i[e];
+        bank.centre_q         = cfg.start_q[e];
+        bank.ident_count      = '0;
+        bank.ident_sum_re     = '0;
+        bank.ident_sum_im     = '0;
+        bank.mu_log2          = '0;
+        bank.halve_count      = '0;
+        bank.good_run         = '0;
+        bank.adapt_ref        = '0;
+        bank.adapt_ref_valid  = 1'b0;
+        bank.held_i           = 1'b0;
+        bank.held_q           = 1'b0;
+        bank.alarm            = 1'b0;
+        bank.good_i           = cfg.start_i[e];
+        bank.good_q           = cfg.start_q[e];
+        bank.good_metric      = '0;
+        bank_we[e]            = 1'b1;
+        bank_force[e]         = 1'b1;
+        bank_restore_clear[e] = 1'b1;
+
+      end else if (seq_ctrl_abandon[e]) begin
+        // Abandon: restore the centre
+        if (bank.ident_step != IDENT_IDLE) begin
+          bank.code_i         = clamp_code(widen(bank.centre_i), cfg.code_min_i, cfg.code_max_i);
+          bank.code_q         = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
+          bank.ident_step     = IDENT_IDLE;
+          bank_we[e]          = 1'b1;
+          bank_restore_set[e] = 1'b1;
+        end
+
+      end else if (seq_ctrl_ident_start[e]) begin
+        // Identification start
+        if (bank.ident_step == IDENT_IDLE) begin
+          bank.centre_i =
+              CODE_W'($unsigned(clamp_x(widen(bank.code_i), centre_low_i, centre_high_i)));
+          bank.centre_q =
+              CODE_W'($unsigned(clamp_x(widen(bank.code_q), centre_low_q, centre_high_q)));
+        end
+        restart = 1'b1;
+
+      end else if (ident_hit) begin
+        // Identification measurement
+        if (!ident_point_done) begin
+          bank.ident_count  = bank.ident_count + 1'b1;
+          bank.ident_sum_re = ident_sum_re;
+          bank.ident_sum_im = ident_sum_im;
+        end else begin
+          bank.ident_count  = '0;
+          bank.ident_sum_re = ident_sum_re;
+          bank.ident_sum_im = ident_sum_im;
+          if (ident_minus) begin
+            bank.ident_sum_re = '0;
+            bank.ident_sum_im = '0;
+          end
+          bank.code_i = clamp_code(widen(bank.centre_i), cfg.code_min_i, cfg.code_max_i);
+          bank.code_q = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
+          case (bank.ident_step)
+            IDENT_PLUS_I: begin
+              bank.code_i =
+                  clamp_code(widen(bank.centre_i) - delta, cfg.code_min_i, cfg.code_max_i);
+              bank.ident_step = IDENT_MINUS_I;
+            end
+            IDENT_MINUS_I: begin
+              bank.jac.j00 = ident_col_re;
+              bank.jac.j10 = ident_col_im;
+              bank.code_q =
+                  clamp_code(widen(bank.centre_q) + delta, cfg.code_min_q, cfg.code_max_q);
+              bank.ident_step = IDENT_PLUS_Q;
+            end
+            IDENT_PLUS_Q: begin
+              bank.code_q =
+                  clamp_code(widen(bank.centre_q) - delta, cfg.code_min_q, cfg.code_max_q);
+              bank.ident_step = IDENT_MINUS_Q;
+            end
+            IDENT_MINUS_Q: begin
+              bank.jac.j01    = ident_col_re;
+              bank.jac.j11    = ident_col_im;
+              bank.ident_step = IDENT_JOB;
+            end
+            IDENT_IDLE, IDENT_JOB, IDENT_CENTRE, IDENT_HOLDOFF: begin
+            end
+            default: begin
+            end
+          endcase
+          bank_restore_clear[e] = 1'b1;
+        end
+        bank_we[e] = 1'b1;
+
+      end else if (job_hit) begin
+        // Jacobian result
+        if (job_ok) begin
+          bank.kinv = solver_result.kinv;
+          if (dac_pending[e]) begin
+            bank.ident_step = IDENT_CENTRE;
+          end else begin
+            bank      = adapt_entry(bank, mu_adapt);
+            done_d[e] = 1'b1;
+          end
+        end else begin
+          bank.ident_step  = IDENT_HOLDOFF;
+          bank.ident_count = cfg.ident_holdoff;
+          bank.alarm       = 1'b1;
+          fail_d[e]        = 1'b1;
+        end
+        bank_we[e] = 1'b1;
+
+      end else if (bank.ident_step == IDENT_CENTRE && !dac_pending[e]) begin
+        // Centre loaded
+        bank       = adapt_entry(bank, mu_adapt);
+        done_d[e]  = 1'b1;
+        bank_we[e] = 1'b1;
+
+      end else if (bank.ident_step == IDENT_HOLDOFF) begin
+        // Hold-off after a rejected Jacobian
+        if (bank.ident_count == '0) begin
+          restart = 1'b1;
+        end else if (in_holdoff_a && in_elem_a == ELEM_W'(unsigned'(e))) begin
+          bank.ident_count = bank.ident_count - 1'b1;
+          bank_we[e]       = 1'b1;
+        end
+
+      end else if (upd_hit) begin
+        bank_update[e] = 1'b1;
+        // Update
+        bank.code_i = move_code_i;
+        bank.code_q = move_code_q;
+        bank.res_i = move_res_i;
+        bank.res_q = move_res_q;
+        bank.err_i = err_i_m1;
+        bank.err_q = err_q_m1;
+        bank.held_i = held_i_m1;
+        bank.held_q = held_q_m1;
+
+        if (upd_track_q) begin
+          bank.mu_log2  = mu_track;
+          bank.good_run = '0;
+        end else begin
+          bank.halve_count = bank.halve_count + 1'b1;
+          if (cfg.mu_halve_updates != '0 && bank.halve_count + 1'b1 == cfg.mu_halve_updates) begin
+            bank.halve_count = '0;
+            if (bank.mu_log2 < mu_track) begin
+              bank.mu_log2 = bank.mu_log2 + 1'b1;
+            end
+          end
+
+          if (!bank.adapt_ref_valid) begin
+            bank.adapt_ref       = metric_m1;
+            bank.adapt_ref_valid = 1'b1;
+          end
+
+          if (!good_m1) begin
+            bank.good_run = '0;
+          end else if (bank.good_run + 1'b1 >= track_count) begin
+            bank.good_run = '0;
+            converge_d[e] = 1'b1;
+          end else begin
+            bank.good_run = bank.good_run + 1'b1;
+          end
+        end
+        bank_we[e]            = 1'b1;
+        bank_restore_clear[e] = 1'b1;
+      end
+
+      if (restart) begin
+        // Perturb the I axis first
+        bank.code_i = clamp_code(widen(bank.centre_i) + delta, cfg.code_min_i, cfg.code_max_i);
+        bank.code_q = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
+        bank.res_i = '0;
+        bank.res_q = '0;
+        bank.ident_step = IDENT_PLUS_I;
+        bank.ident_count = '0;
+        bank.ident_sum_re = '0;
+        bank.ident_sum_im = '0;
+        bank.adapt_ref_valid = 1'b0;
+        bank_we[e] = 1'b1;
+        bank_restore_clear[e] = 1'b1;
+      end
+
+      bank_d[e] = bank;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_q[e]            <= '0;
+        bank_q[e].code_i     <= CODE_MID;
+        bank_q[e].code_q     <= CODE_MID;
+        bank_q[e].centre_i   <= CODE_MID;
+        bank_q[e].centre_q   <= CODE_MID;
+        bank_q[e].ident_step <= IDENT_IDLE;
+        bank_q[e].good_i     <= CODE_MID;
+        bank_q[e].good_q     <= CODE_MID;
+      end else if (bank_we[e]) begin
+        bank_q[e] <= bank_d[e];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer pulses and events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_seq_ident_done <= '0;
+      ctrl_seq_ident_fail <= '0;
+      ctrl_seq_converge   <= '0;
+    end else begin
+      ctrl_seq_ident_done <= done_d;
+      ctrl_seq_ident_fail <= fail_d;
+      ctrl_seq_converge   <= converge_d;
+    end
+  end
+
+  assign ctrl_seq_rollback = '0;
+  assign ctrl_seq_busy     = in_valid_a || upd_busy_q;
+
+  ctrl_event_t              event_d;
+  logic        [ELEM_W-1:0] event_elem;
+
+  always_comb begin
+    event_elem = '0;
+    for (int e = NUM_ELEMENTS - 1; e >= 0; e--) begin
+      if (done_d[e] || fail_d[e] || converge_d[e] || dac_fire[e]) begin
+        event_elem = ELEM_W'(unsigned'(e));
+      end
+    end
+    if (in_stale_a) begin
+      event_elem = in_elem_a;
+    end
+    if (move_write) begin
+      event_elem = upd_elem_q;
+    end
+
+    event_d.update     = |bank_update;
+    event_d.stale      = in_stale_a;
+    event_d.ident_done = |done_d;
+    event_d.ident_fail = |fail_d;
+    event_d.converge   = |converge_d;
+    event_d.rollback   = 1'b0;
+    event_d.alarm      = |fail_d;
+    event_d.load       = |dac_fire;
+    event_d.elem       = event_elem;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_event <= '0;
+    end else begin
+      ctrl_event <= event_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank status
+  // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_status
+    always_comb begin
+      ctrl_bank_status[e].code_i       = bank_q[e].code_i;
+      ctrl_bank_status[e].code_q       = bank_q[e].code_q;
+      ctrl_bank_status[e].res_i        = bank_q[e].res_i;
+      ctrl_bank_status[e].res_q        = bank_q[e].res_q;
+      ctrl_bank_status[e].err_i        = bank_q[e].err_i;
+      ctrl_bank_status[e].err_q        = bank_q[e].err_q;
+      ctrl_bank_status[e].jac          = bank_q[e].jac;
+      ctrl_bank_status[e].kinv         = bank_q[e].kinv;
+      ctrl_bank_status[e].ident_step   = bank_q[e].ident_step;
+      ctrl_bank_status[e].mu_log2      = bank_q[e].mu_log2;
+      ctrl_bank_status[e].load_pending = dac_pending[e];
+      ctrl_bank_status[e].alarm        = bank_q[e].alarm;
+      ctrl_bank_status[e].held_i       = bank_q[e].held_i;
+      ctrl_bank_status[e].held_q       = bank_q[e].held_q;
+      ctrl_bank_status[e].good_i       = bank_q[e].good_i;
+      ctrl_bank_status[e].good_q       = bank_q[e].good_q;
+      ctrl_bank_status[e].good_metric  = bank_q[e].good_metric;
+    end
+  end
 
 endmodule

@@ -1,0 +1,431 @@
+// =============================================================================
+// nsd_coef_update.sv
+// Code-domain error, accumulator step and metric
+// =============================================================================
+
+module nsd_coef_update
+  import nsd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    ctrl_upd_start,
+    input logic signed [ R3_W-1:0] ctrl_upd_r3_re,
+    input logic signed [ R3_W-1:0] ctrl_upd_r3_im,
+    input kmat_t                   ctrl_upd_kinv,
+    input logic signed [RES_W-1:0] ctrl_upd_res_i,
+    input logic signed [RES_W-1:0] ctrl_upd_res_q,
+    input logic        [      2:0] ctrl_upd_mu_log2,
+
+    output logic                         upd_ctrl_done,
+    output logic signed [     ERR_W-1:0] upd_ctrl_err_i,
+    output logic signed [     ERR_W-1:0] upd_ctrl_err_q,
+    output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_i,
+    output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_q,
+    output logic        [  METRIC_W-1:0] upd_ctrl_metric
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and product order
+  // ---------------------------------------------------------------------------
+  localparam int OPER_W = R3_W;
+  localparam int LOW_W = 12;
+  localparam int HIGH_W = OPER_W - LOW_W;
+  localparam int PP_LOW_W = OPER_W + LOW_W + 1;
+  localparam int PP_HIGH_W = OPER_W + HIGH_W;
+  localparam int PROD_W = 2 * OPER_W;
+  localparam int SUM_W = PROD_W + 1;
+  localparam int GUARD_W = ERR_W + 2;
+  localparam int SHIFT_W = K_EXP_W + 1;
+  localparam int DIFF_W = ERR_W + 1;
+  localparam int METRIC_SH = 12;
+
+  localparam int PRODUCTS = 6;
+  localparam int INDEX_W = 3;
+
+  localparam logic [1:0] AXIS_Q = 2'd1;
+  localparam logic [1:0] AXIS_METRIC = 2'd2;
+
+  // Signed shift of the error, kexp - 5, ranges over -37 to 26
+  localparam int E_SHIFT_OFFSET = 5;
+
+  // ---------------------------------------------------------------------------
+  // Operand capture
+  // ---------------------------------------------------------------------------
+  logic signed [ R3_W-1:0] r3_re_q;
+  logic signed [ R3_W-1:0] r3_im_q;
+  kmat_t                   kinv_q;
+  logic signed [RES_W-1:0] res_i_q;
+  logic signed [RES_W-1:0] res_q_q;
+  logic        [      2:0] mu_log2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r3_re_q   <= '0;
+      r3_im_q   <= '0;
+      kinv_q    <= '0;
+      res_i_q   <= '0;
+      res_q_q   <= '0;
+      mu_log2_q <= '0;
+    end else if (ctrl_upd_start) begin
+      r3_re_q   <= ctrl_upd_r3_re;
+      r3_im_q   <= ctrl_upd_r3_im;
+      kinv_q    <= ctrl_upd_kinv;
+      res_i_q   <= ctrl_upd_res_i;
+      res_q_q   <= ctrl_upd_res_q;
+      mu_log2_q <= ctrl_upd_mu_log2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Product issue, one per cycle
+  // ---------------------------------------------------------------------------
+  logic               issue_active;
+  logic [INDEX_W-1:0] issue_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active <= 1'b0;
+      issue_index  <= '0;
+    end else if (ctrl_upd_start) begin
+      issue_active <= 1'b1;
+      issue_index  <= '0;
+    end else if (issue_active) begin
+      issue_active <= (issue_index != INDEX_W'(unsigned'(PRODUCTS - 1)));
+      issue_index  <= issue_index + 1'b1;
+    end
+  end
+
+  logic signed [OPER_W-1:0] oper_a;
+  logic signed [OPER_W-1:0] oper_b;
+
+  always_comb begin
+    oper_a = issue_index[0] ? r3_im_q : r3_re_q;
+    case (issue_index)
+      3'd0:    oper_b = OPER_W'(kinv_q.k00);
+      3'd1:    oper_b = OPER_W'(kinv_q.k01);
+      3'd2:    oper_b = OPER_W'(kinv_q.k10);
+      3'd3:    oper_b = OPER_W'(kinv_q.k11);
+      3'd4:    oper_b = r3_re_q;
+      default: oper_b = r3_im_q;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiplier, split in two partial products
+  // ---------------------------------------------------------------------------
+  logic                      valid_s1;
+  logic        [INDEX_W-1:0] index_s1;
+  logic signed [ OPER_W-1:0] oper_a_s1;
+  logic signed [ OPER_W-1:0] oper_b_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= issue_active;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_s1  <= '0;
+      oper_a_s1 <= '0;
+      oper_b_s1 <= '0;
+    end else if (issue_active) begin
+      index_s1  <= issue_index;
+      oper_a_s1 <= oper_a;
+      oper_b_s1 <= oper_b;
+    end
+  end
+
+  logic                        valid_s2;
+  logic        [  INDEX_W-1:0] index_s2;
+  logic signed [ PP_LOW_W-1:0] pp_low_s2;
+  logic signed [PP_HIGH_W-1:0] pp_high_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_s2   <= '0;
+      pp_low_s2  <= '0;
+      pp_high_s2 <= '0;
+    end else if (valid_s1) begin
+      index_s2   <= index_s1;
+      pp_low_s2  <= PP_LOW_W'(oper_a_s1) * PP_LOW_W'($signed({1'b0, oper_b_s1[LOW_W-1:0]}));
+      pp_high_s2 <= PP_HIGH_W'(oper_a_s1) * PP_HIGH_W'($signed(oper_b_s1[OPER_W-1:LOW_W]));
+    end
+  end
+
+  logic                      valid_s3;
+  logic        [INDEX_W-1:0] index_s3;
+  logic signed [ PROD_W-1:0] prod_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_s3 <= '0;
+      prod_s3  <= '0;
+    end else if (valid_s2) begin
+      index_s3 <= index_s2;
+      prod_s3  <= (PROD_W'(pp_high_s2) <<< LOW_W) + PROD_W'(pp_low_s2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair sums: I error, Q error, metric
+  // ---------------------------------------------------------------------------
+  logic signed [PROD_W-1:0] prod_first_s4;
+  logic                     valid_s4;
+  logic        [       1:0] axis_s4;
+  logic signed [ SUM_W-1:0] sum_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3 && index_s3[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_first_s4 <= '0;
+    end else if (valid_s3 && !index_s3[0]) begin
+      prod_first_s4 <= prod_s3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_s4 <= '0;
+      sum_s4  <= '0;
+    end else if (valid_s3 && index_s3[0]) begin
+      axis_s4 <= index_s3[2:1];
+      sum_s4  <= SUM_W'(prod_first_s4) + SUM_W'(prod_s3);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Metric
+  // ---------------------------------------------------------------------------
+  logic [SUM_W-METRIC_SH-1:0] metric_wide;
+
+  assign metric_wide = sum_s4[SUM_W-1:METRIC_SH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_metric <= '0;
+    end else if (valid_s4 && axis_s4 == AXIS_METRIC) begin
+      upd_ctrl_metric <= (|metric_wide[SUM_W-METRIC_SH-1:METRIC_W]) ? '1 :
+                         metric_wide[METRIC_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error: negate, shift by kexp - 5, round and saturate
+  // ---------------------------------------------------------------------------
+  logic                    valid_s5;
+  logic                    axis_q_s5;
+  logic signed [SUM_W-1:0] neg_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4 && axis_s4 != AXIS_METRIC;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s5 <= 1'b0;
+      neg_s5    <= '0;
+    end else if (valid_s4 && axis_s4 != AXIS_METRIC) begin
+      axis_q_s5 <= (axis_s4 == AXIS_Q);
+      neg_s5    <= -sum_s4;
+    end
+  end
+
+  // The value is kept with one guard bit, so that a right shift by r becomes
+  // a shift by r - 1 here and a rounding halving in the next stage.
+  localparam int WIDE_W = SUM_W + 32;
+
+  logic signed [SHIFT_W-1:0] e_shift;
+  logic signed [ WIDE_W-1:0] guard_wide;
+  logic signed [GUARD_W-1:0] guard_sat;
+
+  assign e_shift = SHIFT_W'(kinv_q.k_exp) - SHIFT_W'(E_SHIFT_OFFSET);
+
+  always_comb begin
+    if (e_shift >= 0) begin
+      guard_wide = WIDE_W'(neg_s5) <<< (e_shift + 1);
+    end else begin
+      guard_wide = WIDE_W'(neg_s5) >>> (-e_shift - 1);
+    end
+
+    if (guard_wide > WIDE_W'((2 ** (GUARD_W - 1)) - 1)) begin
+      guard_sat = $signed({1'b0, {(GUARD_W - 1) {1'b1}}});
+    end else if (guard_wide < -WIDE_W'(2 ** (GUARD_W - 1))) begin
+      guard_sat = $signed({1'b1, {(GUARD_W - 1) {1'b0}}});
+    end else begin
+      guard_sat = GUARD_W'(guard_wide);
+    end
+  end
+
+  logic                      valid_s6;
+  logic                      axis_q_s6;
+  logic signed [GUARD_W-1:0] guard_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s6 <= 1'b0;
+      guard_s6  <= '0;
+    end else if (valid_s5) begin
+      axis_q_s6 <= axis_q_s5;
+      guard_s6  <= guard_sat;
+    end
+  end
+
+  logic signed [GUARD_W:0] rounded;
+  logic signed [ERR_W-1:0] err_sat;
+
+  always_comb begin
+    rounded = ((GUARD_W + 1)'(guard_s6) + (GUARD_W + 1)'(1)) >>> 1;
+
+    if (rounded > (GUARD_W + 1)'((2 ** (ERR_W - 1)) - 1)) begin
+      err_sat = $signed({1'b0, {(ERR_W - 1) {1'b1}}});
+    end else if (rounded < -(GUARD_W + 1)'(2 ** (ERR_W - 1))) begin
+      err_sat = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+    end else begin
+      err_sat = ERR_W'(rounded);
+    end
+  end
+
+  logic                    valid_s7;
+  logic                    axis_q_s7;
+  logic signed [ERR_W-1:0] err_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s7 <= 1'b0;
+      err_s7    <= '0;
+    end else if (valid_s6) begin
+      axis_q_s7 <= axis_q_s6;
+      err_s7    <= err_sat;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator step toward the error
+  // ---------------------------------------------------------------------------
+  logic signed [ RES_W-1:0] res_s7;
+  logic signed [DIFF_W-1:0] diff;
+  logic signed [  DIFF_W:0] diff_half;
+  logic signed [DIFF_W-1:0] step;
+
+  assign res_s7 = axis_q_s7 ? res_q_q : res_i_q;
+
+  always_comb begin
+    diff = DIFF_W'(err_s7) - DIFF_W'(res_s7);
+
+    if (mu_log2_q == '0) begin
+      diff_half = (DIFF_W + 1)'(diff);
+    end else begin
+      diff_half = (DIFF_W + 1)'(diff) + ((DIFF_W + 1)'(1) <<< (mu_log2_q - 1'b1));
+    end
+
+    step = DIFF_W'(diff_half >>> mu_log2_q);
+  end
+
+  logic                     valid_s8;
+  logic                     axis_q_s8;
+  logic signed [ ERR_W-1:0] err_s8;
+  logic signed [DIFF_W-1:0] step_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s8 <= 1'b0;
+      err_s8    <= '0;
+      step_s8   <= '0;
+    end else if (valid_s7) begin
+      axis_q_s8 <= axis_q_s7;
+      err_s8    <= err_s7;
+      step_s8   <= step;
+    end
+  end
+
+  logic signed [CODE_ACC_W-1:0] acc;
+
+  assign acc = CODE_ACC_W'(axis_q_s8 ? res_q_q : res_i_q) + CODE_ACC_W'(step_s8);
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_err_i <= '0;
+      upd_ctrl_acc_i <= '0;
+    end else if (valid_s8 && !axis_q_s8) begin
+      upd_ctrl_err_i <= err_s8;
+      upd_ctrl_acc_i <= acc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_err_q <= '0;
+      upd_ctrl_acc_q <= '0;
+    end else if (valid_s8 && axis_q_s8) begin
+      upd_ctrl_err_q <= err_s8;
+      upd_ctrl_acc_q <= acc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_done <= 1'b0;
+    end else begin
+      upd_ctrl_done <= valid_s8 && axis_q_s8;
+    end
+  end
+
+endmodule

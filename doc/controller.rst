@@ -1,0 +1,590 @@
+.. =============================================================================
+.. controller.rst
+.. Coefficient controller specification
+.. =============================================================================
+
+########################
+Controller Specification
+########################
+
+1. Description
+==============
+
+The coefficient controller (nsd_coef_ctrl) turns solved windows into DAC
+codes. It keeps one bank per element with the committed codes, two
+accumulator residuals, the Jacobian J from codes to r3, its inverse K, the
+identification state and the step schedule. Identification measures J by
+perturbing the codes and has the solver invert it. In ADAPT and TRACK every
+usable result moves an 8.12 accumulator toward the code-domain error
+e = -K r3 with an NLMS step, and the committed code follows the accumulator
+with hysteresis, a step limit and bounds.
+
+The DAC output stage sits outside the banks. It holds the DAC registers, the
+load pulses, the load counts and the load sequence numbers of every element,
+because one load grant can update every element at once.
+
+The update arithmetic (products, e and the accumulator) is a separate module,
+nsd_coef_update, so that proofs can leave it free. The step limit, the bounds
+and the residual clamp are applied in nsd_coef_ctrl.
+
+Fixed-point values below are integers. A code-domain value x stands for
+x * 2^-12 codes, r3 for r3 * 2^-20 full-scale units, and J for J * 2^-24
+full-scale r3 per code. floor() rounds toward minus infinity and sat_n()
+saturates to the n-bit signed range.
+
+2. Ports
+========
+
+Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
+
+.. list-table:: Table 1. Ports
+   :header-rows: 1
+   :widths: 28 6 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1 each
+     - Clock and asynchronous active-low reset
+   * - cfg
+     - in
+     - cfg_t
+     - Configuration from the register file
+   * - solver_result
+     - in
+     - result_t
+     - One-cycle pulse per window result or Jacobian result
+   * - ctrl_jac_req
+     - out
+     - jac_req_t
+     - Jacobian job request, valid held until accepted
+   * - solver_jac_ready
+     - in
+     - 1
+     - One-cycle accept of the job request
+   * - fe_next_seq
+     - in
+     - 8
+     - Sequence number the next window will take
+   * - seq_ctrl_mode
+     - in
+     - E x mode_e
+     - Element modes
+   * - seq_ctrl_enable, seq_ctrl_ident_start, seq_ctrl_abandon
+     - in
+     - E each
+     - One-cycle commands per element (section 8)
+   * - seq_ctrl_run
+     - in
+     - 1
+     - Engine in RUN
+   * - seq_ctrl_grant
+     - in
+     - E
+     - One-cycle load grant per element
+   * - seq_ctrl_obs_elem, seq_ctrl_obs_settled
+     - in
+     - 2, 1
+     - Observed element and switch settled
+   * - ctrl_seq_ident_done, ctrl_seq_ident_fail, ctrl_seq_converge
+     - out
+     - E each
+     - One-cycle pulses per element
+   * - ctrl_seq_rollback
+     - out
+     - E
+     - Watchdog trip, held low in this release
+   * - ctrl_seq_load_pending, ctrl_seq_restore_pending
+     - out
+     - E each
+     - A load is pending, and it is a restoring load
+   * - ctrl_seq_busy
+     - out
+     - 1
+     - A result is being processed
+   * - ctrl_seq_jac_pending
+     - out
+     - 1
+     - A Jacobian job is wanted or outstanding
+   * - dac_i, dac_q
+     - out
+     - E x 8 each
+     - DAC codes, offset binary
+   * - dac_load
+     - out
+     - E
+     - One-cycle pulse in the cycle an element's DAC codes change
+   * - ctrl_bank_status
+     - out
+     - E x bank_status_t
+     - Bank contents for the registers
+   * - ctrl_load_count
+     - out
+     - E x 32
+     - Loads per element, wrapping
+   * - ctrl_event
+     - out
+     - ctrl_event_t
+     - Event pulses for counters and interrupts
+
+3. Element bank
+===============
+
+Table 2 lists the fields of one bank with their values after reset. Enable
+(section 8) sets the same values except where the table says otherwise.
+
+.. list-table:: Table 2. Bank fields
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Field
+     - Bits
+     - Reset
+     - Content
+   * - code_i, code_q
+     - 8 each
+     - 128
+     - Committed codes. Enable loads the start codes.
+   * - res_i, res_q
+     - 14 each, signed
+     - 0
+     - Accumulator residuals, 12 fraction bits
+   * - err_i, err_q
+     - 21 each, signed
+     - 0
+     - Code-domain error e of the last update, 12 fraction bits
+   * - jac
+     - 4 x 24
+     - 0
+     - Jacobian J (jmat_t). Kept by enable.
+   * - kinv
+     - 4 x 18 + 6
+     - 0
+     - Inverse K (kmat_t). Kept by enable.
+   * - ident_step
+     - 3
+     - IDLE
+     - Identification step (Table 4)
+   * - centre_i, centre_q
+     - 8 each
+     - 128
+     - Identification centre
+   * - ident_count
+     - 8
+     - 0
+     - Results taken at the current point, or hold-off results left
+   * - ident_sum_re, ident_sum_im
+     - 32 each, signed
+     - 0
+     - Sum of r3 at c + delta minus sum at c - delta
+   * - mu_log2
+     - 3
+     - 0
+     - Current step exponent m
+   * - halve_count
+     - 8
+     - 0
+     - Updates since the last halving
+   * - good_run
+     - 8
+     - 0
+     - Consecutive updates within the good threshold
+   * - adapt_ref, adapt_ref_valid
+     - 32, 1
+     - 0
+     - Metric of the first update after ADAPT entry
+   * - held_i, held_q
+     - 1 each
+     - 0
+     - Axis held at a bound at the last update
+   * - alarm
+     - 1
+     - 0
+     - Set by a rejected Jacobian, cleared by enable and identification done
+   * - good_i, good_q, good_metric
+     - 8, 8, 32
+     - 128, 128, 0
+     - Last-good codes and metric. Enable loads the start codes and a zero
+       metric. Reserved for the watchdog.
+   * - watchdog state
+     - reserved
+     - 0
+     - Not built in this release
+
+The output stage holds, per element, the fields of Table 3.
+
+.. list-table:: Table 3. Output stage fields
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Field
+     - Bits
+     - Reset
+     - Content
+   * - dac_i, dac_q
+     - 8 each
+     - 128
+     - Codes on the DAC pins
+   * - force_load
+     - 1
+     - 0
+     - Set by enable, so that the start codes load even where they equal
+       the DAC codes
+   * - restore
+     - 1
+     - 0
+     - The pending change is a restoring load
+   * - load_seq
+     - 8
+     - 0
+     - fe_next_seq sampled at the last load
+   * - seq_check
+     - 1
+     - 0
+     - The stale test on sequence numbers is armed
+   * - load_count
+     - 32
+     - 0
+     - Loads of this element, wrapping
+
+A load is pending for an element when force_load is set or its committed
+codes differ from its DAC codes.
+
+4. Result intake
+================
+
+A result is taken in the cycle of its solver_result pulse (cycle R). A window
+result (jacobian = 0) is used only when every condition below holds.
+
+- Its status is RES_OK. RES_SINGULAR, RES_RANGE and RES_RESIDUAL results
+  never change a code, a residual, J or an identification sum.
+- tag.elem equals seq_ctrl_obs_elem and seq_ctrl_obs_settled is high. This is
+  the bank-write rule, and it applies to every bank write made from a result,
+  including a Jacobian result (checked against the job's element) and the
+  hold-off count.
+- The element is in IDENTIFY with an identification point running, or in
+  ADAPT or TRACK with ident_step IDLE.
+- The result is fresh.
+
+A result is stale when its element has a load pending, or when seq_check is
+set and the window opened before the element's last load. The second test
+takes d = (tag.seq - load_seq) mod 256 and calls the window older than the
+load when d >= 128. seq_check is set at every load and cleared once
+(fe_next_seq - load_seq) mod 256 >= 64, that is, once 64 windows have opened
+since the load. The check therefore never mistakes a window for an old one
+after the sequence numbers wrap. A stale result of an element in IDENTIFY,
+ADAPT or TRACK raises ctrl_event.stale and is otherwise dropped.
+
+The sample taken at a load is the value of fe_next_seq in the grant cycle, the
+clock edge at which dac_i and dac_q change. A window that opens in the first
+cycles after a load still holds pairs sampled before it, and the settle blank
+of the front end aborts it. That requires a window longer than the tx_en delay
+plus one, which every product build meets and which the reduced build must
+keep by its tx_en delay setting.
+
+Results must arrive at least 16 cycles apart. The solver's own latency gives
+that spacing. A window result that arrives while an update is still running is
+dropped with ctrl_event.stale, and the assertion checker flags it.
+
+5. Update
+=========
+
+5.1 Error
+---------
+
+The code-domain error is computed from the 24-bit r3 and the bank's K.
+With kexp the signed exponent of K and s = kexp - 5,
+
+::
+
+    x_i = -(k00 * r3_re + k01 * r3_im)
+    x_q = -(k10 * r3_re + k11 * r3_im)
+    e   = sat_21(x * 2^s)                        for s >= 0
+    e   = sat_21(floor((x + 2^(-s-1)) / 2^-s))   for s < 0
+
+so e is rounded to the nearest 2^-12 code with ties toward plus infinity and
+saturated to +-256 codes. The four products and the two squares of the metric
+below are made one per cycle on one 24 x 24 multiplier.
+
+The metric of a result is
+
+::
+
+    metric = min(2^32 - 1, floor((r3_re^2 + r3_im^2) / 2^12))
+
+5.2 Accumulator and code
+------------------------
+
+Each axis keeps its committed code c and residual res. With the step exponent
+m and the hysteresis threshold T = 2048 + h, where h is 0 in ADAPT and
+cfg.track_hyst in TRACK, one update computes
+
+::
+
+    diff = e - res
+    step = diff                                  for m = 0
+    step = floor((diff + 2^(m-1)) / 2^m)         for m >= 1
+    acc  = res + step
+
+If ``|acc| <= T``, res takes acc and the code stays. Otherwise the code moves.
+
+::
+
+    q    = floor((acc + 2048) / 4096)
+    move = max(-step_max, min(step_max, q))
+    c'   = max(code_min, min(code_max, c + move))
+    res' = max(-T, min(T, acc - 4096 * (c' - c)))
+
+The rounding of c + acc is to the nearest code with ties toward plus infinity.
+Because ``|acc| > T >= 2048``, q is never zero. A code held by step_max = 0 or by
+a bound leaves res at +-T. The residual never leaves +-(0.5 + h) codes after an
+update, and e, diff and acc are wide enough that no sum wraps.
+
+5.3 Step schedule
+-----------------
+
+The step exponent comes from cfg.mu_adapt_log2 and cfg.mu_track_log2, where a
+value of 7 acts as 6. Identification done sets mu_log2 to the adapt exponent
+and clears halve_count. Each ADAPT update uses mu_log2 and then increments
+halve_count. When halve_count reaches cfg.mu_halve_updates, it returns to zero
+and mu_log2 increments if it is below the track exponent. A
+cfg.mu_halve_updates of zero stops the halving. A TRACK update uses the track
+exponent and writes it to mu_log2.
+
+5.4 TRACK entry
+---------------
+
+An axis is good at an update when ``|e| <= cfg.good_thresh``, or when it is held
+at a bound. An axis is held when c = code_max and e > 0, or c = code_min and
+e < 0, where c is the code before the update, and the metric does not exceed
+the ADAPT threshold
+
+::
+
+    threshold = max(cfg.wd_floor, min(2^32 - 1, adapt_ref * 2^wd_gain_log2))
+
+adapt_ref is the metric of the first update after ADAPT entry, and that
+update uses its own metric as the reference. held_i and held_q report the
+held test of the last update. In ADAPT, good_run counts updates in which both
+axes are good and returns to zero at any other update. When it reaches
+cfg.track_count (zero acts as one) ctrl_seq_converge pulses for the element and
+good_run returns to zero. The sequencer then moves the element to TRACK. In
+TRACK good_run stays at zero in this release.
+
+6. Identification
+=================
+
+6.1 Steps
+---------
+
+Identification runs while the element is in IDENTIFY. Table 4 lists the steps
+of ident_step. With delta = 2^d, where d is cfg.delta_log2 and values above 4
+act as 4, M = 2^cfg.ident_avg_log2 and centre (ci, cq), each step commits the
+code of the next point as it starts.
+
+.. list-table:: Table 4. Identification steps
+   :header-rows: 1
+   :widths: 12 10 24 54
+
+   * - Step
+     - Value
+     - Committed code
+     - Ends when
+   * - IDLE
+     - 0
+     - unchanged
+     - seq_ctrl_ident_start
+   * - PLUS_I
+     - 1
+     - (ci + delta, cq)
+     - M results taken
+   * - MINUS_I
+     - 2
+     - (ci - delta, cq)
+     - M results taken. J column 0 is written.
+   * - PLUS_Q
+     - 3
+     - (ci, cq + delta)
+     - M results taken
+   * - MINUS_Q
+     - 4
+     - (ci, cq - delta)
+     - M results taken. J column 1 is written.
+   * - JOB
+     - 5
+     - (ci, cq)
+     - The Jacobian result arrives
+   * - CENTRE
+     - 6
+     - (ci, cq)
+     - The centre code has loaded
+   * - HOLDOFF
+     - 7
+     - (ci, cq)
+     - cfg.ident_holdoff window results have passed
+
+seq_ctrl_ident_start takes the centre from the committed code moved inside
+[code_min + delta, code_max - delta] on each axis, zeroes the residuals, the
+sums, ident_count and adapt_ref_valid, and enters PLUS_I. A start during a
+running identification restarts it around the stored centre.
+
+6.2 Measurement
+---------------
+
+Each point takes the next M results that are used (section 4). Because every
+point commits a new code, its first results wait for the load and for windows
+that open after it. A result at a plus point adds r3_re and r3_im to the sums
+and a result at a minus point subtracts them. After the minus point of an axis
+the column of J is written from the sums D and the sums return to zero.
+
+::
+
+    s = 3 - d - cfg.ident_avg_log2
+    J = sat_24(D * 2^s)                          for s >= 0
+    J = sat_24(floor((D + 2^(-s-1)) / 2^-s))     for s < 0
+
+Row 0 of the column comes from the r3_re sum and row 1 from the r3_im sum.
+
+6.3 Jacobian job
+----------------
+
+After the last point the centre is committed and the element requests a
+Jacobian job. The controller keeps one job outstanding at a time and requests
+for the lowest-numbered element in JOB. ctrl_jac_req.valid is held with the
+element and J until solver_jac_ready, and the job is then outstanding until
+its result (jacobian = 1) arrives. ctrl_seq_jac_pending is high while any
+element is in JOB or a job is outstanding.
+
+A RES_JAC_OK result writes K and moves the element to CENTRE, or straight to
+IDLE when the centre has already loaded. Leaving CENTRE or JOB to IDLE pulses
+ctrl_seq_ident_done, sets mu_log2 and halve_count as in section 5.3 and
+clears the alarm. A RES_JAC_ILL result keeps the old K, pulses
+ctrl_seq_ident_fail with ctrl_event.alarm, sets the alarm and enters
+HOLDOFF with ident_count = cfg.ident_holdoff. Every window result of the
+element that passes the bank-write rule, of any status, counts one down.
+At zero the identification restarts around the stored centre, so a hold-off
+of zero restarts at once. A Jacobian result that fails the bank-write rule is
+dropped and the element requests the job again.
+
+6.4 Abandon
+-----------
+
+seq_ctrl_abandon during a running identification commits the centre, marks
+the pending change as a restoring load and returns the element to IDLE
+without ctrl_seq_ident_done. An outstanding job for the element is cancelled,
+and so is one of an element that is enabled or starts a new identification.
+A request not yet accepted stays up until the solver accepts it, so the
+handshake is kept, and the result of a cancelled job is discarded. An
+abandon with ident_step IDLE changes nothing.
+
+7. DAC output stage
+===================
+
+seq_ctrl_grant[e] loads element e if it has a load pending. The DAC codes take
+the committed codes, dac_load[e] pulses in the cycle they change, load_count
+increments, load_seq samples fe_next_seq, seq_check is set, and force_load and
+restore clear. A grant to an element with nothing pending does nothing. A
+commit in the grant cycle lands after the load and leaves a new load pending.
+
+ctrl_seq_load_pending[e] is the pending condition of section 3, and
+ctrl_seq_restore_pending[e] is that condition with restore set. restore is
+set by an abandon and cleared by a load or by any other commit. An element in
+CENTRE whose centre loads pulses ctrl_seq_ident_done in the cycle after the
+load.
+
+8. Commands
+===========
+
+seq_ctrl_enable[e] loads the committed codes and the last-good codes from the
+start codes, zeroes the residuals and the errors, clears the identification,
+schedule and status fields of Table 2, and sets force_load, so a load is
+pending. The sequencer checks the bounds and delta before it issues the
+enable. An update for the element still in flight when it is enabled, or when
+it starts or abandons an identification, is discarded.
+
+Table 5 gives the priority of the commands when they meet in one cycle for one
+element.
+
+.. list-table:: Table 5. Command priority
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Order
+     - Command
+   * - 1
+     - seq_ctrl_enable
+   * - 2
+     - seq_ctrl_abandon
+   * - 3
+     - seq_ctrl_ident_start
+   * - 4
+     - A result or a hold-off restart
+
+9. Status and events
+====================
+
+ctrl_bank_status carries the bank fields of the same names, with
+load_pending from the output stage. ctrl_event is registered, and each of its
+bits, listed in Table 6, is a one-cycle pulse. Several elements can raise a pulse in one
+cycle (a load grant loads every pending element), so each bit is the OR over
+the elements, and elem names the element of an update or a stale result when
+there is one, otherwise the lowest element with a pulse.
+
+.. list-table:: Table 6. ctrl_event
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Pulse
+   * - update
+     - An update was written to a bank
+   * - stale
+     - A solved result was dropped as stale or while an update ran
+   * - ident_done, ident_fail
+     - As ctrl_seq_ident_done and ctrl_seq_ident_fail
+   * - converge
+     - As ctrl_seq_converge
+   * - rollback
+     - Held low in this release
+   * - alarm
+     - A rejected Jacobian
+   * - load
+     - Some element loaded, in the cycle of its dac_load
+
+10. Timing
+==========
+
+Table 7 gives the latencies, counted from the result pulse in cycle R. A
+value is visible in the cycle given.
+
+.. list-table:: Table 7. Latencies
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - K written, ctrl_seq_ident_done or ctrl_seq_ident_fail after a
+       Jacobian result
+     - R + 1
+   * - Sums, counts, J column and next point of an identification result,
+       ctrl_event.stale
+     - R + 2
+   * - Codes, residuals, e and schedule of an update, ctrl_event.update,
+       ctrl_seq_converge
+     - R + 16
+   * - ctrl_seq_ident_done after the centre loads
+     - one cycle after dac_load
+
+ctrl_seq_busy is high in cycles R + 1 to R + 15 for an update and in cycle
+R + 1 for any other result, so it is never high for more than 15 cycles in a
+row while results keep the spacing of section 4.
+
+11. Last good and watchdog
+==========================
+
+The last-good save, the watchdog, rollback and parking are not built in this
+release. Their bank fields are reserved, enable loads the last-good codes, and
+ctrl_seq_rollback is held low.

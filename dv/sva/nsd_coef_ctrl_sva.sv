@@ -1,0 +1,215 @@
+// =============================================================================
+// nsd_coef_ctrl_sva.sv
+// Assertions on the coefficient controller
+// =============================================================================
+
+module nsd_coef_ctrl_sva
+  import nsd_pkg::*;
+#(
+    parameter int NUM_ELEMENTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+
+    input result_t  solver_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input jac_req_t ctrl_jac_req,
+    input logic     solver_jac_ready,
+
+    input mode_e [NUM_ELEMENTS-1:0] seq_ctrl_mode,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
+    input logic                     ctrl_seq_busy,
+
+    input logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_i,
+    input logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_q,
+    input logic [NUM_ELEMENTS-1:0]             dac_load,
+
+    input bank_status_t [NUM_ELEMENTS-1:0] ctrl_bank_status,
+
+    input logic [NUM_ELEMENTS-1:0] intake_ident,
+    input logic [NUM_ELEMENTS-1:0] intake_update,
+    input logic [NUM_ELEMENTS-1:0] bank_update,
+    input logic                    upd_busy_q,
+    input logic                    upd_track_q
+);
+
+  localparam int HALF_CODE = 2 ** (CODE_FRAC - 1);
+  localparam int BUSY_LIMIT = 15;
+
+  // ---------------------------------------------------------------------------
+  // Elements with settled configuration
+  // ---------------------------------------------------------------------------
+  // Bounds and step limit may change only while the engine is disabled. An
+  // element counts as active from its enable until it is disabled again.
+  logic [NUM_ELEMENTS-1:0] active;
+
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_active
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active[e] <= 1'b0;
+      end else if (seq_ctrl_enable[e]) begin
+        active[e] <= 1'b1;
+      end else if (seq_ctrl_mode[e] == MODE_DISABLED) begin
+        active[e] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  logic window_result;
+  logic window_solved;
+
+  assign window_result = solver_result.valid && !solver_result.jacobian;
+  assign window_solved = window_result && solver_result.status == RES_OK;
+
+  a_no_update_from_reject :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !window_solved |-> !(|intake_update) && !(|intake_ident))
+  else $error("a result other than RES_OK reached the update or identification");
+
+  a_result_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) window_result |-> !upd_busy_q)
+  else $error("window result arrived while an update was running");
+
+  a_busy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctrl_seq_busy
+  ) |-> ##[1:BUSY_LIMIT] !ctrl_seq_busy)
+  else $error("ctrl_seq_busy stayed high past its bound");
+
+  // ---------------------------------------------------------------------------
+  // Jacobian request handshake
+  // ---------------------------------------------------------------------------
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_jac_req.valid && !solver_jac_ready |=> ctrl_jac_req.valid)
+  else $error("Jacobian request withdrawn before it was accepted");
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_jac_req.valid && !solver_jac_ready |=> $stable(
+      ctrl_jac_req
+  ))
+  else $error("Jacobian request changed while waiting");
+
+  // ---------------------------------------------------------------------------
+  // Per element
+  // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_elem
+    logic [CODE_W-1:0] code_i_prev;
+    logic [CODE_W-1:0] code_q_prev;
+    logic [       3:0] step_max_prev;
+    int                limit_all;
+    int                res_i;
+    int                res_q;
+    int                step_i;
+    int                step_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        code_i_prev   <= '0;
+        code_q_prev   <= '0;
+        step_max_prev <= '0;
+      end else begin
+        code_i_prev   <= ctrl_bank_status[e].code_i;
+        code_q_prev   <= ctrl_bank_status[e].code_q;
+        step_max_prev <= cfg.step_max;
+      end
+    end
+
+    assign limit_all = HALF_CODE + int'(cfg.track_hyst);
+    assign res_i     = int'(ctrl_bank_status[e].res_i);
+    assign res_q     = int'(ctrl_bank_status[e].res_q);
+    assign step_i    = int'(ctrl_bank_status[e].code_i) - int'(code_i_prev);
+    assign step_q    = int'(ctrl_bank_status[e].code_q) - int'(code_q_prev);
+
+    // Accumulator stays within 0.5 + h of the committed code
+    a_residual_track :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (res_i <= limit_all && res_i >= -limit_all && res_q <= limit_all && res_q >= -limit_all))
+    else $error("element %0d residual beyond 0.5 + track hysteresis", e);
+
+    a_residual_adapt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_update[e] && !upd_track_q |=>
+        (res_i <= HALF_CODE && res_i >= -HALF_CODE && res_q <= HALF_CODE && res_q >= -HALF_CODE))
+    else $error("element %0d residual beyond 0.5 after an ADAPT update", e);
+
+    // Code steps of an update within step_max and bounds
+    a_step_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[e] && bank_update[e] |=>
+        (step_i <= int'(step_max_prev) && step_i >= -int'(step_max_prev)
+      && step_q <= int'(step_max_prev) && step_q >= -int'(step_max_prev)))
+    else $error("element %0d update moved a code past step_max", e);
+
+    a_bounds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[e] |->
+        (ctrl_bank_status[e].code_i >= cfg.code_min_i && ctrl_bank_status[e].code_i <= cfg.code_max_i
+      && ctrl_bank_status[e].code_q >= cfg.code_min_q && ctrl_bank_status[e].code_q <= cfg.code_max_q))
+    else $error("element %0d committed code outside its bounds", e);
+
+    // DAC output stage
+    a_load_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) dac_load[e] |-> $past(
+        seq_ctrl_grant[e] && ctrl_seq_load_pending[e]
+    ))
+    else $error("element %0d loaded without a grant", e);
+
+    a_dac_changes_on_load :
+    assert property (@(posedge clk) disable iff (!rst_n) !dac_load[e] |-> $stable(
+        dac_i[e]
+    ) && $stable(
+        dac_q[e]
+    ))
+    else $error("element %0d DAC code changed without dac_load", e);
+
+    a_restore_is_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_restore_pending[e] |-> ctrl_seq_load_pending[e])
+    else $error("element %0d restore pending without a pending load", e);
+
+    // Identification ends with the centre on the DAC
+    a_ident_done_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_ident_done[e] |-> !ctrl_seq_load_pending[e])
+    else $error("element %0d left IDENTIFY with its centre not loaded", e);
+  end
+
+endmodule
+
+bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
+    .NUM_ELEMENTS(NUM_ELEMENTS)
+) u_coef_ctrl_sva (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .cfg                     (cfg),
+    .solver_result           (solver_result),
+    .ctrl_jac_req            (ctrl_jac_req),
+    .solver_jac_ready        (solver_jac_ready),
+    .seq_ctrl_mode           (seq_ctrl_mode),
+    .seq_ctrl_enable         (seq_ctrl_enable),
+    .seq_ctrl_grant          (seq_ctrl_grant),
+    .ctrl_seq_ident_done     (ctrl_seq_ident_done),
+    .ctrl_seq_load_pending   (ctrl_seq_load_pending),
+    .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
+    .ctrl_seq_busy           (ctrl_seq_busy),
+    .dac_i                   (dac_i),
+    .dac_q                   (dac_q),
+    .dac_load                (dac_load),
+    .ctrl_bank_status        (ctrl_bank_status),
+    .intake_ident            (intake_ident),
+    .intake_update           (intake_update),
+    .bank_update             (bank_update),
+    .upd_busy_q              (upd_busy_q),
+    .upd_track_q             (upd_track_q)
+);
