@@ -1,0 +1,528 @@
+.. =============================================================================
+.. sequencer.rst
+.. Sequencer specification
+.. =============================================================================
+
+#######################
+Sequencer Specification
+#######################
+
+1. Design
+=========
+
+The sequencer decides when the engine observes and when the DACs may change.
+It keeps one global state (RUN, DRAIN or HOLD) and one mode per element. In
+RUN the framer may open windows. When tx_en falls or the host freezes the
+engine, the sequencer stops the framer and drains the front end, qualifier,
+correlation engine, solver and controller. HOLD is reached once all of them
+are idle, including a Jacobian job and its K write. Results that complete
+during the drain are applied as usual.
+
+Element modes follow the host enables and the controller's events. An enable
+is checked against the bounds and delta before it reaches the controller. The
+sequencer also grants DAC loads. A grant is issued only in a TX-off gap of at
+least load_guard cycles, or at a load_strobe when boundary loads are enabled,
+and while the engine is frozen or an element is disabled only restoring loads
+are granted.
+
+The sequencer drives the coupler select, the skew code of the observed element
+and the element tag of new windows. In this release DPD-4 observes element 0
+only and DPD-1 drives obs_sel to 0. The round robin over the elements is built
+in a later step (section 11).
+
+2. Ports
+========
+
+Table 1 lists the ports of nsd_sequencer. E is NUM_ELEMENTS. Every output is
+driven from a flop, except obs_sel, seq_fe_elem and seq_ctrl_obs_elem, which
+are constant 0 in this release.
+
+.. list-table:: Table 1. Ports
+   :header-rows: 1
+   :widths: 28 6 12 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1 each
+     - Clock and asynchronous reset, active low
+   * - cfg
+     - in
+     - cfg_t
+     - Configuration from the register file
+   * - tx_en
+     - in
+     - 1
+     - Transmit enable at the core port, not delayed
+   * - load_strobe
+     - in
+     - 1
+     - Commanded load boundary, one-cycle pulse
+   * - fe_seq_busy, qual_seq_busy, corr_seq_busy
+     - in
+     - 1 each
+     - Front end, qualifier and correlation engine not idle
+   * - solver_busy
+     - in
+     - 1
+     - Solver running a window solve or a Jacobian job
+   * - solver_seq_solve_start
+     - in
+     - 1
+     - One-cycle pulse when the solver starts a window solve
+   * - solver_seq_job_start
+     - in
+     - 1
+     - One-cycle pulse when the solver accepts a Jacobian job
+   * - qual_verdict, solver_result
+     - in
+     - verdict_t, result_t
+     - Only their valid bits are used, as activity in the drain
+   * - ctrl_seq_ident_done, ctrl_seq_ident_fail
+     - in
+     - E each
+     - Identification complete (K written, centre loaded), Jacobian rejected
+   * - ctrl_seq_converge, ctrl_seq_rollback
+     - in
+     - E each
+     - TRACK entry condition met, watchdog trip
+   * - ctrl_seq_load_pending, ctrl_seq_restore_pending
+     - in
+     - E each
+     - A committed code is not loaded, and that load is a restoring load
+   * - ctrl_seq_busy, ctrl_seq_jac_pending
+     - in
+     - 1 each
+     - Controller processing a result, Jacobian job wanted or outstanding
+   * - seq_ctrl_mode
+     - out
+     - E x mode_e
+     - Element modes
+   * - seq_ctrl_enable, seq_ctrl_ident_start, seq_ctrl_abandon
+     - out
+     - E each
+     - One-cycle commands per element
+   * - seq_ctrl_run
+     - out
+     - 1
+     - Global state is RUN
+   * - seq_ctrl_grant
+     - out
+     - E
+     - One-cycle load grant per element
+   * - seq_ctrl_obs_elem, seq_ctrl_obs_settled
+     - out
+     - 2, 1
+     - Observed element and switch settled
+   * - seq_fe_win_en
+     - out
+     - 1
+     - Window enable to the framer
+   * - seq_fe_elem
+     - out
+     - 2
+     - Element tag for windows that open
+   * - seq_fe_blank_start
+     - out
+     - 1
+     - High in the cycle obs_sel or obs_skew changes
+   * - obs_sel, obs_skew
+     - out
+     - 2, 6
+     - Coupler select and observation skew code
+   * - seq_status
+     - out
+     - seq_status_t
+     - Run state, observed element and events for the registers
+   * - seq_enable_refused
+     - out
+     - E
+     - Enable bit set but refused by the checks of section 6
+
+3. Global state
+===============
+
+3.1 States
+----------
+
+The hold request is high in cycle t when tx_en was low in cycle t - 1 or
+cfg.freeze is high in cycle t. Table 2 gives the states and their exits.
+
+.. list-table:: Table 2. Global states
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - State
+     - Meaning
+     - Exit
+   * - RUN
+     - seq_fe_win_en and seq_ctrl_run are high
+     - DRAIN in the cycle after a hold request
+   * - DRAIN
+     - Framer stopped, work in flight completes
+     - HOLD in the cycle after the fourth consecutive idle cycle
+   * - HOLD
+     - Engine idle, no window opens
+     - RUN in the cycle after a cycle without a hold request
+
+A drain always ends in HOLD, even when the request goes away during it. HOLD
+lasts at least one cycle, and seq_status.hold_entry is high in its first
+cycle. Reset enters HOLD, and the tx_en sample is reset to low, so RUN is
+entered no earlier than two cycles after reset ends.
+
+seq_fe_win_en falling aborts an open window with cause HALT and rejects a
+window in its tail guard, both in the front end after its tx_en delay. Once
+the framer has stopped, only a window whose tail guard had already ended can
+still be accepted, and its solve runs in the drain.
+
+3.2 Idle condition
+------------------
+
+A cycle of DRAIN is idle when all of the following are low in that cycle:
+fe_seq_busy, qual_seq_busy, corr_seq_busy, qual_verdict.valid, solver_busy,
+solver_seq_solve_start, solver_seq_job_start, solver_result.valid,
+ctrl_seq_busy and ctrl_seq_jac_pending. The verdict, start and result pulses
+count as activity because a unit may raise its busy output one cycle after the
+pulse. Four consecutive idle cycles are required, so a handover gap of up to
+three cycles between two units does not end the drain early.
+
+3.3 Hold bound
+--------------
+
+Let t0 be the first cycle of a hold request made in RUN (the first cycle with
+tx_en low, or the first cycle with cfg.freeze high). HOLD is reached no later
+than cycle t0 + tx_delay + 768, with tx_delay the value of cfg.tx_delay in
+cycle t0. A write to cfg.tx_delay during the drain voids the bound for that
+drain. At the largest tx_delay of 63 this is 831 cycles (10.4 us). Table
+3 gives the terms of the bound.
+
+.. list-table:: Table 3. Hold bound
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Term
+     - Cycles
+   * - Request sampled, DRAIN entered, framer enable low
+     - 2
+   * - Front end, qualifier and correlation engine idle, last verdict issued
+     - tx_delay + 32
+   * - One window solve
+     - 400
+   * - One controller update
+     - 64
+   * - One Jacobian job
+     - 200
+   * - K write by the controller
+     - 64
+   * - Idle confirmation and state update
+     - 6
+   * - Total
+     - tx_delay + 768
+
+guard_off does not enter the bound, because the halt ends a tail guard at once.
+The bound rests on the following conditions on the other units, counted from
+the DRAIN entry cycle D. They hold for every build with a minimum window of
+1,024 pairs, because windows then close at least 769 cycles apart at the
+verdict, which is longer than one solve, its update, one job and the K write.
+
+* fe_seq_busy, qual_seq_busy, corr_seq_busy and qual_verdict.valid are low
+  from D + tx_delay + 32 on.
+* At most one window solve is running at D or starts after D, and it starts
+  no later than D + tx_delay + 32. An accept verdict that waits for the solver
+  (solver_busy high before the start) also ends by then.
+* At most one Jacobian job starts after D, and it starts within 464 cycles of
+  the last solve start.
+* solver_busy and solver_result.valid are high only within 400 cycles of a
+  solve start or 200 cycles of a job start, counting the start cycle as the
+  first, or while an accept verdict waits for its solve.
+* ctrl_seq_busy and ctrl_seq_jac_pending are high only within 464 cycles of a
+  solve start or 264 cycles of a job start.
+
+Under these conditions the last active cycle is at most D + tx_delay + 758,
+and HOLD is entered five cycles later, no later than t0 + tx_delay + 765, so
+Table 3 keeps three cycles of margin. A reduced build with a minimum window of 16 pairs can have a second accepted
+window waiting behind a running solve, so the bound does not apply there and
+its checker does not test it.
+
+3.4 Resuming
+------------
+
+RUN needs tx_en high in the previous cycle and cfg.freeze low. The framer opens
+its first window once the delayed tx_en has been high for guard_on slots, so a
+burst that starts during the drain loses nothing that could have been used.
+
+4. Element modes
+================
+
+Each element has one mode, which the controller reads on seq_ctrl_mode. Table
+4 lists the modes.
+
+.. list-table:: Table 4. Element modes
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Mode
+     - Code
+     - Meaning
+   * - DISABLED
+     - 0
+     - No adaptation, codes stay on the DAC
+   * - SKEW
+     - 1
+     - Skew search for the element (later step)
+   * - IDENTIFY
+     - 2
+     - Jacobian identification
+   * - ADAPT
+     - 3
+     - NLMS updates at the adapt step
+   * - TRACK
+     - 4
+     - NLMS updates at the track step with hysteresis
+   * - PARKED
+     - 5
+     - Stopped at the last-good codes after repeated trips (later step)
+
+Each element also keeps two flags. ident_wait is set when the element must
+start an identification, and ident_active while one runs in the controller.
+
+Table 5 gives the transitions, in priority order for one element. An event
+seen in cycle t changes the mode in cycle t + 1, and a command pulse in the
+same row is high in cycle t + 1.
+
+.. list-table:: Table 5. Mode transitions
+   :header-rows: 1
+   :widths: 6 34 20 40
+
+   * - Order
+     - Event in cycle t
+     - New mode
+     - Commands and flags
+   * - 1
+     - cfg.enable[e] low, mode not DISABLED
+     - DISABLED
+     - seq_ctrl_abandon if ident_active and no ident_done, flags cleared
+   * - 2
+     - cfg.enable[e] rises (low in t - 1) in DISABLED, checks pass
+     - IDENTIFY
+     - seq_ctrl_enable, ident_wait set
+   * - 3
+     - ctrl_seq_ident_done in IDENTIFY
+     - ADAPT
+     - Flags cleared
+   * - 4
+     - ctrl_seq_rollback in ADAPT or TRACK
+     - IDENTIFY
+     - ident_wait set
+   * - 5
+     - ctrl_seq_converge in ADAPT
+     - TRACK
+     -
+   * - 6
+     - cfg.freeze high with ident_active
+     - unchanged
+     - seq_ctrl_abandon, ident_active cleared, ident_wait set
+   * - 7
+     - ident_wait in IDENTIFY, cfg.freeze low
+     - unchanged
+     - seq_ctrl_ident_start, ident_wait cleared, ident_active set
+
+ctrl_seq_ident_fail changes no mode. The controller retries after its
+hold-off and the identification stays active. ctrl_seq_converge outside ADAPT,
+ctrl_seq_rollback outside ADAPT and TRACK, and ctrl_seq_ident_done outside
+IDENTIFY are ignored. The sequencer, not the controller, starts the
+identification that follows a rollback.
+
+With cfg.skew_en low an accepted enable goes straight to IDENTIFY. The skew
+search is not built in this release, so cfg.skew_en is ignored and SKEW is
+never entered.
+
+5. Freeze
+=========
+
+cfg.freeze requests HOLD like TX-off, and it also stops identification. An
+element with ident_active gets seq_ctrl_abandon one cycle after the freeze is
+seen. The controller then commits the centre code as a restoring load and
+cancels an outstanding Jacobian job. The element stays in IDENTIFY with
+ident_wait set, and seq_ctrl_ident_start follows in the cycle after the freeze
+ends. No identification starts while the engine is frozen. An element that
+enters IDENTIFY during a freeze (by enable or rollback) waits in the same way.
+
+6. Enable and disable
+=====================
+
+An enable is a rising edge of cfg.enable[e] while the element is DISABLED. It
+is accepted when both axes meet the following conditions, with
+delta = 2^cfg.delta_log2.
+
+* cfg.code_min <= cfg.start[e] <= cfg.code_max
+* cfg.code_max - cfg.code_min >= 2 * delta, computed without wrap
+
+An accepted enable pulses seq_ctrl_enable[e] and enters IDENTIFY, and
+seq_ctrl_ident_start[e] follows one cycle later unless the engine is frozen.
+A refused enable leaves the element DISABLED and sets seq_enable_refused[e],
+which stays high until cfg.enable[e] is cleared. A refused element is checked
+again only at the next rising edge of its enable bit. An enable bit that is
+already set when reset ends counts as a rising edge. An enable is accepted in
+any global state.
+
+Clearing cfg.enable[e] disables the element in the next cycle. A running
+identification is abandoned as under a freeze, so the centre code becomes a
+restoring load. The DAC keeps its code, and only restoring loads are granted
+to a disabled element.
+
+7. Load grants
+==============
+
+A load opportunity occurs in cycle t in either of two cases:
+
+* tx_en is low in cycle t and in the cfg.load_guard cycles before it,
+* load_strobe and cfg.boundary_load_en are high in cycle t.
+
+seq_ctrl_grant[e] is high in cycle t + 1 when cycle t is an opportunity,
+ctrl_seq_load_pending[e] is high in cycle t, seq_ctrl_grant[e] is low in cycle
+t, and the element may load. An element may load when
+ctrl_seq_restore_pending[e] is high, or when cfg.freeze is low and the element
+is neither DISABLED nor PARKED. Every element that meets the rule is granted
+in the same cycle.
+
+A grant is never issued in two consecutive cycles to one element, because
+ctrl_seq_load_pending falls only in the cycle after the grant. Within one
+TX-off gap an element can be granted again when the controller commits a new
+code. The counter of TX-off cycles saturates at 255, so a load_guard of 255
+needs 256 low cycles.
+
+8. Observation and window enable
+================================
+
+seq_fe_win_en equals the RUN state. seq_fe_elem and seq_ctrl_obs_elem equal
+obs_sel, which is 0 in this release. obs_skew takes cfg.skew_start of the
+observed element one cycle after it is written, and seq_fe_blank_start is high
+in the cycle obs_skew or obs_sel changes. seq_ctrl_obs_settled is high from
+the second cycle after reset ends, because the switch never moves in this
+release.
+
+9. Status
+=========
+
+Table 6 lists the fields of seq_status.
+
+.. list-table:: Table 6. seq_status fields
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - run_state
+     - Global state (RUN_HOLD, RUN_DRAIN, RUN_RUN)
+   * - obs_elem
+     - Observed element, equal to obs_sel
+   * - obs_settled
+     - Equal to seq_ctrl_obs_settled
+   * - hold_entry
+     - High in the first cycle of HOLD
+   * - switched
+     - High in the cycle obs_sel changes, never in this release
+
+10. Meeting requests
+====================
+
+This section gives the outcome wherever two requests meet.
+
+* A grant and a commit in the same cycle. The grant loads the code committed
+  before that cycle. The new commit leaves a load pending, and it is granted
+  at the next opportunity cycle, which in a TX-off gap is two cycles later.
+* A result and a hold request in the same cycle. The result is applied, and
+  DRAIN waits for its update and any Jacobian job it requests.
+* A solve or job start in the fourth idle cycle. The start is activity, so the
+  drain continues.
+* Freeze before an identification has started (ident_wait). No abandon is
+  sent and the start waits for the end of the freeze.
+* Freeze during a measurement, during the hold-off after a rejected Jacobian,
+  during the Jacobian job, or after K is written while the centre waits for
+  its load. The element gets seq_ctrl_abandon, the centre becomes a restoring
+  load, and the identification restarts after the freeze.
+* Freeze or disable in the cycle of ctrl_seq_ident_done. The identification
+  is complete and no abandon is sent. With a freeze the element enters
+  ADAPT, with a disable it enters DISABLED.
+* ctrl_seq_ident_done in the cycle an abandon is output. The controller
+  ignores the abandon, having already left identification, and the sequencer
+  enters ADAPT.
+* Rollback during a freeze or in the same cycle as a freeze. The element
+  enters IDENTIFY with ident_wait set, and the restoring load of the
+  last-good codes is granted during the freeze.
+* Rollback and disable in the same cycle. The element is DISABLED and the
+  restoring load of the last-good codes is still granted.
+* Enable while a window is open. The enable takes effect at once. The
+  controller drops the element's results until the start codes have loaded
+  and drops windows that opened before that load.
+* Enable while frozen. The enable is accepted and the element waits in
+  IDENTIFY. The start-code load is not a restoring load, so it waits for the
+  end of the freeze.
+* tx_en toggling during the drain. The drain continues to HOLD and the bound
+  still counts from the first request. RUN follows HOLD in the next cycle if
+  tx_en is then high and no freeze is set.
+* A load opportunity from tx_en and a load_strobe in the same cycle. One
+  grant is issued.
+* A grant in the last cycle before tx_en rises. The grant is issued in the
+  first cycle of the burst, and the controller changes the DAC code one cycle
+  later. The settle blank of that load and guard_on keep the change out of
+  every window, and the baseband must allow for a code change up to two
+  cycles into a burst.
+
+11. Later steps
+===============
+
+The following behaviour is specified and not built in this release.
+
+* SKEW. An accepted enable with cfg.skew_en high enters SKEW, and the element
+  moves to IDENTIFY when its skew search ends.
+* PARKED. The controller parks an element after trip_limit trips without a
+  save. The element then stays PARKED until its enable bit is cleared, and it
+  is granted restoring loads only.
+* Round robin in DPD-4. The sequencer dwells on one element for
+  cfg.dwell_results accepted results and ends the dwell early when that
+  element waits for a load or after cfg.dwell_windows closed or aborted
+  windows. Each new alarm earns its element one priority pick, lowest index
+  first. A switch drains as for HOLD, then obs_sel and obs_skew change, the
+  settle blank runs, seq_ctrl_obs_settled rises and windows resume with the
+  new tag.
+
+12. Verification
+================
+
+The bound checker nsd_sequencer_sva is bound into the core. It asserts the
+global transitions of Table 2, that nothing of the engine is active in HOLD,
+the hold bound of section 3.3 and the conditions on the other units listed
+there, the grant rule of section 7 in both directions, the enable checks of
+section 6, the mode transitions of Table 5 and the cause of every abandon. In
+a reduced build the hold bound and its conditions are not checked, for the
+reason given in section 3.3.
+
+The proof of the hold bound (make formal) runs the sequencer alone with one
+element. The busy inputs, the verdict and result pulses and the solve and job
+start pulses are free, under the conditions of section 3.3 with small
+latencies in place of the full ones. Table 7 gives the parameters of the run.
+
+.. list-table:: Table 7. Hold proof parameters
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Term
+     - Cycles
+   * - Front end, qualifier and correlation engine (tx_delay + 32)
+     - 5
+   * - Window solve (400)
+     - 8
+   * - Controller update and K write (64)
+     - 4
+   * - Jacobian job (200)
+     - 6
+   * - Bound from the first cycle of the request
+     - 35
+
+PDR proves that HOLD is reached within the bound from any reachable state, and
+a cover run reaches HOLD after a drain with one solve and one Jacobian job.

@@ -1,0 +1,15 @@
+# Hold bound of the sequencer at small latencies
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang nsd_pkg.sv nsd_sequencer.sv nsd_hold_harness.sv --top nsd_hold_harness
+prep -top nsd_hold_harness
+
+[files]
+../../rtl/nsd_pkg.sv
+../../rtl/nsd_sequencer.sv
+nsd_hold_harness.sv
