@@ -13,7 +13,7 @@ JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator formal mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test formal mutants synth clean
 
 all: lint elab test
 
@@ -58,6 +58,39 @@ elab: | $(BUILD)
 test: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --list dv/tests/tests.list --known dv/tests/known_failures.list \
 	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/test
+
+# -----------------------------------------------------------------------------
+# Proofs, outside the per-landing run
+# -----------------------------------------------------------------------------
+SBY_FILES := $(wildcard formal/*/*.sby)
+
+formal: | $(BUILD)
+	mkdir -p $(BUILD)/formal
+	@test -n "$(SBY_FILES)" || { echo "no proofs found"; exit 1; }
+	@for f in $(SBY_FILES); do \
+	  echo "sby $$f"; \
+	  ( cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$f .sby) $$(basename $$f) ) \
+	    > $(BUILD)/formal_$$(basename $$f .sby).log 2>&1 \
+	    || { tail -20 $(BUILD)/formal_$$(basename $$f .sby).log; echo "FAILED $$f"; exit 1; }; \
+	done
+
+# -----------------------------------------------------------------------------
+# Mutants of the units whose own tests pass
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?= frontend,qualifier,correlation
+
+mutants: | $(BUILD)
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
+
+# -----------------------------------------------------------------------------
+# Synthesis at the slow corner
+# -----------------------------------------------------------------------------
+synth: | $(BUILD)
+	@for b in $(BUILDS); do \
+	  mkdir -p $(BUILD)/synth/$$b; \
+	  $(call SYN_RUN,nsd_$$b,rtl/nsd_$$b.f,$(BUILD)/synth/$$b) > $(BUILD)/synth/$$b/run.log 2>&1 \
+	    || { tail -20 $(BUILD)/synth/$$b/run.log; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
