@@ -6,16 +6,316 @@
 module nsd_corr
   import nsd_pkg::*;
 (
-  input  logic        clk,
-  input  logic        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  sample_bus_t fe_bus,
+    // Rail hits and aborts are the qualifier's, the engine needs only the pairs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sample_bus_t fe_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output corr_close_t corr_close,
-  output logic        corr_snap_valid,
-  output snapshot_t   corr_snap,
-  input  logic        solver_corr_release,
-  output logic        corr_seq_busy
+    output corr_close_t corr_close,
+    output logic        corr_snap_valid,
+    output snapshot_t   corr_snap,
+    input  logic        solver_corr_release,
+    output logic        corr_seq_busy
 );
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int CUBE_W = ADC_W + POW_W + 1;
+  localparam int PHI_SHIFT = 13;
+  localparam int XY_W = 2 * ADC_W;
+  localparam int C1_W = XY_W + 1;
+  localparam int XPHI_W = ADC_W + PHI_W;
+  localparam int B_W = XPHI_W + 1;
+  localparam int C_W = 2 * PHI_W;
+  localparam int STAGES = 5;
+
+  typedef struct packed {
+    logic [ACC_W-1:0]        a;
+    logic signed [ACC_W-1:0] b_re;
+    logic signed [ACC_W-1:0] b_im;
+    logic [ACC_W-1:0]        c;
+    logic signed [ACC_W-1:0] c1_re;
+    logic signed [ACC_W-1:0] c1_im;
+    logic signed [ACC_W-1:0] c2_re;
+    logic signed [ACC_W-1:0] c2_im;
+    logic [ACC_W-1:0]        py;
+  } sums_t;
+
+  localparam logic signed [ACC_W-1:0] ACC_ZERO = '0;
+
+  localparam logic signed [CUBE_W-1:0] PHI_HALF = CUBE_W'(1) <<< (PHI_SHIFT - 1);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  logic                      valid_s       [STAGES];
+  logic                      first_s       [STAGES];
+  logic                      last_s        [STAGES];
+  logic                      clip_s        [STAGES];
+  win_tag_t                  tag_s         [STAGES];
+
+  cplx_sample_t              x_s1;
+  cplx_sample_t              y_s1;
+  logic         [ POW_W-1:0] x_pow_s1;
+  logic         [ POW_W-1:0] y_pow_s1;
+
+  cplx_sample_t              x_s2;
+  cplx_sample_t              y_s2;
+  logic         [ POW_W-1:0] x_pow_s2;
+  logic         [ POW_W-1:0] y_pow_s2;
+  logic signed  [CUBE_W-1:0] cube_re_s2;
+  logic signed  [CUBE_W-1:0] cube_im_s2;
+  logic signed  [  XY_W-1:0] xy_rr_s2;
+  logic signed  [  XY_W-1:0] xy_ii_s2;
+  logic signed  [  XY_W-1:0] xy_ri_s2;
+  logic signed  [  XY_W-1:0] xy_ir_s2;
+
+  cplx_sample_t              x_s3;
+  cplx_sample_t              y_s3;
+  logic         [ POW_W-1:0] x_pow_s3;
+  logic         [ POW_W-1:0] y_pow_s3;
+  logic signed  [ PHI_W-1:0] phi_re_s3;
+  logic signed  [ PHI_W-1:0] phi_im_s3;
+  logic signed  [  C1_W-1:0] c1_re_s3;
+  logic signed  [  C1_W-1:0] c1_im_s3;
+
+  logic         [ POW_W-1:0] x_pow_s4;
+  logic         [ POW_W-1:0] y_pow_s4;
+  logic signed  [  C1_W-1:0] c1_re_s4;
+  logic signed  [  C1_W-1:0] c1_im_s4;
+  logic signed  [XPHI_W-1:0] xphi_rr_s4;
+  logic signed  [XPHI_W-1:0] xphi_ii_s4;
+  logic signed  [XPHI_W-1:0] xphi_ri_s4;
+  logic signed  [XPHI_W-1:0] xphi_ir_s4;
+  logic signed  [   C_W-1:0] phi_sq_re_s4;
+  logic signed  [   C_W-1:0] phi_sq_im_s4;
+  logic signed  [XPHI_W-1:0] phiy_rr_s4;
+  logic signed  [XPHI_W-1:0] phiy_ii_s4;
+  logic signed  [XPHI_W-1:0] phiy_ri_s4;
+  logic signed  [XPHI_W-1:0] phiy_ir_s4;
+
+  logic         [ POW_W-1:0] a_term_s5;
+  logic         [ POW_W-1:0] py_term_s5;
+  logic signed  [  C1_W-1:0] c1_re_term_s5;
+  logic signed  [  C1_W-1:0] c1_im_term_s5;
+  logic signed  [   B_W-1:0] b_re_term_s5;
+  logic signed  [   B_W-1:0] b_im_term_s5;
+  logic         [   C_W-1:0] c_term_s5;
+  logic signed  [   B_W-1:0] c2_re_term_s5;
+  logic signed  [   B_W-1:0] c2_im_term_s5;
+
+  sums_t                     sums;
+  sums_t                     sums_next;
+  logic                      close_s5;
+  logic                      overrun_s5;
+  logic                      close_busy;
+
+  // ---------------------------------------------------------------------------
+  // Pair flags
+  // ---------------------------------------------------------------------------
+  // A clipped pair travels with zero terms, so it still loads the sums when it
+  // is the first pair of a window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        valid_s[stage] <= 1'b0;
+        first_s[stage] <= 1'b0;
+        last_s[stage]  <= 1'b0;
+        clip_s[stage]  <= 1'b0;
+        tag_s[stage]   <= '0;
+      end
+    end else begin
+      valid_s[0] <= fe_bus.pair;
+      if (fe_bus.pair) begin
+        first_s[0] <= fe_bus.first;
+        last_s[0]  <= fe_bus.last;
+        clip_s[0]  <= fe_bus.clip;
+        tag_s[0]   <= fe_bus.tag;
+      end
+      for (int stage = 1; stage < STAGES; stage++) begin
+        valid_s[stage] <= valid_s[stage-1];
+        if (valid_s[stage-1]) begin
+          first_s[stage] <= first_s[stage-1];
+          last_s[stage]  <= last_s[stage-1];
+          clip_s[stage]  <= clip_s[stage-1];
+          tag_s[stage]   <= tag_s[stage-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: input register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (fe_bus.pair) begin
+      x_s1     <= fe_bus.x;
+      y_s1     <= fe_bus.y;
+      x_pow_s1 <= fe_bus.x_pow;
+      y_pow_s1 <= fe_bus.y_pow;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: x |x|^2 and the c1 products
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (valid_s[0]) begin
+      x_s2       <= x_s1;
+      y_s2       <= y_s1;
+      x_pow_s2   <= x_pow_s1;
+      y_pow_s2   <= y_pow_s1;
+      cube_re_s2 <= CUBE_W'(x_s1.re) * CUBE_W'($signed({1'b0, x_pow_s1}));
+      cube_im_s2 <= CUBE_W'(x_s1.im) * CUBE_W'($signed({1'b0, x_pow_s1}));
+      xy_rr_s2   <= x_s1.re * y_s1.re;
+      xy_ii_s2   <= x_s1.im * y_s1.im;
+      xy_ri_s2   <= x_s1.re * y_s1.im;
+      xy_ir_s2   <= x_s1.im * y_s1.re;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: phi and the c1 term
+  // ---------------------------------------------------------------------------
+  // Every 10-bit x gives phi within [-32768, 32641], so the rounded value is
+  // taken without saturation.
+  always_ff @(posedge clk) begin
+    if (valid_s[1]) begin
+      x_s3      <= x_s2;
+      y_s3      <= y_s2;
+      x_pow_s3  <= x_pow_s2;
+      y_pow_s3  <= y_pow_s2;
+      phi_re_s3 <= PHI_W'((cube_re_s2 + PHI_HALF) >>> PHI_SHIFT);
+      phi_im_s3 <= PHI_W'((cube_im_s2 + PHI_HALF) >>> PHI_SHIFT);
+      c1_re_s3  <= C1_W'(xy_rr_s2) + C1_W'(xy_ii_s2);
+      c1_im_s3  <= C1_W'(xy_ri_s2) - C1_W'(xy_ir_s2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: products with phi
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (valid_s[2]) begin
+      x_pow_s4     <= x_pow_s3;
+      y_pow_s4     <= y_pow_s3;
+      c1_re_s4     <= c1_re_s3;
+      c1_im_s4     <= c1_im_s3;
+      xphi_rr_s4   <= XPHI_W'(x_s3.re) * XPHI_W'(phi_re_s3);
+      xphi_ii_s4   <= XPHI_W'(x_s3.im) * XPHI_W'(phi_im_s3);
+      xphi_ri_s4   <= XPHI_W'(x_s3.re) * XPHI_W'(phi_im_s3);
+      xphi_ir_s4   <= XPHI_W'(x_s3.im) * XPHI_W'(phi_re_s3);
+      phi_sq_re_s4 <= phi_re_s3 * phi_re_s3;
+      phi_sq_im_s4 <= phi_im_s3 * phi_im_s3;
+      phiy_rr_s4   <= XPHI_W'(phi_re_s3) * XPHI_W'(y_s3.re);
+      phiy_ii_s4   <= XPHI_W'(phi_im_s3) * XPHI_W'(y_s3.im);
+      phiy_ri_s4   <= XPHI_W'(phi_re_s3) * XPHI_W'(y_s3.im);
+      phiy_ir_s4   <= XPHI_W'(phi_im_s3) * XPHI_W'(y_s3.re);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: per-pair terms
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (valid_s[3]) begin
+      if (clip_s[3]) begin
+        a_term_s5     <= '0;
+        py_term_s5    <= '0;
+        c1_re_term_s5 <= '0;
+        c1_im_term_s5 <= '0;
+        b_re_term_s5  <= '0;
+        b_im_term_s5  <= '0;
+        c_term_s5     <= '0;
+        c2_re_term_s5 <= '0;
+        c2_im_term_s5 <= '0;
+      end else begin
+        a_term_s5     <= x_pow_s4;
+        py_term_s5    <= y_pow_s4;
+        c1_re_term_s5 <= c1_re_s4;
+        c1_im_term_s5 <= c1_im_s4;
+        b_re_term_s5  <= B_W'(xphi_rr_s4) + B_W'(xphi_ii_s4);
+        b_im_term_s5  <= B_W'(xphi_ri_s4) - B_W'(xphi_ir_s4);
+        c_term_s5     <= $unsigned(phi_sq_re_s4 + phi_sq_im_s4);
+        c2_re_term_s5 <= B_W'(phiy_rr_s4) + B_W'(phiy_ii_s4);
+        c2_im_term_s5 <= B_W'(phiy_ri_s4) - B_W'(phiy_ir_s4);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: accumulators
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    sums_next.a     = (first_s[4] ? '0 : sums.a) + ACC_W'(a_term_s5);
+    sums_next.b_re  = (first_s[4] ? ACC_ZERO : sums.b_re) + ACC_W'(b_re_term_s5);
+    sums_next.b_im  = (first_s[4] ? ACC_ZERO : sums.b_im) + ACC_W'(b_im_term_s5);
+    sums_next.c     = (first_s[4] ? '0 : sums.c) + ACC_W'(c_term_s5);
+    sums_next.c1_re = (first_s[4] ? ACC_ZERO : sums.c1_re) + ACC_W'(c1_re_term_s5);
+    sums_next.c1_im = (first_s[4] ? ACC_ZERO : sums.c1_im) + ACC_W'(c1_im_term_s5);
+    sums_next.c2_re = (first_s[4] ? ACC_ZERO : sums.c2_re) + ACC_W'(c2_re_term_s5);
+    sums_next.c2_im = (first_s[4] ? ACC_ZERO : sums.c2_im) + ACC_W'(c2_im_term_s5);
+    sums_next.py    = (first_s[4] ? '0 : sums.py) + ACC_W'(py_term_s5);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s[4]) begin
+      sums <= sums_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot and close report
+  // ---------------------------------------------------------------------------
+  // A release in the close cycle frees the old snapshot in time for the new
+  // one, so only a snapshot still held without release makes an overrun.
+  assign close_s5   = valid_s[4] && last_s[4];
+  assign overrun_s5 = corr_snap_valid && !solver_corr_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_close      <= '0;
+      corr_snap_valid <= 1'b0;
+      corr_snap       <= '0;
+    end else begin
+      corr_close.valid <= close_s5;
+      if (close_s5) begin
+        corr_close.overrun <= overrun_s5;
+        corr_close.tag     <= tag_s[4];
+      end
+
+      if (close_s5 && !overrun_s5) begin
+        corr_snap_valid <= 1'b1;
+        corr_snap.tag   <= tag_s[4];
+        corr_snap.a     <= sums_next.a;
+        corr_snap.b_re  <= sums_next.b_re;
+        corr_snap.b_im  <= sums_next.b_im;
+        corr_snap.c     <= sums_next.c;
+        corr_snap.c1_re <= sums_next.c1_re;
+        corr_snap.c1_im <= sums_next.c1_im;
+        corr_snap.c2_re <= sums_next.c2_re;
+        corr_snap.c2_im <= sums_next.c2_im;
+        corr_snap.py    <= sums_next.py;
+      end else if (solver_corr_release) begin
+        corr_snap_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    close_busy = 1'b0;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      close_busy = close_busy || (valid_s[stage] && last_s[stage]);
+    end
+  end
+
+  assign corr_seq_busy = corr_snap_valid || close_busy;
 
 endmodule

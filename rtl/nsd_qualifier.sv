@@ -6,20 +6,567 @@
 module nsd_qualifier
   import nsd_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  cfg_t                  cfg,
+    input logic clk,
+    input logic rst_n,
+    // Every unit takes the whole configuration and reads only its own fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  sample_bus_t           fe_bus,
-  input  tail_event_t           fe_tail,
-  input  corr_close_t           corr_close,
+    // The qualifier reads the powers of the pair, not its samples.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sample_bus_t fe_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Inputs are matched to windows by order, and the bound assertions check
+    // their tags.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tail_event_t fe_tail,
+    input corr_close_t corr_close,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic [HIST_BIN_W-1:0] regs_qual_hist_addr,
-  output logic [COUNT_W-1:0]    qual_regs_hist_data,
+    input  logic [HIST_BIN_W-1:0] regs_qual_hist_addr,
+    output logic [COUNT_W-1:0]    qual_regs_hist_data,
 
-  output verdict_t              qual_verdict,
-  output qual_stats_t           qual_stats,
-  output logic                  qual_seq_busy
+    output verdict_t    qual_verdict,
+    output qual_stats_t qual_stats,
+    output logic        qual_seq_busy
 );
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int SEG_LOG2 = 3;
+  localparam int INDEX_W = LOG2N_MAX;
+  localparam int SEG_MASK_W = LOG2N_MAX - SEG_LOG2;
+  localparam int SUM_W = POW_W + LOG2N_MAX;
+  localparam int SEG_W = POW_W + LOG2N_MAX - SEG_LOG2;
+  localparam int SHIFT_W = 5;
+  localparam int PAPR_W = 8;
+  localparam int PAPR_FRAC = 3;
+  localparam int PAPR_PEAK_W = POW_W + LOG2N_MAX + PAPR_FRAC;
+  localparam int PAPR_SUM_W = PAPR_W + SUM_W;
+  localparam int PAPR_CMP_W = PAPR_SUM_W;
+  localparam int CLIP_FRAC_W = 16;
+  localparam int CLIP_SCALE_W = COUNT_W + CLIP_FRAC_W - LOG2N_MIN_SMALL;
+  localparam int TOL_W = 8;
+  localparam int END_STAGES = 6;
+
+  localparam logic [HIST_BIN_W-1:0] BIN_TOP = HIST_BIN_W'(HIST_BINS - 1);
+  localparam logic [INDEX_W-1:0] INDEX_ONE = 1;
+  localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEG_LOG2);
+  localparam logic [LOG2N_W-1:0] PAPR_LOG2N = LOG2N_W'(PAPR_FRAC);
+  localparam logic [LOG2N_W-1:0] CLIP_LOG2N = LOG2N_W'(CLIP_FRAC_W);
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SHIFT_W-1:0]     hist_shift;
+    logic [HIST_BIN_W-1:0]  occ_bin;
+    logic [COUNT_W-1:0]     occ_min;
+    logic [POW_W-1:0]       pwr_min;
+    logic [POW_W-1:0]       pwr_max;
+    logic [PAPR_W-1:0]      papr_min;
+    logic [PAPR_W-1:0]      papr_max;
+    logic [CLIP_FRAC_W-1:0] clip_frac;
+    logic [TOL_W-1:0]       gain_tol;
+    logic [POW_W-1:0]       gap_floor;
+  } limits_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     closed;
+    cause_e   abort_cause;
+    win_tag_t tag;
+  } win_end_t;
+
+  typedef struct packed {
+    logic [POW_W-1:0]       pwr_min;
+    logic [POW_W-1:0]       pwr_max;
+    logic [PAPR_W-1:0]      papr_min;
+    logic [PAPR_W-1:0]      papr_max;
+    logic [CLIP_FRAC_W-1:0] clip_frac;
+    logic [COUNT_W-1:0]     occ_min;
+  } close_limits_t;
+
+  typedef struct packed {
+    logic [SUM_W-1:0]              sum_x;
+    logic [SUM_W-1:0]              sum_y;
+    logic [POW_W-1:0]              peak_x;
+    logic [RAILS-1:0][COUNT_W-1:0] clip_rail;
+    logic [COUNT_W-1:0]            clip_pair;
+    logic [COUNT_W-1:0]            occ_count;
+  } window_sums_t;
+
+  typedef struct packed {
+    logic        valid;
+    win_tag_t    tag;
+    cause_mask_t mask;
+  } pending_t;
+
+  typedef struct packed {
+    logic valid;
+    logic ok;
+    logic halt;
+  } tail_flags_t;
+
+  typedef struct packed {
+    logic valid;
+    logic overrun;
+  } corr_flags_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  limits_t                          limits;
+  limits_t                          limits_now;
+  close_limits_t                    close_limits;
+
+  logic          [     INDEX_W-1:0] pair_index;
+  logic          [     INDEX_W-1:0] index_now;
+  logic          [  SEG_MASK_W-1:0] seg_mask_now;
+  logic          [  SEG_MASK_W-1:0] seg_offset_now;
+  logic          [       POW_W-1:0] x_pow_scaled;
+
+  logic                             pair_q1;
+  logic                             first_q1;
+  logic                             last_q1;
+  logic                             clip_q1;
+  logic          [       RAILS-1:0] rail_hit_q1;
+  logic                             seg_start_q1;
+  logic                             seg_end_q1;
+  logic                             seg_zero_q1;
+  win_tag_t                         tag_q1;
+  logic          [       POW_W-1:0] x_pow_q1;
+  logic          [       POW_W-1:0] y_pow_q1;
+  logic          [  HIST_BIN_W-1:0] bin_q1;
+  win_end_t                         end_q1;
+
+  window_sums_t                     sums;
+  window_sums_t                     sums_next;
+  logic          [       POW_W-1:0] x_pow_used;
+  logic          [       POW_W-1:0] y_pow_used;
+  logic          [       SEG_W-1:0] seg_x;
+  logic          [       SEG_W-1:0] seg_y;
+  logic          [       SEG_W-1:0] seg_x_next;
+  logic          [       SEG_W-1:0] seg_y_next;
+
+  logic                             close_valid_q2;
+  window_sums_t                     close_sums;
+  win_tag_t                         close_tag;
+  logic                             seg_valid_q2;
+  logic                             seg_zero_q2;
+  logic                             seg_last_q2;
+  logic          [       SEG_W-1:0] seg_x_q2;
+  logic          [       SEG_W-1:0] seg_y_q2;
+  logic          [     LOG2N_W-1:0] seg_log2n_q2;
+  logic          [       POW_W-1:0] seg_gap_floor_q2;
+  logic          [       TOL_W-1:0] seg_gain_tol_q2;
+  win_end_t                         end_pipe           [END_STAGES];
+
+  logic                             eval_valid_q3;
+  logic          [       POW_W-1:0] pwr_x_q3;
+  logic          [       POW_W-1:0] pwr_y_q3;
+  logic          [ PAPR_PEAK_W-1:0] papr_peak_q3;
+  logic          [  PAPR_SUM_W-1:0] papr_floor_q3;
+  logic          [  PAPR_SUM_W-1:0] papr_ceiling_q3;
+  logic          [CLIP_SCALE_W-1:0] clip_scaled_q3;
+  logic                             occ_fail_q3;
+  logic          [       POW_W-1:0] pwr_min_q3;
+  logic          [       POW_W-1:0] pwr_max_q3;
+  logic          [ CLIP_FRAC_W-1:0] clip_frac_q3;
+
+  logic                             fail_power_low_q4;
+  logic                             fail_power_high_q4;
+  logic                             fail_papr_low_q4;
+  logic                             fail_papr_high_q4;
+  logic                             fail_clip_q4;
+  logic                             fail_occ_q4;
+
+  logic                             seg_win_valid;
+  logic                             seg_win_gap;
+  logic                             seg_win_gain_step;
+  logic signed   [             7:0] seg_win_gain_dev;
+
+  tail_flags_t                      tail_in;
+  corr_flags_t                      corr_in;
+  tail_flags_t                      tail_held;
+  corr_flags_t                      corr_held;
+  pending_t                         pending;
+  win_end_t                         end_join;
+  logic                             tail_ok_now;
+  logic                             tail_halt_now;
+  logic                             corr_overrun_now;
+  logic                             tail_avail;
+  logic                             corr_avail;
+  cause_mask_t                      stats_mask;
+  cause_mask_t                      input_mask;
+  logic                             join_valid;
+  logic                             join_closed;
+  win_tag_t                         join_tag;
+  cause_mask_t                      join_mask;
+  cause_mask_t                      verdict_mask;
+  logic                             join_ready;
+  logic                             verdict_fire;
+  logic                             inputs_take;
+  cause_e                           verdict_cause;
+  logic                             end_busy;
+
+  // ---------------------------------------------------------------------------
+  // Window limits, sampled with the first pair
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    limits_now.hist_shift = cfg.hist_shift;
+    limits_now.occ_bin    = cfg.occ_bin;
+    limits_now.occ_min    = cfg.occ_min;
+    limits_now.pwr_min    = cfg.pwr_min;
+    limits_now.pwr_max    = cfg.pwr_max;
+    limits_now.papr_min   = cfg.papr_min;
+    limits_now.papr_max   = cfg.papr_max;
+    limits_now.clip_frac  = cfg.clip_frac;
+    limits_now.gain_tol   = cfg.gain_tol;
+    limits_now.gap_floor  = cfg.gap_floor;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limits <= '0;
+    end else if (fe_bus.pair && fe_bus.first) begin
+      limits <= limits_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: pair position and histogram bin
+  // ---------------------------------------------------------------------------
+  assign index_now = fe_bus.first ? '0 : pair_index + INDEX_ONE;
+  assign seg_mask_now = SEG_MASK_W'((INDEX_ONE << (fe_bus.tag.log2n - SEG_LOG2N)) - INDEX_ONE);
+  assign seg_offset_now = SEG_MASK_W'(index_now) & seg_mask_now;
+  assign x_pow_scaled = fe_bus.x_pow >> (fe_bus.first ? limits_now.hist_shift : limits.hist_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_index <= '0;
+      pair_q1    <= 1'b0;
+      first_q1   <= 1'b0;
+      last_q1    <= 1'b0;
+      end_q1     <= '0;
+    end else begin
+      if (fe_bus.pair) begin
+        pair_index <= index_now;
+      end
+      pair_q1      <= fe_bus.pair;
+      first_q1     <= fe_bus.pair && fe_bus.first;
+      last_q1      <= fe_bus.pair && fe_bus.last;
+      end_q1.valid <= (fe_bus.pair && fe_bus.last) || fe_bus.abort;
+      if ((fe_bus.pair && fe_bus.last) || fe_bus.abort) begin
+        end_q1.closed      <= fe_bus.pair;
+        end_q1.abort_cause <= fe_bus.abort_cause;
+        end_q1.tag         <= fe_bus.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_bus.pair) begin
+      clip_q1      <= fe_bus.clip;
+      rail_hit_q1  <= fe_bus.rail_hit;
+      seg_start_q1 <= seg_offset_now == '0;
+      seg_end_q1   <= seg_offset_now == seg_mask_now;
+      seg_zero_q1  <= (index_now <= INDEX_W'(seg_mask_now));
+      tag_q1       <= fe_bus.tag;
+      x_pow_q1     <= fe_bus.x_pow;
+      y_pow_q1     <= fe_bus.y_pow;
+      bin_q1       <= (x_pow_scaled > POW_W'(BIN_TOP)) ? BIN_TOP : HIST_BIN_W'(x_pow_scaled);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: window sums
+  // ---------------------------------------------------------------------------
+  // Clipped pairs count toward N but add nothing, and the first pair loads.
+  assign x_pow_used = clip_q1 ? '0 : x_pow_q1;
+  assign y_pow_used = clip_q1 ? '0 : y_pow_q1;
+
+  always_comb begin
+    sums_next.sum_x = (first_q1 ? '0 : sums.sum_x) + SUM_W'(x_pow_used);
+    sums_next.sum_y = (first_q1 ? '0 : sums.sum_y) + SUM_W'(y_pow_used);
+    sums_next.peak_x = (first_q1 || (x_pow_used > sums.peak_x)) ? x_pow_used : sums.peak_x;
+    sums_next.clip_pair = (first_q1 ? '0 : sums.clip_pair) + COUNT_W'(clip_q1);
+    sums_next.occ_count = (first_q1 ? '0 : sums.occ_count)
+                        + COUNT_W'(!clip_q1 && (bin_q1 >= limits.occ_bin));
+    for (int rail = 0; rail < RAILS; rail++) begin
+      sums_next.clip_rail[rail] = (first_q1 ? '0 : sums.clip_rail[rail])
+                                + COUNT_W'(rail_hit_q1[rail]);
+    end
+
+    seg_x_next = (seg_start_q1 ? '0 : seg_x) + SEG_W'(x_pow_used);
+    seg_y_next = (seg_start_q1 ? '0 : seg_y) + SEG_W'(y_pow_used);
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_q1) begin
+      sums  <= sums_next;
+      seg_x <= seg_x_next;
+      seg_y <= seg_y_next;
+    end
+  end
+
+  // Closed window and finished segment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q2 <= 1'b0;
+      seg_valid_q2   <= 1'b0;
+    end else begin
+      close_valid_q2 <= pair_q1 && last_q1;
+      seg_valid_q2   <= pair_q1 && seg_end_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_q1 && last_q1) begin
+      close_sums             <= sums_next;
+      close_tag              <= tag_q1;
+      close_limits.pwr_min   <= limits.pwr_min;
+      close_limits.pwr_max   <= limits.pwr_max;
+      close_limits.papr_min  <= limits.papr_min;
+      close_limits.papr_max  <= limits.papr_max;
+      close_limits.clip_frac <= limits.clip_frac;
+      close_limits.occ_min   <= limits.occ_min;
+    end
+    if (pair_q1 && seg_end_q1) begin
+      seg_zero_q2      <= seg_zero_q1;
+      seg_last_q2      <= last_q1;
+      seg_x_q2         <= seg_x_next;
+      seg_y_q2         <= seg_y_next;
+      seg_log2n_q2     <= tag_q1.log2n;
+      seg_gap_floor_q2 <= limits.gap_floor;
+      seg_gain_tol_q2  <= limits.gain_tol;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Histogram
+  // ---------------------------------------------------------------------------
+  nsd_qual_hist u_hist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hist_pair (pair_q1),
+      .hist_first(first_q1),
+      .hist_last (last_q1),
+      .hist_count(!clip_q1),
+      .hist_bin  (bin_q1),
+      .hist_hold (cfg.tlm_hold),
+      .read_addr (regs_qual_hist_addr),
+      .read_data (qual_regs_hist_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Segment tests
+  // ---------------------------------------------------------------------------
+  nsd_qual_segment #(
+      .SEG_W(SEG_W)
+  ) u_segment (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seg_valid    (seg_valid_q2),
+      .seg_first    (seg_zero_q2),
+      .seg_last     (seg_last_q2),
+      .seg_sum_x    (seg_x_q2),
+      .seg_sum_y    (seg_y_q2),
+      .seg_log2n    (seg_log2n_q2),
+      .seg_gap_floor(seg_gap_floor_q2),
+      .seg_gain_tol (seg_gain_tol_q2),
+      .win_valid    (seg_win_valid),
+      .win_gap      (seg_win_gap),
+      .win_gain_step(seg_win_gain_step),
+      .win_gain_dev (seg_win_gain_dev)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: means and limit products
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid_q3 <= 1'b0;
+    end else begin
+      eval_valid_q3 <= close_valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_valid_q2) begin
+      pwr_x_q3        <= POW_W'(close_sums.sum_x >> close_tag.log2n);
+      pwr_y_q3        <= POW_W'(close_sums.sum_y >> close_tag.log2n);
+      papr_peak_q3    <= PAPR_PEAK_W'(close_sums.peak_x) << (close_tag.log2n + PAPR_LOG2N);
+      papr_floor_q3   <= PAPR_SUM_W'(close_limits.papr_min) * PAPR_SUM_W'(close_sums.sum_x);
+      papr_ceiling_q3 <= PAPR_SUM_W'(close_limits.papr_max) * PAPR_SUM_W'(close_sums.sum_x);
+      clip_scaled_q3  <= CLIP_SCALE_W'(close_sums.clip_pair) << (CLIP_LOG2N - close_tag.log2n);
+      occ_fail_q3     <= close_sums.occ_count < close_limits.occ_min;
+      pwr_min_q3      <= close_limits.pwr_min;
+      pwr_max_q3      <= close_limits.pwr_max;
+      clip_frac_q3    <= close_limits.clip_frac;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: limit compares
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (eval_valid_q3) begin
+      fail_power_low_q4  <= pwr_x_q3 < pwr_min_q3;
+      fail_power_high_q4 <= pwr_x_q3 > pwr_max_q3;
+      fail_papr_low_q4   <= PAPR_CMP_W'(papr_peak_q3) < papr_floor_q3;
+      fail_papr_high_q4  <= PAPR_CMP_W'(papr_peak_q3) > papr_ceiling_q3;
+      fail_clip_q4       <= clip_scaled_q3 > CLIP_SCALE_W'(clip_frac_q3);
+      fail_occ_q4        <= occ_fail_q3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window end delay line
+  // ---------------------------------------------------------------------------
+  // The delay matches the segment pipeline, so a window end reaches the join
+  // in the cycle its segment result is valid.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < END_STAGES; stage++) begin
+        end_pipe[stage] <= '0;
+      end
+    end else begin
+      end_pipe[0] <= end_q1;
+      for (int stage = 1; stage < END_STAGES; stage++) begin
+        end_pipe[stage] <= end_pipe[stage-1];
+      end
+    end
+  end
+
+  assign end_join         = end_pipe[END_STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Verdict join
+  // ---------------------------------------------------------------------------
+  // Tail events and close reports can arrive before their window end reaches
+  // the join, so each is held in a one-entry buffer and also bypassed.
+  assign tail_in          = '{valid: fe_tail.valid, ok: fe_tail.ok, halt: fe_tail.halt};
+  assign corr_in          = '{valid: corr_close.valid, overrun: corr_close.overrun};
+  assign tail_avail       = tail_held.valid || tail_in.valid;
+  assign corr_avail       = corr_held.valid || corr_in.valid;
+  assign tail_ok_now      = tail_held.valid ? tail_held.ok : tail_in.ok;
+  assign tail_halt_now    = tail_held.valid ? tail_held.halt : tail_in.halt;
+  assign corr_overrun_now = corr_held.valid ? corr_held.overrun : corr_in.overrun;
+
+  always_comb begin
+    stats_mask                   = '0;
+    stats_mask[CAUSE_GAP]        = seg_win_gap;
+    stats_mask[CAUSE_GAIN_STEP]  = seg_win_gain_step;
+    stats_mask[CAUSE_CLIP]       = fail_clip_q4;
+    stats_mask[CAUSE_POWER_LOW]  = fail_power_low_q4;
+    stats_mask[CAUSE_POWER_HIGH] = fail_power_high_q4;
+    stats_mask[CAUSE_PAPR_LOW]   = fail_papr_low_q4;
+    stats_mask[CAUSE_PAPR_HIGH]  = fail_papr_high_q4;
+    stats_mask[CAUSE_OCCUPANCY]  = fail_occ_q4;
+
+    input_mask                   = '0;
+    input_mask[CAUSE_HALT]       = tail_halt_now;
+    input_mask[CAUSE_TAIL]       = !tail_ok_now && !tail_halt_now;
+    input_mask[CAUSE_OVERRUN]    = corr_overrun_now;
+  end
+
+  always_comb begin
+    if (pending.valid) begin
+      join_valid  = 1'b1;
+      join_closed = 1'b1;
+      join_tag    = pending.tag;
+      join_mask   = pending.mask;
+    end else begin
+      join_valid  = end_join.valid;
+      join_closed = end_join.closed;
+      join_tag    = end_join.tag;
+      join_mask   = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
+    end
+
+    join_ready   = !join_closed || (tail_avail && corr_avail);
+    verdict_fire = join_valid && join_ready;
+    inputs_take  = verdict_fire && join_closed;
+    verdict_mask = join_mask | (join_closed ? input_mask : '0);
+  end
+
+  // Lowest set bit wins, following the order of cause_e
+  always_comb begin
+    verdict_cause = CAUSE_NONE;
+    for (int cause = CAUSES - 1; cause > 0; cause--) begin
+      if (verdict_mask[cause]) begin
+        verdict_cause = cause_e'(cause);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending      <= '0;
+      tail_held    <= '0;
+      corr_held    <= '0;
+      qual_verdict <= '0;
+    end else begin
+      if (pending.valid) begin
+        pending.valid <= !verdict_fire;
+      end else if (end_join.valid && end_join.closed && !join_ready) begin
+        pending.valid <= 1'b1;
+        pending.tag   <= end_join.tag;
+        pending.mask  <= stats_mask;
+      end
+
+      if (inputs_take && tail_held.valid) begin
+        tail_held <= tail_in;
+      end else if (!inputs_take && tail_in.valid) begin
+        tail_held <= tail_in;
+      end
+
+      if (inputs_take && corr_held.valid) begin
+        corr_held <= corr_in;
+      end else if (!inputs_take && corr_in.valid) begin
+        corr_held <= corr_in;
+      end
+
+      qual_verdict.valid <= verdict_fire;
+      if (verdict_fire) begin
+        qual_verdict.accept     <= verdict_mask == '0;
+        qual_verdict.cause      <= verdict_cause;
+        qual_verdict.cause_mask <= verdict_mask;
+        qual_verdict.tag        <= join_tag;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics of the closed window
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qual_stats <= '0;
+    end else if (seg_win_valid) begin
+      qual_stats.tag          <= close_tag;
+      qual_stats.pwr_x        <= pwr_x_q3;
+      qual_stats.pwr_y        <= pwr_y_q3;
+      qual_stats.peak_x       <= close_sums.peak_x;
+      qual_stats.clip_rail    <= close_sums.clip_rail;
+      qual_stats.clip_pair    <= close_sums.clip_pair;
+      qual_stats.occ_count    <= close_sums.occ_count;
+      qual_stats.gain_dev_max <= seg_win_gain_dev;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    end_busy = end_q1.valid;
+    for (int stage = 0; stage < END_STAGES; stage++) begin
+      end_busy = end_busy || end_pipe[stage].valid;
+    end
+  end
+
+  assign qual_seq_busy = end_busy || pending.valid;
 
 endmodule

@@ -1,0 +1,224 @@
+.. =============================================================================
+.. correlation.rst
+.. Correlation engine specification
+.. =============================================================================
+
+##################################
+Correlation Engine Specification
+##################################
+
+1. Description
+==============
+
+The correlation engine (nsd_corr) forms the cubic regressor phi = x|x|^2 for
+every pair of a window and accumulates the Gram terms, the cross terms and the
+observation power that the solver needs for the least-squares fit
+y = g1 x + g3 phi. It takes one pair every cycle from the front-end bus and
+never stalls. At the close of a window the nine sums are moved into a
+snapshot register, which is held until the solver releases it.
+
+Each multiply sits in its own pipeline stage, and the only 48-bit adds are the
+accumulator updates in the last stage. The unit has no configuration
+registers. The window length, the element and the sequence number travel with
+the pairs in the window tag.
+
+2. Ports
+========
+
+Table 1 lists the ports of nsd_corr.
+
+.. list-table:: Table 1. Ports
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk
+     - in
+     - 1
+     - Clock, one pair slot per cycle
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - fe_bus
+     - in
+     - sample_bus_t
+     - Pairs and window flags from the front end
+   * - corr_close
+     - out
+     - corr_close_t
+     - One-cycle close report with the overrun flag and window tag
+   * - corr_snap_valid
+     - out
+     - 1
+     - A snapshot is held
+   * - corr_snap
+     - out
+     - snapshot_t
+     - Held window sums and tag
+   * - solver_corr_release
+     - in
+     - 1
+     - One-cycle pulse that frees the held snapshot
+   * - corr_seq_busy
+     - out
+     - 1
+     - A close is in the pipeline or a snapshot is held
+
+3. Regressor
+============
+
+The front end delivers x and y as 10-bit two's complement words after DC
+removal, and |x|^2 as a 20-bit unsigned word (fe_bus.x_pow). The regressor is
+
+    phi = floor((x * |x|^2 + 2^12) / 2^13)
+
+per component, which is rounding to nearest with ties toward plus infinity.
+The product x * |x|^2 is a 30-bit signed word. Because |x| is at most
+512 sqrt(2), every component of phi lies in [-32768, 32641] and fits 16 bits
+without saturation, so the rounded value is taken as it is. The extreme
+-32768 occurs only for x = -512 - 512j.
+
+4. Products and accumulators
+============================
+
+Per pair, the engine forms the terms of Table 2. conj() is the complex
+conjugate, and the subscripts r and i denote the real and imaginary parts.
+
+.. list-table:: Table 2. Per-pair terms
+   :header-rows: 1
+   :widths: 12 44 16 28
+
+   * - Sum
+     - Term per pair
+     - Term width
+     - Products
+   * - A
+     - x_pow
+     - 20 unsigned
+     - from the front end
+   * - B
+     - conj(x) phi = (x_r phi_r + x_i phi_i) + j (x_r phi_i - x_i phi_r)
+     - 27 signed each
+     - four 10 x 16
+   * - C
+     - phi_r^2 + phi_i^2
+     - 32 unsigned
+     - two 16 x 16
+   * - c1
+     - conj(x) y = (x_r y_r + x_i y_i) + j (x_r y_i - x_i y_r)
+     - 21 signed each
+     - four 10 x 10
+   * - c2
+     - conj(phi) y = (phi_r y_r + phi_i y_i) + j (phi_r y_i - phi_i y_r)
+     - 27 signed each
+     - four 16 x 10
+   * - Py
+     - y_pow
+     - 20 unsigned
+     - from the front end
+
+Every sum is a 48-bit register. A, C and Py are unsigned, and the real and
+imaginary parts of B, c1 and c2 are two's complement. The terms are exact, so
+the sums are exact. With at most 2^16 pairs per window the magnitudes stay
+below the bounds of Table 3, and no sum can overflow.
+
+.. list-table:: Table 3. Accumulator bounds
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Sum
+     - Bound
+     - Registers
+   * - A, Py
+     - 2^35
+     - a, py
+   * - c1
+     - 2^35
+     - c1_re, c1_im
+   * - B, c2
+     - 2^41
+     - b_re, b_im, c2_re, c2_im
+   * - C
+     - 2^47
+     - c
+
+A pair flagged as clipped (fe_bus.clip) contributes zero to every sum but
+still counts toward N. The first pair of a window (fe_bus.first) loads its
+term into each accumulator instead of adding it, so back-to-back windows need
+no clear cycle. A clipped first pair loads zero. Pairs of a window that aborts
+are accumulated and then abandoned, because the next first pair overwrites
+the sums.
+
+5. Pipeline
+===========
+
+A pair on fe_bus in cycle t passes the stages of Table 4. Each stage ends in
+a register, and the stage is named after the cycle in which its register
+output is valid.
+
+.. list-table:: Table 4. Pipeline stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Operation
+   * - t + 1
+     - Input register of x, y, x_pow, y_pow, the pair flags and the tag
+   * - t + 2
+     - Multiply x_r x_pow and x_i x_pow, and the four c1 products
+   * - t + 3
+     - Round to phi, and add the c1 products into the c1 term
+   * - t + 4
+     - Multiply the four B, two C and four c2 products
+   * - t + 5
+     - Add the products into the B, C and c2 terms
+   * - t + 6
+     - Accumulate, capture the snapshot and report the close
+
+6. Snapshot and close
+=====================
+
+The pair with fe_bus.last in cycle t closes the window. In cycle t + 6,
+corr_close.valid is asserted for one cycle with the tag of that window, and
+the sums including the last pair are captured in corr_snap, unless the close
+is an overrun. corr_snap.tag holds the tag of the captured window.
+
+The snapshot is held, with corr_snap_valid asserted, until solver_corr_release
+is asserted. A release is ignored while no snapshot is held. The solver
+releases the snapshot after it has taken the sums for an accepted window, and
+also when the window of the held snapshot is rejected. The solver releases
+only the snapshot whose sequence number matches the verdict. This matters for
+an overrun, because the overrun window's reject verdict has a sequence number
+that differs from the held one.
+
+A close is an overrun when corr_snap_valid is asserted and
+solver_corr_release is not asserted in cycle t + 5. The held snapshot is then
+kept unchanged, and corr_close is asserted in cycle t + 6 with overrun set and
+the tag of the dropped window. The qualifier turns this report into the
+overrun reject of that window, so the window still has exactly one outcome.
+A release in cycle t + 5 frees the old snapshot in time, and the new one is
+captured in cycle t + 6 with corr_snap_valid staying asserted.
+
+Windows shorter than the solver latency can only occur in the reduced build
+(N = 16). In the product builds the shortest window (1,024 pairs) is longer
+than the solver's latency, so an overrun cannot occur there.
+
+7. Busy
+=======
+
+corr_seq_busy is asserted while a snapshot is held and while the last pair of
+a window is in the stages of cycles t + 1 to t + 5. The sequencer uses it
+when it drains the engine before an element switch or HOLD.
+
+8. Reset
+========
+
+rst_n clears corr_snap_valid, corr_close and the pipeline valid flags, and
+clears corr_snap to zero. An open window is lost, and the front end, which is
+in the same reset domain, starts a new one after reset. The accumulators and
+the product registers are not reset. They are loaded by the first pair of
+every window before they are read.

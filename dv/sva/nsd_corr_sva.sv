@@ -1,0 +1,122 @@
+// =============================================================================
+// nsd_corr_sva.sv
+// Bound assertions of the correlation engine
+// =============================================================================
+
+module nsd_corr_sva
+  import nsd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input sample_bus_t fe_bus,
+
+    input corr_close_t corr_close,
+    input logic        corr_snap_valid,
+    input snapshot_t   corr_snap,
+    input logic        solver_corr_release,
+    input logic        corr_seq_busy,
+
+    input logic                        cube_valid,
+    input logic signed [ADC_W+POW_W:0] cube_re,
+    input logic signed [ADC_W+POW_W:0] cube_im
+);
+
+  localparam int CLOSE_DELAY = 6;
+  localparam int CUBE_W = ADC_W + POW_W + 1;
+  localparam int PHI_SHIFT = 13;
+
+  localparam logic signed [CUBE_W-1:0] PHI_HALF = CUBE_W'(1) <<< (PHI_SHIFT - 1);
+  localparam logic signed [CUBE_W-1:0] PHI_LIMIT_HIGH = CUBE_W'(32767);
+  localparam logic signed [CUBE_W-1:0] PHI_LIMIT_LOW = -CUBE_W'(32768);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic                     bus_close;
+  logic                     snap_held;
+  logic                     snap_capture;
+  logic signed [CUBE_W-1:0] phi_re_full;
+  logic signed [CUBE_W-1:0] phi_im_full;
+
+  assign bus_close    = fe_bus.pair && fe_bus.last;
+  assign snap_held    = corr_snap_valid && !solver_corr_release;
+  assign snap_capture = corr_close.valid && !corr_close.overrun;
+
+  assign phi_re_full = (cube_re + PHI_HALF) >>> PHI_SHIFT;
+  assign phi_im_full = (cube_im + PHI_HALF) >>> PHI_SHIFT;
+
+  // ---------------------------------------------------------------------------
+  // Close report
+  // ---------------------------------------------------------------------------
+  property close_report_p;
+    win_tag_t tag;
+    (bus_close,
+    tag = fe_bus.tag
+    ) |-> ##CLOSE_DELAY corr_close.valid && corr_close.tag == tag;
+  endproperty
+
+  assert property (close_report_p);
+
+  assert property (corr_close.valid |-> $past(bus_close, CLOSE_DELAY));
+
+  assert property (corr_close.valid |-> corr_close.overrun == $past(snap_held));
+
+  // ---------------------------------------------------------------------------
+  // Snapshot hold and release
+  // ---------------------------------------------------------------------------
+  assert property (snap_capture |-> corr_snap_valid && corr_snap.tag == corr_close.tag);
+
+  assert property (corr_close.valid && corr_close.overrun |-> corr_snap_valid && $stable(
+      corr_snap
+  ));
+
+  assert property (!snap_capture |-> $stable(corr_snap));
+
+  assert property (snap_held |=> corr_snap_valid);
+
+  assert property (solver_corr_release |=> corr_snap_valid == snap_capture);
+
+  assert property ($rose(corr_snap_valid) |-> snap_capture);
+
+  assert property (corr_snap_valid |-> corr_seq_busy);
+
+  // ---------------------------------------------------------------------------
+  // Regressor range
+  // ---------------------------------------------------------------------------
+  // phi is taken without saturation, which holds for every 10-bit x.
+  assert property (cube_valid |-> phi_re_full <= PHI_LIMIT_HIGH && phi_re_full >= PHI_LIMIT_LOW);
+  assert property (cube_valid |-> phi_im_full <= PHI_LIMIT_HIGH && phi_im_full >= PHI_LIMIT_LOW);
+
+  // ---------------------------------------------------------------------------
+  // Known outputs
+  // ---------------------------------------------------------------------------
+  assert property (!$isunknown(corr_close.valid));
+  assert property (!$isunknown(corr_snap_valid));
+  assert property (!$isunknown(corr_seq_busy));
+  assert property (corr_snap_valid |-> !$isunknown(corr_snap));
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cover property (corr_close.valid && corr_close.overrun);
+  cover property (corr_close.valid && solver_corr_release);
+  cover property (fe_bus.pair && fe_bus.first && fe_bus.clip);
+
+endmodule
+
+bind nsd_corr nsd_corr_sva u_corr_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .fe_bus             (fe_bus),
+    .corr_close         (corr_close),
+    .corr_snap_valid    (corr_snap_valid),
+    .corr_snap          (corr_snap),
+    .solver_corr_release(solver_corr_release),
+    .corr_seq_busy      (corr_seq_busy),
+    .cube_valid         (valid_s[1]),
+    .cube_re            (cube_re_s2),
+    .cube_im            (cube_im_s2)
+);
