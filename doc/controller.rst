@@ -17,15 +17,20 @@ identification state and the step schedule. Identification measures J by
 perturbing the codes and has the solver invert it. In ADAPT and TRACK every
 usable result moves an 8.12 accumulator toward the code-domain error
 e = -K r3 with an NLMS step, and the committed code follows the accumulator
-with hysteresis, a step limit and bounds.
+with hysteresis, a step limit and bounds. In TRACK the bank saves the codes
+and the metric of a converged element as last good. A watchdog compares every
+update with a reference metric and, when r3 grows, restores the last-good
+codes and has the element identified again or parked.
 
 The DAC output stage sits outside the banks. It holds the DAC registers, the
 load pulses, the load counts and the load sequence numbers of every element,
 because one load grant can update every element at once.
 
 The update arithmetic (products, e and the accumulator) is a separate module,
-nsd_coef_update, so that proofs can leave it free. The step limit, the bounds
-and the residual clamp are applied in nsd_coef_ctrl.
+nsd_coef_update, so that proofs can leave it free. The step limit, the bounds,
+the residual clamp and the watchdog thresholds are applied in nsd_ctrl_move,
+the save and trip decisions are made in nsd_ctrl_watchdog, and the Jacobian
+job slot is nsd_ctrl_job. The DAC output stage is nsd_ctrl_dac.
 
 Fixed-point values below are integers. A code-domain value x stands for
 x * 2^-12 codes, r3 for r3 * 2^-20 full-scale units, and J for J * 2^-24
@@ -77,10 +82,6 @@ Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
      - in
      - E each
      - One-cycle commands per element (section 8)
-   * - seq_ctrl_run
-     - in
-     - 1
-     - Engine in RUN
    * - seq_ctrl_grant
      - in
      - E
@@ -96,7 +97,11 @@ Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
    * - ctrl_seq_rollback
      - out
      - E
-     - Watchdog trip, held low in this release
+     - One-cycle pulse, watchdog trip with rollback (section 11)
+   * - ctrl_seq_park
+     - out
+     - E
+     - One-cycle pulse, watchdog trip that parks the element (section 11)
    * - ctrl_seq_load_pending, ctrl_seq_restore_pending
      - out
      - E each
@@ -191,7 +196,8 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - good_run
      - 8
      - 0
-     - Consecutive updates within the good threshold
+     - Consecutive good updates, toward TRACK entry in ADAPT and toward a
+       save in TRACK
    * - adapt_ref, adapt_ref_valid
      - 32, 1
      - 0
@@ -203,16 +209,29 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - alarm
      - 1
      - 0
-     - Set by a rejected Jacobian, cleared by enable and identification done
+     - Set by a rejected Jacobian or a watchdog trip, cleared by enable and
+       identification done
    * - good_i, good_q, good_metric
      - 8, 8, 32
      - 128, 128, 0
      - Last-good codes and metric. Enable loads the start codes and a zero
-       metric. Reserved for the watchdog.
-   * - watchdog state
-     - reserved
+       metric.
+   * - wd_armed
+     - 1
      - 0
-     - Not built in this release
+     - The TRACK test of the watchdog is armed
+   * - wd_run
+     - 8
+     - 0
+     - Consecutive updates above the watchdog threshold
+   * - adapt_count
+     - 8
+     - 0
+     - ADAPT updates since the identification start
+   * - trip_count
+     - 4
+     - 0
+     - Watchdog trips since the last save or enable
 
 The output stage holds, per element, the fields of Table 3.
 
@@ -371,8 +390,9 @@ update uses its own metric as the reference. held_i and held_q report the
 held test of the last update. In ADAPT, good_run counts updates in which both
 axes are good and returns to zero at any other update. When it reaches
 cfg.track_count (zero acts as one) ctrl_seq_converge pulses for the element and
-good_run returns to zero. The sequencer then moves the element to TRACK. In
-TRACK good_run stays at zero in this release.
+good_run returns to zero, unless the watchdog trips at that update (section
+11.2). The sequencer then moves the element to TRACK. In TRACK good_run
+counts toward a save (section 11.1).
 
 6. Identification
 =================
@@ -428,7 +448,8 @@ code of the next point as it starts.
 
 seq_ctrl_ident_start takes the centre from the committed code moved inside
 [code_min + delta, code_max - delta] on each axis, zeroes the residuals, the
-sums, ident_count and adapt_ref_valid, and enters PLUS_I. A start during a
+sums, ident_count, adapt_ref_valid, wd_armed, wd_run and adapt_count, and
+enters PLUS_I. A restart after the hold-off does the same. A start during a
 running identification restarts it around the stored centre.
 
 6.2 Measurement
@@ -490,20 +511,20 @@ restore clear. A grant to an element with nothing pending does nothing. A
 commit in the grant cycle lands after the load and leaves a new load pending.
 
 ctrl_seq_load_pending[e] is the pending condition of section 3, and
-ctrl_seq_restore_pending[e] is that condition with restore set. restore is
-set by an abandon and cleared by a load or by any other commit. An element in
-CENTRE whose centre loads pulses ctrl_seq_ident_done in the cycle after the
-load.
+ctrl_seq_restore_pending[e] is that condition with restore set. restore is set
+by an abandon and by a watchdog trip, and cleared by a load or by any other
+commit. An element in CENTRE whose centre loads pulses ctrl_seq_ident_done in
+the cycle after the load.
 
 8. Commands
 ===========
 
 seq_ctrl_enable[e] loads the committed codes and the last-good codes from the
-start codes, zeroes the residuals and the errors, clears the identification,
-schedule and status fields of Table 2, and sets force_load, so a load is
-pending. The sequencer checks the bounds and delta before it issues the
-enable. An update for the element still in flight when it is enabled, or when
-it starts or abandons an identification, is discarded.
+start codes, zeroes the residuals, the errors and good_metric, clears the
+identification, schedule, status and watchdog fields of Table 2, and sets
+force_load, so a load is pending. The sequencer checks the bounds and delta
+before it issues the enable. An update for the element still in flight when it
+is enabled, or when it starts or abandons an identification, is discarded.
 
 Table 5 gives the priority of the commands when they meet in one cycle for one
 element.
@@ -548,9 +569,9 @@ there is one, otherwise the lowest element with a pulse.
    * - converge
      - As ctrl_seq_converge
    * - rollback
-     - Held low in this release
+     - A watchdog trip, with rollback or parking
    * - alarm
-     - A rejected Jacobian
+     - A rejected Jacobian or a watchdog trip
    * - load
      - Some element loaded, in the cycle of its dac_load
 
@@ -572,8 +593,9 @@ value is visible in the cycle given.
    * - Sums, counts, J column and next point of an identification result,
        ctrl_event.stale
      - R + 2
-   * - Codes, residuals, e and schedule of an update, ctrl_event.update,
-       ctrl_seq_converge
+   * - Codes, residuals, e and schedule of an update, last good and
+       watchdog fields, ctrl_event.update, ctrl_seq_converge,
+       ctrl_seq_rollback, ctrl_seq_park
      - R + 16
    * - ctrl_seq_ident_done after the centre loads
      - one cycle after dac_load
@@ -585,6 +607,132 @@ row while results keep the spacing of section 4.
 11. Last good and watchdog
 ==========================
 
-The last-good save, the watchdog, rollback and parking are not built in this
-release. Their bank fields are reserved, enable loads the last-good codes, and
-ctrl_seq_rollback is held low.
+11.1 Save
+---------
+
+The metric of section 5.1 is an unsigned 32-bit integer. With r3_re and r3_im
+the 24-bit integers of the result, one metric LSB stands for 2^-28 in units
+of full-scale r3 squared, and the value saturates at 2^32 - 1.
+
+With S = cfg.save_count not zero, good_run counts consecutive TRACK updates in
+which both axes are good (section 5.4, including the held test) and returns
+to zero at any other TRACK update. When it reaches S at an update that does
+not trip, good_run returns to zero and the update saves last good:
+
+- good_i and good_q take the codes committed before the update, which are
+  the codes the window was measured at,
+- good_metric takes the metric of the update,
+- wd_armed is set and trip_count returns to zero.
+
+The rest of the update is applied as usual, so the committed codes can move
+away from the saved ones in the same update. S = 0 turns saving off. good_run
+then stays at zero in TRACK, last good keeps the start codes and the TRACK
+test of section 11.2 is never armed.
+
+11.2 Watchdog
+-------------
+
+Only updates are tested. A result that section 4 does not use for an update,
+for any reason, changes no field of this section. Each update is above the
+threshold or not, by the mode it was taken in (cycle R):
+
+- ADAPT: the metric exceeds the ADAPT threshold of section 5.4. The first
+  update after the identification start uses its own metric as the
+  reference, so it is never above.
+- TRACK with wd_armed set: the metric exceeds
+  max(cfg.wd_floor, min(2^32 - 1, good_metric * 2^wd_gain_log2)), with
+  good_metric as held before the update.
+- TRACK with wd_armed clear: never above.
+
+With W = cfg.wd_count, an update that is above increments wd_run, which
+saturates at 255, and any other update sets it to zero. The metric test fails
+at an update that is above and brings wd_run to W or more. W = 0 turns the
+metric test off and keeps wd_run at zero.
+
+Every ADAPT update increments adapt_count, which saturates at 255. With
+L = cfg.adapt_limit, the limit test fails at an ADAPT update that brings
+adapt_count to L or more, unless that update meets the TRACK entry condition
+of section 5.4. L = 0 turns the limit test off.
+
+The watchdog trips at an update where either test fails. A trip that comes
+from the metric test takes precedence over TRACK entry, so that update pulses
+no ctrl_seq_converge. A tripping update does not save.
+
+11.3 Trip
+---------
+
+A tripping update is applied as in section 5, except for the fields below.
+
+.. list-table:: Table 8. Fields after a trip
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - code_i, code_q
+     - good_i and good_q, exactly. The step limit and the bounds are not
+       applied, and last good always lies within the bounds.
+   * - res_i, res_q
+     - 0
+   * - good_run, wd_run, adapt_count
+     - 0
+   * - wd_armed
+     - 0
+   * - trip_count
+     - Incremented, saturating at 15
+   * - alarm
+     - Set
+   * - good_i, good_q, good_metric
+     - Unchanged
+
+err_i, err_q, held_i, held_q, mu_log2, halve_count and adapt_ref take their
+update values. The change is marked as a restoring load, so it is granted
+while the engine is frozen or the element is disabled or parked.
+ctrl_event.rollback and ctrl_event.alarm pulse.
+
+With P = cfg.trip_limit, the trip parks the element when P is not zero and
+the incremented trip_count is P or more. A parking trip pulses
+ctrl_seq_park[e], and any other trip pulses ctrl_seq_rollback[e]. The two are
+never high together. After a rollback the sequencer returns the element to
+IDENTIFY, and its next seq_ctrl_ident_start takes the centre from the
+restored codes. A parked element takes no results until it is enabled again.
+
+An update that was in flight when its element was disabled is still applied
+(section 8), and it can trip. The sequencer then ignores the pulse, and the
+restoring load is still granted.
+
+12. Verification
+================
+
+The bound checker nsd_coef_ctrl_sva asserts the residual bounds of section
+5.2, the step limit and bounds of every update that does not trip, the bounds
+of the last-good codes, that a result other than RES_OK never reaches an
+update or an identification sum, that last good changes only at an enable or
+a save, that a trip restores the last-good codes with zero residuals as a
+restoring load, and the load rules of section 7.
+
+Two proofs (make formal) run the controller with the update arithmetic left
+free, so the error, the accumulator and the metric take any value in every
+cycle. The sequencer commands, the grants and the results are free inputs.
+Both run by k-induction for one and for four elements. Table 9 lists them.
+
+.. list-table:: Table 9. Controller proofs
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Proof
+     - Property
+     - Induction depth
+   * - steps
+     - Committed and last-good codes stay within the bounds, every update
+       that does not trip moves a code by at most step_max, and the residuals
+       stay within 0.5 + h. Assumes that bounds, step limit, delta, start
+       codes and hysteresis change only while no element is enabled, and
+       that an enable comes only with the checks of section 8 met.
+     - 6
+   * - rollback
+     - A trip leaves exactly the previous last-good codes committed, with
+       zero residuals, the alarm set and the pending load marked restoring,
+       and the next load of the element puts exactly those codes on the DAC
+       unless another commit came first. No assumptions.
+     - 4

@@ -24,7 +24,6 @@ module nsd_coef_ctrl
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
-    input logic                     seq_ctrl_run,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
     input logic  [      ELEM_W-1:0] seq_ctrl_obs_elem,
     input logic                     seq_ctrl_obs_settled,
@@ -33,6 +32,7 @@ module nsd_coef_ctrl
     output logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_fail,
     output logic [NUM_ELEMENTS-1:0] ctrl_seq_converge,
     output logic [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
+    output logic [NUM_ELEMENTS-1:0] ctrl_seq_park,
     output logic [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
     output logic [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
     output logic                    ctrl_seq_busy,
@@ -52,6 +52,7 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   localparam int SUM_W = 32;
   localparam int COUNTER_W = 8;
+  localparam int TRIP_W = 4;
   localparam int CODE_X_W = CODE_W + 2;
   localparam int SHIFT_W = 5;
   localparam int MU_LOG2_MAX = 6;
@@ -88,13 +89,11 @@ module nsd_coef_ctrl
     logic [CODE_W-1:0]       good_i;
     logic [CODE_W-1:0]       good_q;
     logic [METRIC_W-1:0]     good_metric;
+    logic                    wd_armed;
+    logic [COUNTER_W-1:0]    wd_run;
+    logic [COUNTER_W-1:0]    adapt_count;
+    logic [TRIP_W-1:0]       trip_count;
   } bank_t;
-
-  typedef enum logic [1:0] {
-    JOB_IDLE = 2'd0,
-    JOB_REQ  = 2'd1,
-    JOB_RUN  = 2'd2
-  } job_state_e;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -140,12 +139,6 @@ module nsd_coef_ctrl
     return (value > 3'(unsigned'(MU_LOG2_MAX))) ? 3'(unsigned'(MU_LOG2_MAX)) : value;
   endfunction
 
-  // Results are applied in RUN and in the drain alike, so the run flag has
-  // no use until the watchdog is built.
-  wire unused_run;
-
-  assign unused_run = seq_ctrl_run;
-
   // ---------------------------------------------------------------------------
   // Configuration terms
   // ---------------------------------------------------------------------------
@@ -159,7 +152,6 @@ module nsd_coef_ctrl
   logic signed [  SHIFT_W-1:0] jac_shift;
   logic        [          2:0] mu_adapt;
   logic        [          2:0] mu_track;
-  logic        [COUNTER_W-1:0] track_count;
 
   always_comb begin
     delta_log2    = (cfg.delta_log2 > 3'(unsigned'(DELTA_MAX))) ? 3'(unsigned'(DELTA_MAX))
@@ -174,7 +166,6 @@ module nsd_coef_ctrl
         $signed(SHIFT_W'(cfg.ident_avg_log2));
     mu_adapt = limit_mu(cfg.mu_adapt_log2);
     mu_track = limit_mu(cfg.mu_track_log2);
-    track_count = (cfg.track_count == '0) ? COUNTER_W'(1) : cfg.track_count;
   end
 
   // ---------------------------------------------------------------------------
@@ -441,22 +432,17 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   // Code move
   // ---------------------------------------------------------------------------
-  logic [  CODE_W-1:0] upd_code_i;
-  logic [  CODE_W-1:0] upd_code_q;
-  logic [METRIC_W-1:0] upd_ref;
-  logic                upd_ref_valid;
+  // The move stage and the watchdog read a few fields of the updating bank,
+  // and synthesis drops the rest of the multiplexer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_t upd_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    upd_code_i    = bank_q[0].code_i;
-    upd_code_q    = bank_q[0].code_q;
-    upd_ref       = bank_q[0].adapt_ref;
-    upd_ref_valid = bank_q[0].adapt_ref_valid;
+    upd_bank = bank_q[0];
     for (int e = 1; e < NUM_ELEMENTS; e++) begin
       if (upd_elem_q == ELEM_W'(unsigned'(e))) begin
-        upd_code_i    = bank_q[e].code_i;
-        upd_code_q    = bank_q[e].code_q;
-        upd_ref       = bank_q[e].adapt_ref;
-        upd_ref_valid = bank_q[e].adapt_ref_valid;
+        upd_bank = bank_q[e];
       end
     end
   end
@@ -472,142 +458,109 @@ module nsd_coef_ctrl
   logic                       held_i_m1;
   logic                       held_q_m1;
   logic                       good_m1;
+  logic                       above_m1;
 
   nsd_ctrl_move u_ctrl_move (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cfg                (cfg),
-      .upd_move_done      (upd_done),
-      .upd_move_err_i     (upd_err_i),
-      .upd_move_err_q     (upd_err_q),
-      .upd_move_acc_i     (upd_acc_i),
-      .upd_move_acc_q     (upd_acc_q),
-      .upd_move_metric    (upd_metric),
-      .bank_move_track    (upd_track_q),
-      .bank_move_code_i   (upd_code_i),
-      .bank_move_code_q   (upd_code_q),
-      .bank_move_ref      (upd_ref),
-      .bank_move_ref_valid(upd_ref_valid),
-      .move_bank_valid    (move_valid_m1),
-      .move_bank_code_i   (move_code_i),
-      .move_bank_code_q   (move_code_q),
-      .move_bank_res_i    (move_res_i),
-      .move_bank_res_q    (move_res_q),
-      .move_bank_err_i    (err_i_m1),
-      .move_bank_err_q    (err_q_m1),
-      .move_bank_metric   (metric_m1),
-      .move_bank_held_i   (held_i_m1),
-      .move_bank_held_q   (held_q_m1),
-      .move_bank_good     (good_m1)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .upd_move_done        (upd_done),
+      .upd_move_err_i       (upd_err_i),
+      .upd_move_err_q       (upd_err_q),
+      .upd_move_acc_i       (upd_acc_i),
+      .upd_move_acc_q       (upd_acc_q),
+      .upd_move_metric      (upd_metric),
+      .bank_move_track      (upd_track_q),
+      .bank_move_code_i     (upd_bank.code_i),
+      .bank_move_code_q     (upd_bank.code_q),
+      .bank_move_ref        (upd_bank.adapt_ref),
+      .bank_move_ref_valid  (upd_bank.adapt_ref_valid),
+      .bank_move_good_metric(upd_bank.good_metric),
+      .bank_move_armed      (upd_bank.wd_armed),
+      .move_bank_valid      (move_valid_m1),
+      .move_bank_code_i     (move_code_i),
+      .move_bank_code_q     (move_code_q),
+      .move_bank_res_i      (move_res_i),
+      .move_bank_res_q      (move_res_q),
+      .move_bank_err_i      (err_i_m1),
+      .move_bank_err_q      (err_q_m1),
+      .move_bank_metric     (metric_m1),
+      .move_bank_held_i     (held_i_m1),
+      .move_bank_held_q     (held_q_m1),
+      .move_bank_good       (good_m1),
+      .move_bank_above      (above_m1)
   );
 
   assign move_write = move_valid_m1 && !upd_kill_q;
 
   // ---------------------------------------------------------------------------
+  // Last good and watchdog
+  // ---------------------------------------------------------------------------
+  logic [COUNTER_W-1:0] wd_good_run;
+  logic [COUNTER_W-1:0] wd_run;
+  logic [COUNTER_W-1:0] wd_adapt_count;
+  logic [   TRIP_W-1:0] wd_trip_count;
+  logic                 wd_converge;
+  logic                 wd_save;
+  logic                 wd_trip_any;
+  logic                 wd_park;
+
+  nsd_ctrl_watchdog #(
+      .COUNTER_W(COUNTER_W),
+      .TRIP_W   (TRIP_W)
+  ) u_ctrl_watchdog (
+      .cfg                (cfg),
+      .move_wd_track      (upd_track_q),
+      .move_wd_good       (good_m1),
+      .move_wd_above      (above_m1),
+      .bank_wd_good_run   (upd_bank.good_run),
+      .bank_wd_run        (upd_bank.wd_run),
+      .bank_wd_adapt_count(upd_bank.adapt_count),
+      .bank_wd_trip_count (upd_bank.trip_count),
+      .wd_bank_good_run   (wd_good_run),
+      .wd_bank_run        (wd_run),
+      .wd_bank_adapt_count(wd_adapt_count),
+      .wd_bank_trip_count (wd_trip_count),
+      .wd_bank_converge   (wd_converge),
+      .wd_bank_save       (wd_save),
+      .wd_bank_trip       (wd_trip_any),
+      .wd_bank_park       (wd_park)
+  );
+
+  // ---------------------------------------------------------------------------
   // Jacobian job slot
   // ---------------------------------------------------------------------------
-  job_state_e                    job_state_q;
-  logic       [      ELEM_W-1:0] job_elem_q;
-  logic                          job_cancel_q;
-  jmat_t                         job_jac_q;
-  logic       [NUM_ELEMENTS-1:0] job_wanted;
-  logic       [      ELEM_W-1:0] job_pick;
-  logic                          job_result;
-  logic                          job_apply;
-  logic                          job_ok;
+  logic  [NUM_ELEMENTS-1:0] job_wanted;
+  jmat_t [NUM_ELEMENTS-1:0] job_jac;
+  logic  [NUM_ELEMENTS-1:0] job_apply;
+  logic                     job_ok;
 
-  jmat_t                         job_pick_jac;
-
-  always_comb begin
-    job_pick     = '0;
-    job_pick_jac = bank_q[0].jac;
-    for (int e = NUM_ELEMENTS - 1; e >= 0; e--) begin
-      job_wanted[e] = bank_q[e].ident_step == IDENT_JOB;
-      if (job_wanted[e]) begin
-        job_pick     = ELEM_W'(unsigned'(e));
-        job_pick_jac = bank_q[e].jac;
-      end
-    end
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_job
+    assign job_wanted[e] = bank_q[e].ident_step == IDENT_JOB;
+    assign job_jac[e]    = bank_q[e].jac;
   end
 
-  assign job_result = solver_result.valid && solver_result.jacobian && job_state_q == JOB_RUN;
+  logic jac_result;
+
+  assign jac_result = solver_result.valid && solver_result.jacobian;
   assign job_ok     = solver_result.status == RES_JAC_OK;
 
-  always_comb begin
-    job_apply = 1'b0;
-    for (int e = 0; e < NUM_ELEMENTS; e++) begin
-      if (job_elem_q == ELEM_W'(unsigned'(e)) && job_wanted[e]) begin
-        job_apply = job_result && !job_cancel_q
-                 && job_elem_q == seq_ctrl_obs_elem && seq_ctrl_obs_settled;
-      end
-    end
-  end
-
-  job_state_e              job_state_d;
-  logic       [ELEM_W-1:0] job_elem_d;
-  logic                    job_cancel_d;
-  logic                    job_start;
-
-  always_comb begin
-    job_state_d  = job_state_q;
-    job_elem_d   = job_elem_q;
-    job_cancel_d = job_cancel_q;
-    job_start    = 1'b0;
-
-    case (job_state_q)
-      JOB_IDLE: begin
-        if (|job_wanted) begin
-          job_state_d  = JOB_REQ;
-          job_elem_d   = job_pick;
-          job_cancel_d = 1'b0;
-          job_start    = 1'b1;
-        end
-      end
-      JOB_REQ: begin
-        if (solver_jac_ready) begin
-          job_state_d = JOB_RUN;
-        end
-      end
-      JOB_RUN: begin
-        if (job_result) begin
-          job_state_d = JOB_IDLE;
-        end
-      end
-      default: job_state_d = JOB_IDLE;
-    endcase
-
-    for (int e = 0; e < NUM_ELEMENTS; e++) begin
-      if (job_state_d != JOB_IDLE && job_elem_d == ELEM_W'(unsigned'(e)) && elem_kill[e]) begin
-        job_cancel_d = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_state_q  <= JOB_IDLE;
-      job_elem_q   <= '0;
-      job_cancel_q <= 1'b0;
-    end else begin
-      job_state_q  <= job_state_d;
-      job_elem_q   <= job_elem_d;
-      job_cancel_q <= job_cancel_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_jac_q <= '0;
-    end else if (job_start) begin
-      job_jac_q <= job_pick_jac;
-    end
-  end
-
-  assign ctrl_jac_req.valid = job_state_q == JOB_REQ;
-  assign ctrl_jac_req.elem = job_elem_q;
-  assign ctrl_jac_req.jac = job_jac_q;
-
-  assign ctrl_seq_jac_pending = job_state_q != JOB_IDLE || |job_wanted;
+  nsd_ctrl_job #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_ctrl_job (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bank_job_wanted     (job_wanted),
+      .bank_job_jac        (job_jac),
+      .bank_job_cancel     (elem_kill),
+      .solver_job_valid    (jac_result),
+      .solver_jac_ready    (solver_jac_ready),
+      .seq_ctrl_obs_elem   (seq_ctrl_obs_elem),
+      .seq_ctrl_obs_settled(seq_ctrl_obs_settled),
+      .ctrl_jac_req        (ctrl_jac_req),
+      .ctrl_seq_jac_pending(ctrl_seq_jac_pending),
+      .job_bank_apply      (job_apply)
+  );
 
   // ---------------------------------------------------------------------------
   // Bank next state
@@ -615,7 +568,10 @@ module nsd_coef_ctrl
   logic [NUM_ELEMENTS-1:0] done_d;
   logic [NUM_ELEMENTS-1:0] fail_d;
   logic [NUM_ELEMENTS-1:0] converge_d;
+  logic [NUM_ELEMENTS-1:0] rollback_d;
+  logic [NUM_ELEMENTS-1:0] park_d;
   logic [NUM_ELEMENTS-1:0] bank_update;
+  logic [NUM_ELEMENTS-1:0] wd_trip;
 
   function automatic bank_t adapt_entry(input bank_t bank, input logic [2:0] mu);
     bank_t next;
@@ -645,10 +601,13 @@ module nsd_coef_ctrl
       fail_d[e]             = 1'b0;
       bank_update[e]        = 1'b0;
       converge_d[e]         = 1'b0;
+      rollback_d[e]         = 1'b0;
+      park_d[e]             = 1'b0;
+      wd_trip[e]            = 1'b0;
       restart               = 1'b0;
       ident_hit             = in_ident_a && in_elem_a == ELEM_W'(unsigned'(e));
       upd_hit               = move_write && upd_elem_q == ELEM_W'(unsigned'(e));
-      job_hit               = job_apply && job_elem_q == ELEM_W'(unsigned'(e));
+      job_hit               = job_apply[e];
 
       if (seq_ctrl_enable[e]) begin
         // Enable
@@ -675,6 +634,10 @@ module nsd_coef_ctrl
         bank.good_i           = cfg.start_i[e];
         bank.good_q           = cfg.start_q[e];
         bank.good_metric      = '0;
+        bank.wd_armed         = 1'b0;
+        bank.wd_run           = '0;
+        bank.adapt_count      = '0;
+        bank.trip_count       = '0;
         bank_we[e]            = 1'b1;
         bank_force[e]         = 1'b1;
         bank_restore_clear[e] = 1'b1;
@@ -781,23 +744,27 @@ module nsd_coef_ctrl
         end
 
       end else if (upd_hit) begin
-        bank_update[e] = 1'b1;
         // Update
-        bank.code_i = move_code_i;
-        bank.code_q = move_code_q;
-        bank.res_i = move_res_i;
-        bank.res_q = move_res_q;
-        bank.err_i = err_i_m1;
-        bank.err_q = err_q_m1;
-        bank.held_i = held_i_m1;
-        bank.held_q = held_q_m1;
+        bank_update[e]   = 1'b1;
+        bank.code_i      = move_code_i;
+        bank.code_q      = move_code_q;
+        bank.res_i       = move_res_i;
+        bank.res_q       = move_res_q;
+        bank.err_i       = err_i_m1;
+        bank.err_q       = err_q_m1;
+        bank.held_i      = held_i_m1;
+        bank.held_q      = held_q_m1;
+        bank.good_run    = wd_good_run;
+        bank.wd_run      = wd_run;
+        bank.adapt_count = wd_adapt_count;
+        bank.trip_count  = wd_trip_count;
+        converge_d[e]    = wd_converge;
 
         if (upd_track_q) begin
-          bank.mu_log2  = mu_track;
-          bank.good_run = '0;
+          bank.mu_log2 = mu_track;
         end else begin
           bank.halve_count = bank.halve_count + 1'b1;
-          if (cfg.mu_halve_updates != '0 && bank.halve_count + 1'b1 == cfg.mu_halve_updates) begin
+          if (cfg.mu_halve_updates != '0 && bank.halve_count == cfg.mu_halve_updates) begin
             bank.halve_count = '0;
             if (bank.mu_log2 < mu_track) begin
               bank.mu_log2 = bank.mu_log2 + 1'b1;
@@ -808,18 +775,29 @@ module nsd_coef_ctrl
             bank.adapt_ref       = metric_m1;
             bank.adapt_ref_valid = 1'b1;
           end
+        end
 
-          if (!good_m1) begin
-            bank.good_run = '0;
-          end else if (bank.good_run + 1'b1 >= track_count) begin
-            bank.good_run = '0;
-            converge_d[e] = 1'b1;
-          end else begin
-            bank.good_run = bank.good_run + 1'b1;
-          end
+        if (wd_trip_any) begin
+          // Trip: roll back to last good
+          bank.code_i         = bank.good_i;
+          bank.code_q         = bank.good_q;
+          bank.res_i          = '0;
+          bank.res_q          = '0;
+          bank.wd_armed       = 1'b0;
+          bank.alarm          = 1'b1;
+          wd_trip[e]          = 1'b1;
+          rollback_d[e]       = !wd_park;
+          park_d[e]           = wd_park;
+          bank_restore_set[e] = 1'b1;
+        end else if (wd_save) begin
+          // Save the codes the window was measured at
+          bank.good_i      = bank_q[e].code_i;
+          bank.good_q      = bank_q[e].code_q;
+          bank.good_metric = metric_m1;
+          bank.wd_armed    = 1'b1;
         end
         bank_we[e]            = 1'b1;
-        bank_restore_clear[e] = 1'b1;
+        bank_restore_clear[e] = !wd_trip_any;
       end
 
       if (restart) begin
@@ -833,6 +811,9 @@ module nsd_coef_ctrl
         bank.ident_sum_re = '0;
         bank.ident_sum_im = '0;
         bank.adapt_ref_valid = 1'b0;
+        bank.wd_armed = 1'b0;
+        bank.wd_run = '0;
+        bank.adapt_count = '0;
         bank_we[e] = 1'b1;
         bank_restore_clear[e] = 1'b1;
       end
@@ -866,15 +847,18 @@ module nsd_coef_ctrl
       ctrl_seq_ident_done <= '0;
       ctrl_seq_ident_fail <= '0;
       ctrl_seq_converge   <= '0;
+      ctrl_seq_rollback   <= '0;
+      ctrl_seq_park       <= '0;
     end else begin
       ctrl_seq_ident_done <= done_d;
       ctrl_seq_ident_fail <= fail_d;
       ctrl_seq_converge   <= converge_d;
+      ctrl_seq_rollback   <= rollback_d;
+      ctrl_seq_park       <= park_d;
     end
   end
 
-  assign ctrl_seq_rollback = '0;
-  assign ctrl_seq_busy     = in_valid_a || upd_busy_q;
+  assign ctrl_seq_busy = in_valid_a || upd_busy_q;
 
   ctrl_event_t              event_d;
   logic        [ELEM_W-1:0] event_elem;
@@ -898,8 +882,8 @@ module nsd_coef_ctrl
     event_d.ident_done = |done_d;
     event_d.ident_fail = |fail_d;
     event_d.converge   = |converge_d;
-    event_d.rollback   = 1'b0;
-    event_d.alarm      = |fail_d;
+    event_d.rollback   = |wd_trip;
+    event_d.alarm      = |fail_d || |wd_trip;
     event_d.load       = |dac_fire;
     event_d.elem       = event_elem;
   end

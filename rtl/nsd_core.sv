@@ -78,6 +78,7 @@ module nsd_core
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_ident_fail;
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_converge;
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_rollback;
+  logic [NUM_ELEMENTS-1:0]                  ctrl_seq_park;
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_load_pending;
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_restore_pending;
   logic                                     ctrl_seq_busy;
@@ -90,7 +91,6 @@ module nsd_core
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_enable;
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_ident_start;
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_abandon;
-  logic                                     seq_ctrl_run;
   logic [NUM_ELEMENTS-1:0]                  seq_ctrl_grant;
   logic [ELEM_W-1:0]                        seq_ctrl_obs_elem;
   logic                                     seq_ctrl_obs_settled;
@@ -99,6 +99,10 @@ module nsd_core
   logic                                     seq_fe_blank_start;
   seq_status_t                              seq_status;
   logic [NUM_ELEMENTS-1:0]                  seq_enable_refused;
+  logic [NUM_ELEMENTS-1:0]                  seq_skew_start;
+
+  logic [NUM_ELEMENTS-1:0][SKEW_W-1:0]      skew_seq_code;
+  logic [NUM_ELEMENTS-1:0]                  skew_seq_done;
 
   // ---------------------------------------------------------------------------
   // Observation front end
@@ -191,7 +195,6 @@ module nsd_core
     .seq_ctrl_enable          (seq_ctrl_enable),
     .seq_ctrl_ident_start     (seq_ctrl_ident_start),
     .seq_ctrl_abandon         (seq_ctrl_abandon),
-    .seq_ctrl_run             (seq_ctrl_run),
     .seq_ctrl_grant           (seq_ctrl_grant),
     .seq_ctrl_obs_elem        (seq_ctrl_obs_elem),
     .seq_ctrl_obs_settled     (seq_ctrl_obs_settled),
@@ -199,6 +202,7 @@ module nsd_core
     .ctrl_seq_ident_fail      (ctrl_seq_ident_fail),
     .ctrl_seq_converge        (ctrl_seq_converge),
     .ctrl_seq_rollback        (ctrl_seq_rollback),
+    .ctrl_seq_park            (ctrl_seq_park),
     .ctrl_seq_load_pending    (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending (ctrl_seq_restore_pending),
     .ctrl_seq_busy            (ctrl_seq_busy),
@@ -209,6 +213,26 @@ module nsd_core
     .ctrl_bank_status         (ctrl_bank_status),
     .ctrl_load_count          (ctrl_load_count),
     .ctrl_event               (ctrl_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Skew search
+  // ---------------------------------------------------------------------------
+  nsd_skew_search #(
+    .NUM_ELEMENTS (NUM_ELEMENTS)
+  ) u_skew_search (
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .cfg                  (regs_cfg),
+    .seq_ctrl_mode        (seq_ctrl_mode),
+    .seq_skew_start       (seq_skew_start),
+    .seq_ctrl_obs_elem    (seq_ctrl_obs_elem),
+    .seq_ctrl_obs_settled (seq_ctrl_obs_settled),
+    .seq_fe_blank_start   (seq_fe_blank_start),
+    .fe_next_seq          (fe_status.next_seq),
+    .solver_result        (solver_result),
+    .skew_seq_code        (skew_seq_code),
+    .skew_seq_done        (skew_seq_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -234,18 +258,21 @@ module nsd_core
     .ctrl_seq_ident_fail      (ctrl_seq_ident_fail),
     .ctrl_seq_converge        (ctrl_seq_converge),
     .ctrl_seq_rollback        (ctrl_seq_rollback),
+    .ctrl_seq_park            (ctrl_seq_park),
     .ctrl_seq_load_pending    (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending (ctrl_seq_restore_pending),
     .ctrl_seq_busy            (ctrl_seq_busy),
     .ctrl_seq_jac_pending     (ctrl_seq_jac_pending),
+    .skew_seq_code            (skew_seq_code),
+    .skew_seq_done            (skew_seq_done),
     .seq_ctrl_mode            (seq_ctrl_mode),
     .seq_ctrl_enable          (seq_ctrl_enable),
     .seq_ctrl_ident_start     (seq_ctrl_ident_start),
     .seq_ctrl_abandon         (seq_ctrl_abandon),
-    .seq_ctrl_run             (seq_ctrl_run),
     .seq_ctrl_grant           (seq_ctrl_grant),
     .seq_ctrl_obs_elem        (seq_ctrl_obs_elem),
     .seq_ctrl_obs_settled     (seq_ctrl_obs_settled),
+    .seq_skew_start           (seq_skew_start),
     .seq_fe_win_en            (seq_fe_win_en),
     .seq_fe_elem              (seq_fe_elem),
     .seq_fe_blank_start       (seq_fe_blank_start),

@@ -25,6 +25,8 @@ module nsd_ctrl_move
     input logic [  CODE_W-1:0] bank_move_code_q,
     input logic [METRIC_W-1:0] bank_move_ref,
     input logic                bank_move_ref_valid,
+    input logic [METRIC_W-1:0] bank_move_good_metric,
+    input logic                bank_move_armed,
 
     output logic                       move_bank_valid,
     output logic        [  CODE_W-1:0] move_bank_code_i,
@@ -36,7 +38,8 @@ module nsd_ctrl_move
     output logic        [METRIC_W-1:0] move_bank_metric,
     output logic                       move_bank_held_i,
     output logic                       move_bank_held_q,
-    output logic                       move_bank_good
+    output logic                       move_bank_good,
+    output logic                       move_bank_above
 );
 
   // ---------------------------------------------------------------------------
@@ -65,6 +68,16 @@ module nsd_ctrl_move
     return $signed({2'b00, code});
   endfunction
 
+  function automatic logic [METRIC_W-1:0] wd_threshold(input logic [METRIC_W-1:0] reference,
+                                                       input logic [3:0] gain_log2,
+                                                       input logic [METRIC_W-1:0] floor_metric);
+    logic [  GAIN_W-1:0] scaled;
+    logic [METRIC_W-1:0] limit;
+    scaled = GAIN_W'(reference) << gain_log2;
+    limit  = (|scaled[GAIN_W-1:METRIC_W]) ? '1 : scaled[METRIC_W-1:0];
+    return (limit < floor_metric) ? floor_metric : limit;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // First stage: hysteresis, rounding, step limit, held test
   // ---------------------------------------------------------------------------
@@ -72,9 +85,10 @@ module nsd_ctrl_move
 
   logic        [THRESH_W-1:0] thresh;
   logic        [METRIC_W-1:0] metric_ref;
-  logic        [  GAIN_W-1:0] metric_scaled;
-  logic        [METRIC_W-1:0] metric_limit;
+  logic        [METRIC_W-1:0] wd_adapt_limit;
+  logic        [METRIC_W-1:0] wd_track_limit;
   logic                       metric_ok;
+  logic                       above;
   logic                       change_i;
   logic                       change_q;
   logic signed [  MOVE_W-1:0] move_i;
@@ -114,13 +128,16 @@ module nsd_ctrl_move
   always_comb begin
     thresh = HALF_CODE + (bank_move_track ? THRESH_W'(cfg.track_hyst) : '0);
 
-    metric_ref    = bank_move_ref_valid ? bank_move_ref : upd_move_metric;
-    metric_scaled = GAIN_W'(metric_ref) << cfg.wd_gain_log2;
-    metric_limit  = (|metric_scaled[GAIN_W-1:METRIC_W]) ? '1 : metric_scaled[METRIC_W-1:0];
-    if (metric_limit < cfg.wd_floor) begin
-      metric_limit = cfg.wd_floor;
+    // Watchdog thresholds
+    metric_ref = bank_move_ref_valid ? bank_move_ref : upd_move_metric;
+    wd_adapt_limit = wd_threshold(metric_ref, cfg.wd_gain_log2, cfg.wd_floor);
+    wd_track_limit = wd_threshold(bank_move_good_metric, cfg.wd_gain_log2, cfg.wd_floor);
+    metric_ok = upd_move_metric <= wd_adapt_limit;
+    if (bank_move_track) begin
+      above = bank_move_armed && upd_move_metric > wd_track_limit;
+    end else begin
+      above = !metric_ok;
     end
-    metric_ok = upd_move_metric <= metric_limit;
 
     change_i = outside(upd_move_acc_i, thresh);
     change_q = outside(upd_move_acc_q, thresh);
@@ -150,6 +167,7 @@ module nsd_ctrl_move
   logic                         held_i_m1;
   logic                         held_q_m1;
   logic                         good_m1;
+  logic                         above_m1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +192,7 @@ module nsd_ctrl_move
       held_i_m1   <= 1'b0;
       held_q_m1   <= 1'b0;
       good_m1     <= 1'b0;
+      above_m1    <= 1'b0;
     end else if (upd_move_done) begin
       change_i_m1 <= change_i;
       change_q_m1 <= change_q;
@@ -188,6 +207,7 @@ module nsd_ctrl_move
       held_i_m1   <= held_i;
       held_q_m1   <= held_q;
       good_m1     <= good_i && good_q;
+      above_m1    <= above;
     end
   end
 
@@ -253,5 +273,6 @@ module nsd_ctrl_move
   assign move_bank_held_i = held_i_m1;
   assign move_bank_held_q = held_q_m1;
   assign move_bank_good   = good_m1;
+  assign move_bank_above  = above_m1;
 
 endmodule

@@ -24,7 +24,10 @@ nsd_solver.sv
 nsd_coef_update.sv
 nsd_ctrl_dac.sv
 nsd_ctrl_move.sv
+nsd_ctrl_job.sv
+nsd_ctrl_watchdog.sv
 nsd_coef_ctrl.sv
+nsd_skew_search.sv
 nsd_sequencer.sv
 nsd_spi_slave.sv
 nsd_regs_cfg.sv

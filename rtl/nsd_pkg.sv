@@ -22,7 +22,7 @@ package nsd_pkg;
   localparam int COUNT_W         = 17;
   localparam int HIST_BINS       = 64;
   localparam int HIST_BIN_W      = 6;
-  localparam int SEGMENTS        = 8;
+  localparam int SEGMENT_LOG2    = 3;
   localparam int RAILS           = 4;
   localparam int CODE_W          = 8;
   localparam int SKEW_W          = 6;
@@ -353,6 +353,7 @@ package nsd_pkg;
     logic [2:0]                           skew_avg_log2;
     logic [RHO2_W-1:0]                    skew_margin;
     logic [5:0]                           skew_budget;
+    logic [MAX_ELEMENTS-1:0]              skew_cmd;
     // telemetry
     logic                                 tlm_hold;
   } cfg_t;

@@ -22,6 +22,8 @@ module nsd_coef_ctrl_sva
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_seq_park,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
     input logic                     ctrl_seq_busy,
@@ -35,6 +37,7 @@ module nsd_coef_ctrl_sva
     input logic [NUM_ELEMENTS-1:0] intake_ident,
     input logic [NUM_ELEMENTS-1:0] intake_update,
     input logic [NUM_ELEMENTS-1:0] bank_update,
+    input logic [NUM_ELEMENTS-1:0] wd_trip,
     input logic                    upd_busy_q,
     input logic                    upd_track_q
 );
@@ -143,10 +146,10 @@ module nsd_coef_ctrl_sva
         (res_i <= HALF_CODE && res_i >= -HALF_CODE && res_q <= HALF_CODE && res_q >= -HALF_CODE))
     else $error("element %0d residual beyond 0.5 after an ADAPT update", e);
 
-    // Code steps of an update within step_max and bounds
+    // Code steps of an update within step_max and bounds, rollback excepted
     a_step_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        active[e] && bank_update[e] |=>
+        active[e] && bank_update[e] && !wd_trip[e] |=>
         (step_i <= int'(step_max_prev) && step_i >= -int'(step_max_prev)
       && step_q <= int'(step_max_prev) && step_q >= -int'(step_max_prev)))
     else $error("element %0d update moved a code past step_max", e);
@@ -157,6 +160,46 @@ module nsd_coef_ctrl_sva
         (ctrl_bank_status[e].code_i >= cfg.code_min_i && ctrl_bank_status[e].code_i <= cfg.code_max_i
       && ctrl_bank_status[e].code_q >= cfg.code_min_q && ctrl_bank_status[e].code_q <= cfg.code_max_q))
     else $error("element %0d committed code outside its bounds", e);
+
+    a_good_bounds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[e] |->
+        (ctrl_bank_status[e].good_i >= cfg.code_min_i && ctrl_bank_status[e].good_i <= cfg.code_max_i
+      && ctrl_bank_status[e].good_q >= cfg.code_min_q && ctrl_bank_status[e].good_q <= cfg.code_max_q))
+    else $error("element %0d last-good code outside its bounds", e);
+
+    // Last good and rollback
+    a_good_written_by_save :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !seq_ctrl_enable[e] && !(bank_update[e] && upd_track_q) |=> $stable(
+        ctrl_bank_status[e].good_i
+    ) && $stable(
+        ctrl_bank_status[e].good_q
+    ) && $stable(
+        ctrl_bank_status[e].good_metric
+    ))
+    else $error("element %0d last good changed outside a TRACK update or enable", e);
+
+    a_trip_one_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ctrl_seq_rollback[e] && ctrl_seq_park[e]))
+    else $error("element %0d rollback and park in one cycle", e);
+
+    a_rollback_restores :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_rollback[e] || ctrl_seq_park[e] |->
+        ctrl_bank_status[e].code_i == $past(
+        ctrl_bank_status[e].good_i
+    ) && ctrl_bank_status[e].code_q == $past(
+        ctrl_bank_status[e].good_q
+    ) && ctrl_bank_status[e].res_i == '0 && ctrl_bank_status[e].res_q == '0 &&
+        ctrl_bank_status[e].alarm)
+    else $error("element %0d rollback did not restore the last-good codes", e);
+
+    a_rollback_is_restoring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_rollback[e] || ctrl_seq_park[e] |->
+        ctrl_seq_restore_pending[e] == ctrl_seq_load_pending[e])
+    else $error("element %0d rollback load not marked as restoring", e);
 
     // DAC output stage
     a_load_granted :
@@ -200,6 +243,8 @@ bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
     .seq_ctrl_enable         (seq_ctrl_enable),
     .seq_ctrl_grant          (seq_ctrl_grant),
     .ctrl_seq_ident_done     (ctrl_seq_ident_done),
+    .ctrl_seq_rollback       (ctrl_seq_rollback),
+    .ctrl_seq_park           (ctrl_seq_park),
     .ctrl_seq_load_pending   (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
     .ctrl_seq_busy           (ctrl_seq_busy),
@@ -210,6 +255,7 @@ bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
     .intake_ident            (intake_ident),
     .intake_update           (intake_update),
     .bank_update             (bank_update),
+    .wd_trip                 (wd_trip),
     .upd_busy_q              (upd_busy_q),
     .upd_track_q             (upd_track_q)
 );

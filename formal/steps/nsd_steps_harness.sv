@@ -18,7 +18,6 @@ module nsd_steps_harness
     input logic    [NUM_ELEMENTS-1:0] seq_ctrl_enable,
     input logic    [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
     input logic    [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
-    input logic                       seq_ctrl_run,
     input logic    [NUM_ELEMENTS-1:0] seq_ctrl_grant,
     input logic    [      ELEM_W-1:0] seq_ctrl_obs_elem,
     input logic                       seq_ctrl_obs_settled
@@ -47,6 +46,7 @@ module nsd_steps_harness
   logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_ident_fail;
   logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_converge;
   logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_rollback;
+  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_park;
   logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_load_pending;
   logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_restore_pending;
   logic                                             ctrl_seq_busy;
@@ -72,7 +72,6 @@ module nsd_steps_harness
       .seq_ctrl_enable         (seq_ctrl_enable),
       .seq_ctrl_ident_start    (seq_ctrl_ident_start),
       .seq_ctrl_abandon        (seq_ctrl_abandon),
-      .seq_ctrl_run            (seq_ctrl_run),
       .seq_ctrl_grant          (seq_ctrl_grant),
       .seq_ctrl_obs_elem       (seq_ctrl_obs_elem),
       .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
@@ -80,6 +79,7 @@ module nsd_steps_harness
       .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
       .ctrl_seq_converge       (ctrl_seq_converge),
       .ctrl_seq_rollback       (ctrl_seq_rollback),
+      .ctrl_seq_park           (ctrl_seq_park),
       .ctrl_seq_load_pending   (ctrl_seq_load_pending),
       .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
       .ctrl_seq_busy           (ctrl_seq_busy),
@@ -178,8 +178,17 @@ module nsd_steps_harness
           assert (ctrl_bank_status[e].code_q <= cfg.code_max_q);
         end
 
-        // Update steps within step_max
-        if (active[e] && ctrl_event.update && ctrl_event.elem == ELEM_W'(unsigned'(e))) begin
+        // Last-good codes within bounds
+        if (active[e]) begin
+          assert (ctrl_bank_status[e].good_i >= cfg.code_min_i);
+          assert (ctrl_bank_status[e].good_i <= cfg.code_max_i);
+          assert (ctrl_bank_status[e].good_q >= cfg.code_min_q);
+          assert (ctrl_bank_status[e].good_q <= cfg.code_max_q);
+        end
+
+        // Update steps within step_max, rollback excepted
+        if (active[e] && ctrl_event.update && !ctrl_event.rollback
+            && ctrl_event.elem == ELEM_W'(unsigned'(e))) begin
           assert (step_i <= int'(cfg.step_max) && step_i >= -int'(cfg.step_max));
           assert (step_q <= int'(cfg.step_max) && step_q >= -int'(cfg.step_max));
         end
