@@ -188,10 +188,17 @@ The control inputs tx_en, seq_fe_win_en, seq_fe_elem and the settle event
 (seq_fe_blank_start OR ctrl_fe_load) enter a 64-entry delay line, whose first
 entry is part of S0. The entry selected by tx_delay is registered into S1
 together with the S0 pair. Slot c is thus processed with the control inputs of
-cycle c - d, where d is the value of tx_delay in cycle c + 1. The ADC delivers
-a pair d cycles after sampling it, so the delayed control describes the
-sampling instant of the pair. A change of tx_delay while windows are enabled
-repeats or skips control entries and must be avoided.
+cycle c - d, where d is the delay in use in cycle c + 1. The ADC delivers a
+pair d cycles after sampling it, so the delayed control describes the
+sampling instant of the pair.
+
+The delay in use in cycle t is tx_delay of cycle t when seq_fe_win_en was low
+in all 64 cycles from t - 64 to t - 1, so that no entry of the line holds a
+window enable. Otherwise it is the delay in use in cycle t - 1. It is 0 after
+reset. A write of tx_delay while windows are enabled therefore takes effect
+once the window enable has left the whole line, which keeps a longer delay
+from reaching back to a window enable from before HOLD and opening a window
+there.
 
 In the equations below, tx_d, win_d, elem_d and event_d are the delayed
 control values of the slot being processed.
@@ -482,7 +489,8 @@ which reflect every slot up to slot t - 3.
 
 fe_seq_busy is high in cycle t when any of the following holds:
 
-* seq_fe_win_en was high in any cycle from t - d - 2 to t - 1,
+* seq_fe_win_en was high in any cycle from t - d - 2 to t - 1, with d the
+  delay in use,
 * fe_status.window_open or fe_status.tail_pending is high,
 * slot t - 3, t - 4 or t - 5 carries a pair, an abort or a tail event.
 
@@ -504,8 +512,9 @@ While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 11. Limitations
 ===============
 
-A change of tx_delay while windows are enabled misaligns the control for up to
-the size of the change in slots. The DC estimates can only be cleared by reset.
+A tx_delay written while windows are enabled is not applied until the window
+enable has been low for 64 cycles, so the delay of a burst stays the one in
+use at its start. The DC estimates can only be cleared by reset.
 A window of fewer than guard_off pairs, possible only in the reduced build,
 ends the previous tail guard at its own close, so a burst end inside it is
 charged to the later window alone.

@@ -26,16 +26,16 @@ and while the engine is frozen or an element is disabled only restoring loads
 are granted.
 
 The sequencer drives the coupler select, the skew code of the observed element
-and the element tag of new windows. In this release DPD-4 observes element 0
-only and DPD-1 drives obs_sel to 0. The round robin over the elements is built
-in a later step (section 11).
+and the element tag of new windows. Nisida-DPD-4 shares its receiver between
+the elements in a round robin (section 8), and Nisida-DPD-1 always observes
+element 0. The skew search of the Skew Search Specification runs for an
+element in SKEW mode, and the sequencer forwards its codes to obs_skew.
 
 2. Ports
 ========
 
 Table 1 lists the ports of nsd_sequencer. E is NUM_ELEMENTS. Every output is
-driven from a flop, except obs_sel, seq_fe_elem and seq_ctrl_obs_elem, which
-are constant 0 in this release.
+driven from a flop.
 
 .. list-table:: Table 1. Ports
    :header-rows: 1
@@ -80,15 +80,17 @@ are constant 0 in this release.
    * - qual_verdict, solver_result
      - in
      - verdict_t, result_t
-     - Only their valid bits are used, as activity in the drain
+     - Activity in the drain, and the dwell counts of section 8 (valid,
+       jacobian and tag.elem)
    * - ctrl_seq_ident_done, ctrl_seq_ident_fail
      - in
      - E each
      - Identification complete (K written, centre loaded), Jacobian rejected
-   * - ctrl_seq_converge, ctrl_seq_rollback
+   * - ctrl_seq_converge, ctrl_seq_rollback, ctrl_seq_park
      - in
      - E each
-     - TRACK entry condition met, watchdog trip
+     - TRACK entry condition met, watchdog trip with rollback, watchdog trip
+       that parks the element
    * - ctrl_seq_load_pending, ctrl_seq_restore_pending
      - in
      - E each
@@ -97,6 +99,14 @@ are constant 0 in this release.
      - in
      - 1 each
      - Controller processing a result, Jacobian job wanted or outstanding
+   * - skew_seq_code
+     - in
+     - E x 6
+     - Skew code of each element from the skew search
+   * - skew_seq_done
+     - in
+     - E
+     - One-cycle pulse, the element's skew search has ended
    * - seq_ctrl_mode
      - out
      - E x mode_e
@@ -105,10 +115,6 @@ are constant 0 in this release.
      - out
      - E each
      - One-cycle commands per element
-   * - seq_ctrl_run
-     - out
-     - 1
-     - Global state is RUN
    * - seq_ctrl_grant
      - out
      - E
@@ -117,6 +123,10 @@ are constant 0 in this release.
      - out
      - 2, 1
      - Observed element and switch settled
+   * - seq_skew_start
+     - out
+     - E
+     - One-cycle pulse, start a skew search of the element
    * - seq_fe_win_en
      - out
      - 1
@@ -159,7 +169,8 @@ cfg.freeze is high in cycle t. Table 2 gives the states and their exits.
      - Meaning
      - Exit
    * - RUN
-     - seq_fe_win_en and seq_ctrl_run are high
+     - seq_fe_win_en is high unless a switch is pending (section 8.3).
+       Results are applied in RUN and DRAIN alike.
      - DRAIN in the cycle after a hold request
    * - DRAIN
      - Framer stopped, work in flight completes
@@ -272,7 +283,7 @@ Each element has one mode, which the controller reads on seq_ctrl_mode. Table
      - No adaptation, codes stay on the DAC
    * - SKEW
      - 1
-     - Skew search for the element (later step)
+     - Skew search for the element, no controller activity
    * - IDENTIFY
      - 2
      - Jacobian identification
@@ -284,7 +295,7 @@ Each element has one mode, which the controller reads on seq_ctrl_mode. Table
      - NLMS updates at the track step with hysteresis
    * - PARKED
      - 5
-     - Stopped at the last-good codes after repeated trips (later step)
+     - Stopped at the last-good codes after repeated trips, until disabled
 
 Each element also keeps two flags. ident_wait is set when the element must
 start an identification, and ident_active while one runs in the controller.
@@ -307,38 +318,61 @@ same row is high in cycle t + 1.
      - seq_ctrl_abandon if ident_active and no ident_done, flags cleared
    * - 2
      - cfg.enable[e] rises (low in t - 1) in DISABLED, checks pass
-     - IDENTIFY
-     - seq_ctrl_enable, ident_wait set
+     - SKEW if cfg.skew_en, else IDENTIFY
+     - seq_ctrl_enable. With cfg.skew_en also seq_skew_start, otherwise
+       ident_wait set.
    * - 3
+     - ctrl_seq_park in ADAPT or TRACK
+     - PARKED
+     - Flags cleared
+   * - 4
      - ctrl_seq_ident_done in IDENTIFY
      - ADAPT
      - Flags cleared
-   * - 4
+   * - 5
      - ctrl_seq_rollback in ADAPT or TRACK
      - IDENTIFY
      - ident_wait set
-   * - 5
+   * - 6
      - ctrl_seq_converge in ADAPT
      - TRACK
      -
-   * - 6
+   * - 7
+     - skew_seq_done in SKEW
+     - IDENTIFY
+     - ident_wait set
+   * - 8
+     - cfg.skew_cmd[e] in IDENTIFY, ADAPT or TRACK
+     - SKEW
+     - seq_skew_start, seq_ctrl_abandon if ident_active, flags cleared
+   * - 9
      - cfg.freeze high with ident_active
      - unchanged
      - seq_ctrl_abandon, ident_active cleared, ident_wait set
-   * - 7
-     - ident_wait in IDENTIFY, cfg.freeze low
+   * - 10
+     - ident_wait in IDENTIFY, cfg.freeze low, element observed
      - unchanged
      - seq_ctrl_ident_start, ident_wait cleared, ident_active set
 
+An element is observed in cycle t when obs_sel equals e, seq_ctrl_obs_settled
+is high and no switch is pending (section 8). In Nisida-DPD-1 this holds from
+the second cycle after reset ends, so row 10 waits for the observation only in
+Nisida-DPD-4. An identification therefore perturbs an element's code only
+while the receiver watches it.
+
 ctrl_seq_ident_fail changes no mode. The controller retries after its
 hold-off and the identification stays active. ctrl_seq_converge outside ADAPT,
-ctrl_seq_rollback outside ADAPT and TRACK, and ctrl_seq_ident_done outside
-IDENTIFY are ignored. The sequencer, not the controller, starts the
-identification that follows a rollback.
+ctrl_seq_rollback and ctrl_seq_park outside ADAPT and TRACK, skew_seq_done
+outside SKEW, cfg.skew_cmd[e] outside IDENTIFY, ADAPT and TRACK, and
+ctrl_seq_ident_done outside IDENTIFY are ignored. The sequencer, not the
+controller, starts the identification that follows a rollback or a skew
+search.
 
-With cfg.skew_en low an accepted enable goes straight to IDENTIFY. The skew
-search is not built in this release, so cfg.skew_en is ignored and SKEW is
-never entered.
+cfg.skew_cmd[e] is a one-cycle pulse that the register file raises when the
+host writes 1 to COMMAND.SKEW_SEARCH bit e. A commanded search leaves the element's codes on
+the DAC, and the identification that follows the search measures a new
+Jacobian at the new skew. A PARKED element leaves PARKED only through row 1,
+so the host clears and sets its enable bit to restart it.
 
 5. Freeze
 =========
@@ -395,15 +429,79 @@ TX-off gap an element can be granted again when the controller commits a new
 code. The counter of TX-off cycles saturates at 255, so a load_guard of 255
 needs 256 low cycles.
 
-8. Observation and window enable
-================================
+8. Observation
+==============
 
-seq_fe_win_en equals the RUN state. seq_fe_elem and seq_ctrl_obs_elem equal
-obs_sel, which is 0 in this release. obs_skew takes cfg.skew_start of the
-observed element one cycle after it is written, and seq_fe_blank_start is high
-in the cycle obs_skew or obs_sel changes. seq_ctrl_obs_settled is high from
-the second cycle after reset ends, because the switch never moves in this
-release.
+8.1 Observed element and skew
+-----------------------------
+
+obs_sel, seq_fe_elem, seq_ctrl_obs_elem and seq_status.obs_elem carry the
+observed element, which is 0 after reset and in Nisida-DPD-1. obs_skew is the
+skew_seq_code of the observed element, registered, so a new code (a SKEW_START
+write or a step of a search) reaches obs_skew one cycle after it leaves the
+skew search. obs_skew is 32, the reset value of SKEW_START, while reset is
+asserted. seq_fe_blank_start is high in every cycle in which obs_skew or
+obs_sel differs from its value in the cycle before.
+
+seq_ctrl_obs_settled is low during reset and in the first cycle after it, and
+for max(cfg.settle_cycles, 1) cycles from the cycle in which obs_sel changes.
+It is high otherwise. seq_fe_win_en is high in RUN while no switch is pending.
+
+8.2 Dwell
+---------
+
+In Nisida-DPD-4 the receiver dwells on one element. The dwell counts the
+window results of the observed element (solver_result.valid with jacobian low
+and tag.elem equal to obs_sel, whatever the status) and its verdicts
+(qual_verdict.valid with tag.elem equal to obs_sel). Both counts saturate at
+255 and return to 0 when a dwell ends or a switch is made. An element is
+active in SKEW, IDENTIFY, ADAPT and TRACK, and ready when it is active and
+ctrl_seq_load_pending is low.
+
+The dwell ends in cycle t when the global state is RUN, no switch is pending,
+and any of the following holds:
+
+* the result count has reached cfg.dwell_results (0 acts as 1),
+* the verdict count has reached cfg.dwell_windows (0 acts as 1),
+* the observed element has a load pending and another element is ready,
+* the observed element is not active.
+
+When the dwell ends and some element is active, a target is chosen. The
+candidates are the ready elements, or the active elements when none is ready.
+The target is the lowest-numbered candidate with a pending priority pick,
+unless the previous dwell was itself a priority pick. Otherwise it is the
+first candidate after rr in the order rr + 1, rr + 2 and so on, wrapping,
+with rr itself last. rr is 0 after reset and takes the target of every dwell
+that ends by the round robin. A target equal to obs_sel starts a new dwell on
+the same element without a switch. Any other target makes the switch pending.
+When no element is active the counts keep running and nothing else happens.
+
+A priority pick is set for element e in the cycle after ctrl_seq_ident_fail,
+ctrl_seq_rollback or ctrl_seq_park of e, so each alarm event earns one pick. It
+is cleared in the cycle after a dwell end that serves it, and in the cycle
+after one in which the element is not active. Because a pick never follows a
+pick, an element that stays ready and is not observed is reached within 2·E
+switches. An element that waits for a load is passed over while others are
+ready, because its results would be dropped as stale.
+
+8.3 Switch
+----------
+
+A pending switch stops the framer, so seq_fe_win_en falls in the cycle the
+switch becomes pending, and waits until the idle condition of section 3.2 has
+held for four consecutive cycles, in any global state. In the cycle after the
+fourth idle cycle obs_sel takes the target and obs_skew the target's
+skew_seq_code, seq_fe_blank_start and seq_status.switched are high,
+seq_ctrl_obs_settled falls, the dwell counts clear and the switch is no longer
+pending. seq_fe_win_en rises in the same cycle if the global state is RUN, and
+windows resume with the new element tag after the settle blank. A switch
+pending in DRAIN or HOLD completes in the same way, and in DRAIN the four idle
+cycles also end the drain.
+
+The drain leaves no open window, no tail guard, no held snapshot, no solve,
+update or Jacobian job in flight, so every result of the old element has been
+applied before obs_sel moves. The controller's bank-write rule then holds for
+every result, and no window carries pairs of two elements.
 
 9. Status
 =========
@@ -425,7 +523,7 @@ Table 6 lists the fields of seq_status.
    * - hold_entry
      - High in the first cycle of HOLD
    * - switched
-     - High in the cycle obs_sel changes, never in this release
+     - High in the cycle obs_sel changes, counted in CNT_SWITCHES
 
 10. Meeting requests
 ====================
@@ -472,26 +570,20 @@ This section gives the outcome wherever two requests meet.
   later. The settle blank of that load and guard_on keep the change out of
   every window, and the baseband must allow for a code change up to two
   cycles into a burst.
+* A hold request while a switch is pending. The drain and the switch wait for
+  the same idle cycles, so HOLD and the new obs_sel arrive in the same cycle.
+* A dwell end and a new alarm in the same cycle. The target is chosen from the
+  picks set before that cycle, and the new pick waits for the next dwell end.
+* ctrl_seq_ident_done or a rollback of an element that is not observed. The
+  mode changes at once, and seq_ctrl_ident_start waits until the element is
+  observed.
+* A disable of the target while its switch is pending. The switch is made,
+  and the next dwell ends at once because the element is not active.
+* skew_seq_done and a disable in the same cycle. The element is DISABLED.
+* cfg.skew_cmd[e] and a freeze in the same cycle with ident_active. Row 8 of
+  Table 5 applies, so one abandon is sent and the element enters SKEW.
 
-11. Later steps
-===============
-
-The following behaviour is specified and not built in this release.
-
-* SKEW. An accepted enable with cfg.skew_en high enters SKEW, and the element
-  moves to IDENTIFY when its skew search ends.
-* PARKED. The controller parks an element after trip_limit trips without a
-  save. The element then stays PARKED until its enable bit is cleared, and it
-  is granted restoring loads only.
-* Round robin in DPD-4. The sequencer dwells on one element for
-  cfg.dwell_results accepted results and ends the dwell early when that
-  element waits for a load or after cfg.dwell_windows closed or aborted
-  windows. Each new alarm earns its element one priority pick, lowest index
-  first. A switch drains as for HOLD, then obs_sel and obs_skew change, the
-  settle blank runs, seq_ctrl_obs_settled rises and windows resume with the
-  new tag.
-
-12. Verification
+11. Verification
 ================
 
 The bound checker nsd_sequencer_sva is bound into the core. It asserts the
@@ -501,6 +593,16 @@ there, the grant rule of section 7 in both directions, the enable checks of
 section 6, the mode transitions of Table 5 and the cause of every abandon. In
 a reduced build the hold bound and its conditions are not checked, for the
 reason given in section 3.3.
+
+For the observation it asserts the obs_skew reset value and code of section
+8.1, the blank and switch pulses, that obs_sel moves only after an idle cycle
+with the framer stopped, that no result arrives while the switch settles, and
+round-robin fairness (a ready element is passed over by at most 2·E
+switches). It also probes the controller's bank write enables and asserts
+that a bank is written only while the switch has settled on its element,
+except by an enable, an abandon, or the centre write in the cycle of the
+element's dac_load. The dwell counts and the choice of the target are left
+to the transaction model.
 
 The proof of the hold bound (make formal) runs the sequencer alone with one
 element. The busy inputs, the verdict and result pulses and the solve and job

@@ -89,7 +89,31 @@ module nsd_obs_frontend
     end
   end
 
-  assign ctrl_tap_s0 = ctrl_line[cfg.tx_delay];
+  // A new tx_delay is taken only while no window enable sits in the line.
+  // Otherwise a longer delay would reach back to a window enable from before
+  // HOLD and open a window there.
+  logic [5:0] delay_used;
+  logic [5:0] delay_held_q;
+  logic       line_win_clear;
+
+  always_comb begin
+    line_win_clear = 1'b1;
+    for (int entry = 0; entry < DELAY_DEPTH; entry++) begin
+      line_win_clear = line_win_clear && !ctrl_line[entry].win_en;
+    end
+  end
+
+  assign delay_used = line_win_clear ? cfg.tx_delay : delay_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_held_q <= '0;
+    end else if (line_win_clear) begin
+      delay_held_q <= cfg.tx_delay;
+    end
+  end
+
+  assign ctrl_tap_s0 = ctrl_line[delay_used];
 
   // ---------------------------------------------------------------------------
   // Aligned slot
@@ -280,7 +304,7 @@ module nsd_obs_frontend
   always_comb begin
     win_en_queued = ctrl_s1.win_en;
     for (int entry = 0; entry < DELAY_DEPTH; entry++) begin
-      if (entry <= int'(cfg.tx_delay)) win_en_queued = win_en_queued || ctrl_line[entry].win_en;
+      if (entry <= int'(delay_used)) win_en_queued = win_en_queued || ctrl_line[entry].win_en;
     end
   end
 

@@ -5,6 +5,7 @@
 
 module nsd_sequencer_sva
   import nsd_pkg::*;
+  import nsd_reg_pkg::RESET_SKEW_START;
 #(
     parameter int NUM_ELEMENTS  = 1,
     // Reduced builds can queue a second solve behind a running one, so the
@@ -35,18 +36,26 @@ module nsd_sequencer_sva
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_converge,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
+    input logic [NUM_ELEMENTS-1:0] ctrl_seq_park,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
     input logic                    ctrl_seq_busy,
     input logic                    ctrl_seq_jac_pending,
+    input logic [NUM_ELEMENTS-1:0] ctrl_bank_we,
+    input logic [NUM_ELEMENTS-1:0] dac_load,
+
+    input logic [NUM_ELEMENTS-1:0][SKEW_W-1:0] skew_seq_code,
+    input logic [NUM_ELEMENTS-1:0]             skew_seq_done,
 
     input mode_e [NUM_ELEMENTS-1:0] seq_ctrl_mode,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
-    input logic                     seq_ctrl_run,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
     input logic  [      ELEM_W-1:0] seq_ctrl_obs_elem,
+    input logic                     seq_ctrl_obs_settled,
+    input logic  [NUM_ELEMENTS-1:0] seq_skew_start,
+    input logic                     switch_pending,
 
     input logic              seq_fe_win_en,
     input logic [ELEM_W-1:0] seq_fe_elem,
@@ -126,10 +135,8 @@ module nsd_sequencer_sva
   // Global state
   // ---------------------------------------------------------------------------
   a_win_en_is_run :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_fe_win_en == (state == RUN_RUN));
-
-  a_run_is_run :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_ctrl_run == (state == RUN_RUN));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fe_win_en == ((state == RUN_RUN) && !switch_pending));
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state inside {RUN_RUN, RUN_DRAIN, RUN_HOLD});
@@ -319,11 +326,17 @@ module nsd_sequencer_sva
     logic  converge_ok_q;
     logic  start_allowed_q;
     logic  abandon_ok_q;
+    logic  skew_entry_ok_q;
+    logic  skew_done_ok_q;
+    logic  park_ok_q;
+    logic  observed_q;
+    logic  working;
     logic  grant_q;
     logic  ident_running_q;
     logic  ident_running;
 
     assign mode = seq_ctrl_mode[e];
+    assign working = mode inside {MODE_IDENTIFY, MODE_ADAPT, MODE_TRACK};
 
     assign start_ok = axis_ok(
         int'(cfg.start_i[e]), int'(cfg.code_min_i), int'(cfg.code_max_i), int'(cfg.delta_log2)
@@ -349,19 +362,28 @@ module nsd_sequencer_sva
         converge_ok_q   <= 1'b0;
         start_allowed_q <= 1'b0;
         abandon_ok_q    <= 1'b0;
+        skew_entry_ok_q <= 1'b0;
+        skew_done_ok_q  <= 1'b0;
+        park_ok_q       <= 1'b0;
+        observed_q      <= 1'b0;
         grant_q         <= 1'b0;
       end else begin
-        enable_q        <= cfg.enable[e];
-        mode_q          <= mode;
-        grant_ok_q      <= opportunity && ctrl_seq_load_pending[e] && may_load;
-        enable_good_q   <= enable_good;
-        enable_bad_q    <= enable_bad;
-        rollback_ok_q   <= ctrl_seq_rollback[e] && (mode inside {MODE_ADAPT, MODE_TRACK});
-        done_ok_q       <= ctrl_seq_ident_done[e] && (mode == MODE_IDENTIFY);
-        converge_ok_q   <= ctrl_seq_converge[e] && (mode == MODE_ADAPT);
+        enable_q <= cfg.enable[e];
+        mode_q <= mode;
+        grant_ok_q <= opportunity && ctrl_seq_load_pending[e] && may_load;
+        enable_good_q <= enable_good;
+        enable_bad_q <= enable_bad;
+        rollback_ok_q <= ctrl_seq_rollback[e] && (mode inside {MODE_ADAPT, MODE_TRACK});
+        done_ok_q <= ctrl_seq_ident_done[e] && (mode == MODE_IDENTIFY);
+        converge_ok_q <= ctrl_seq_converge[e] && (mode == MODE_ADAPT);
         start_allowed_q <= !cfg.freeze && cfg.enable[e];
-        abandon_ok_q    <= ident_running && (cfg.freeze || !cfg.enable[e]);
-        grant_q         <= seq_ctrl_grant[e];
+        abandon_ok_q <= ident_running && (cfg.freeze || !cfg.enable[e] || cfg.skew_cmd[e]);
+        skew_entry_ok_q <= (enable_good && cfg.skew_en) || (cfg.skew_cmd[e] && working);
+        skew_done_ok_q <= skew_seq_done[e] && (mode == MODE_SKEW);
+        park_ok_q <= ctrl_seq_park[e] && (mode inside {MODE_ADAPT, MODE_TRACK});
+        observed_q      <= seq_ctrl_obs_settled && (seq_ctrl_obs_elem == ELEM_W'(unsigned'(e)))
+                        && !switch_pending;
+        grant_q <= seq_ctrl_grant[e];
       end
     end
 
@@ -411,9 +433,9 @@ module nsd_sequencer_sva
         seq_enable_refused[e] |-> enable_q && (mode == MODE_DISABLED));
 
     // Mode transitions
-    a_mode_built :
+    a_mode_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mode inside {MODE_DISABLED, MODE_IDENTIFY, MODE_ADAPT, MODE_TRACK});
+        mode inside {MODE_DISABLED, MODE_SKEW, MODE_IDENTIFY, MODE_ADAPT, MODE_TRACK, MODE_PARKED});
 
     a_disable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -421,7 +443,24 @@ module nsd_sequencer_sva
 
     a_to_identify :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (mode == MODE_IDENTIFY) && (mode_q != MODE_IDENTIFY) |-> seq_ctrl_enable[e] || rollback_ok_q);
+        (mode == MODE_IDENTIFY) && (mode_q != MODE_IDENTIFY)
+        |-> seq_ctrl_enable[e] || rollback_ok_q || skew_done_ok_q);
+
+    a_to_skew :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mode == MODE_SKEW) && (mode_q != MODE_SKEW) |-> skew_entry_ok_q);
+
+    a_skew_start_on_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_skew_start[e] == ((mode == MODE_SKEW) && (mode_q != MODE_SKEW)));
+
+    a_to_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mode == MODE_PARKED) && (mode_q != MODE_PARKED) |-> park_ok_q);
+
+    a_parked_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mode_q == MODE_PARKED) |-> (mode inside {MODE_PARKED, MODE_DISABLED}));
 
     a_to_adapt :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -438,7 +477,34 @@ module nsd_sequencer_sva
     // Identification commands
     a_start_not_frozen :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_ctrl_ident_start[e] |-> start_allowed_q && (mode == MODE_IDENTIFY));
+        seq_ctrl_ident_start[e] |-> start_allowed_q && observed_q && (mode == MODE_IDENTIFY));
+
+    // A bank changes only while the switch has settled on its element. Enable
+    // and abandon come from the host, and a centre that loads is written in
+    // the cycle of its dac_load, whichever element is observed.
+    a_bank_write_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_bank_we[e] && !seq_ctrl_enable[e] && !seq_ctrl_abandon[e] && !dac_load[e]
+        |-> seq_ctrl_obs_settled && (seq_ctrl_obs_elem == ELEM_W'(unsigned'(e))));
+
+    // Round robin fairness. A ready element that is not observed gets the
+    // receiver within 2 * NUM_ELEMENTS switches, because a priority pick never
+    // follows another one.
+    logic [4:0] passed_over_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_over_q <= '0;
+      end else if (!(working || (mode == MODE_SKEW)) || ctrl_seq_load_pending[e]
+                   || (obs_sel == ELEM_W'(unsigned'(e)))) begin
+        passed_over_q <= '0;
+      end else if (seq_status.switched && (passed_over_q != '1)) begin
+        passed_over_q <= passed_over_q + 1'b1;
+      end
+    end
+
+    a_round_robin_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over_q) <= 2 * NUM_ELEMENTS);
 
     a_abandon_cause :
     assert property (@(posedge clk) disable iff (!rst_n) seq_ctrl_abandon[e] |-> abandon_ok_q);
@@ -461,19 +527,79 @@ module nsd_sequencer_sva
 
     c_grant_frozen :
     cover property (@(posedge clk) disable iff (!rst_n) seq_ctrl_grant[e] && frozen_q);
+
+    c_skew_done :
+    cover property (@(posedge clk) disable iff (!rst_n) skew_done_ok_q);
+
+    c_parked :
+    cover property (@(posedge clk) disable iff (!rst_n) park_ok_q);
   end
 
   // ---------------------------------------------------------------------------
   // Observation
   // ---------------------------------------------------------------------------
+  logic [NUM_ELEMENTS-1:0][SKEW_W-1:0] skew_code_q;
+  logic [      ELEM_W-1:0]             obs_sel_q;
+  logic                                idle_q;
+  logic                                win_en_q;
+  logic [      SKEW_W-1:0]             obs_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_code_q <= '0;
+      obs_sel_q   <= '0;
+      idle_q      <= 1'b0;
+      win_en_q    <= 1'b0;
+    end else begin
+      skew_code_q <= skew_seq_code;
+      obs_sel_q <= obs_sel;
+      idle_q      <= !(fe_seq_busy || qual_seq_busy || corr_seq_busy
+                    || qual_verdict.valid || solver_busy
+                    || solver_seq_solve_start || solver_seq_job_start
+                    || solver_result.valid || ctrl_seq_busy || ctrl_seq_jac_pending);
+      win_en_q <= seq_fe_win_en;
+    end
+  end
+
+  always_comb begin
+    obs_code = skew_code_q[0];
+    for (int element = 1; element < NUM_ELEMENTS; element++) begin
+      if (obs_sel == ELEM_W'(unsigned'(element))) begin
+        obs_code = skew_code_q[element];
+      end
+    end
+  end
+
   a_obs_elem :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (obs_sel == '0) && (seq_fe_elem == obs_sel) && (seq_ctrl_obs_elem == obs_sel)
-      && (seq_status.obs_elem == obs_sel));
+      (32'(obs_sel) < NUM_ELEMENTS) && (seq_fe_elem == obs_sel) && (seq_ctrl_obs_elem == obs_sel)
+      && (seq_status.obs_elem == obs_sel) && (seq_status.obs_settled == seq_ctrl_obs_settled));
 
-  a_blank_on_skew :
+  a_obs_skew_reset :
+  assert property (@(posedge clk) !rst_n |-> (obs_skew == SKEW_W'(RESET_SKEW_START)));
+
+  a_obs_skew_code :
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle_q |-> obs_skew == obs_code);
+
+  a_blank_on_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !first_cycle_q |-> seq_fe_blank_start == (obs_skew != obs_skew_q));
+      !first_cycle_q |-> seq_fe_blank_start == ((obs_skew != obs_skew_q) || (obs_sel != obs_sel_q)));
+
+  a_switched_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_cycle_q |-> seq_status.switched == (obs_sel != obs_sel_q));
+
+  // Drain then switch
+  a_switch_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_cycle_q && (obs_sel != obs_sel_q) |-> idle_q && !win_en_q && !seq_ctrl_obs_settled);
+
+  a_settle_after_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_ctrl_obs_settled && !first_cycle_q |-> !solver_result.valid);
+
+  c_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_status.switched);
 
   c_hold_after_solve :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -502,17 +628,24 @@ bind nsd_core nsd_sequencer_sva #(
     .ctrl_seq_ident_done     (ctrl_seq_ident_done),
     .ctrl_seq_converge       (ctrl_seq_converge),
     .ctrl_seq_rollback       (ctrl_seq_rollback),
+    .ctrl_seq_park           (ctrl_seq_park),
     .ctrl_seq_load_pending   (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
     .ctrl_seq_busy           (ctrl_seq_busy),
     .ctrl_seq_jac_pending    (ctrl_seq_jac_pending),
+    .ctrl_bank_we            (u_coef_ctrl.bank_we),
+    .dac_load                (dac_load),
+    .skew_seq_code           (skew_seq_code),
+    .skew_seq_done           (skew_seq_done),
     .seq_ctrl_mode           (seq_ctrl_mode),
     .seq_ctrl_enable         (seq_ctrl_enable),
     .seq_ctrl_ident_start    (seq_ctrl_ident_start),
     .seq_ctrl_abandon        (seq_ctrl_abandon),
-    .seq_ctrl_run            (seq_ctrl_run),
     .seq_ctrl_grant          (seq_ctrl_grant),
     .seq_ctrl_obs_elem       (seq_ctrl_obs_elem),
+    .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
+    .seq_skew_start          (seq_skew_start),
+    .switch_pending          (u_sequencer.switch_pending_q),
     .seq_fe_win_en           (seq_fe_win_en),
     .seq_fe_elem             (seq_fe_elem),
     .seq_fe_blank_start      (seq_fe_blank_start),

@@ -7,10 +7,11 @@ depth 48
 smtbmc yices
 
 [script]
-read_slang nsd_pkg.sv nsd_sequencer.sv nsd_hold_harness.sv --top nsd_hold_harness
+read_slang nsd_pkg.sv nsd_reg_pkg.sv nsd_sequencer.sv nsd_hold_harness.sv --top nsd_hold_harness
 prep -top nsd_hold_harness
 
 [files]
 ../../rtl/nsd_pkg.sv
+../../rtl/nsd_reg_pkg.sv
 ../../rtl/nsd_sequencer.sv
 nsd_hold_harness.sv

@@ -32,10 +32,14 @@ module nsd_hold_harness
     input logic ctrl_seq_ident_fail,
     input logic ctrl_seq_converge,
     input logic ctrl_seq_rollback,
+    input logic ctrl_seq_park,
     input logic ctrl_seq_load_pending,
     input logic ctrl_seq_restore_pending,
     input logic ctrl_seq_busy,
-    input logic ctrl_seq_jac_pending
+    input logic ctrl_seq_jac_pending,
+
+    input logic [SKEW_W-1:0] skew_seq_code,
+    input logic              skew_seq_done
 );
 
   localparam int SOLVE_CHAIN = SOLVE_CYCLES + UPDATE_CYCLES;
@@ -53,10 +57,10 @@ module nsd_hold_harness
   logic                     seq_ctrl_enable;
   logic                     seq_ctrl_ident_start;
   logic                     seq_ctrl_abandon;
-  logic                     seq_ctrl_run;
   logic                     seq_ctrl_grant;
   logic        [ELEM_W-1:0] seq_ctrl_obs_elem;
   logic                     seq_ctrl_obs_settled;
+  logic                     seq_skew_start;
   logic                     seq_fe_win_en;
   logic        [ELEM_W-1:0] seq_fe_elem;
   logic                     seq_fe_blank_start;
@@ -93,18 +97,21 @@ module nsd_hold_harness
       .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
       .ctrl_seq_converge       (ctrl_seq_converge),
       .ctrl_seq_rollback       (ctrl_seq_rollback),
+      .ctrl_seq_park           (ctrl_seq_park),
       .ctrl_seq_load_pending   (ctrl_seq_load_pending),
       .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
       .ctrl_seq_busy           (ctrl_seq_busy),
       .ctrl_seq_jac_pending    (ctrl_seq_jac_pending),
+      .skew_seq_code           (skew_seq_code),
+      .skew_seq_done           (skew_seq_done),
       .seq_ctrl_mode           (seq_ctrl_mode),
       .seq_ctrl_enable         (seq_ctrl_enable),
       .seq_ctrl_ident_start    (seq_ctrl_ident_start),
       .seq_ctrl_abandon        (seq_ctrl_abandon),
-      .seq_ctrl_run            (seq_ctrl_run),
       .seq_ctrl_grant          (seq_ctrl_grant),
       .seq_ctrl_obs_elem       (seq_ctrl_obs_elem),
       .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
+      .seq_skew_start          (seq_skew_start),
       .seq_fe_win_en           (seq_fe_win_en),
       .seq_fe_elem             (seq_fe_elem),
       .seq_fe_blank_start      (seq_fe_blank_start),
