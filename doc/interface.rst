@@ -149,7 +149,8 @@ asynchronously and is released through nsd_reset_sync, so the internal reset
 ends at the second rising edge of clk after rst_n rises. While the internal
 reset is asserted the block ignores adc_valid, tx_en, load_strobe and the SPI
 pins, drives dac_load, irq, spi_miso and spi_miso_oe low, holds dac_i and
-dac_q at 128 and every register at its reset value.
+dac_q at 128, obs_sel at 0, obs_skew at 32 (the reset value of SKEW_START)
+and every register at its reset value.
 
 Every synchronous input is accepted from the first rising edge of clk after
 the internal reset ends. A pair presented with adc_valid in that cycle is
@@ -550,6 +551,11 @@ Table 9 gives the fields of the packed control registers.
      - CNT_CLEAR
      - Writing 1 clears every event counter of section 6.13 and TLM_MISSED
        at the clk edge after the write takes effect
+   * - COMMAND
+     - 7:4
+     - SKEW_SEARCH
+     - Writing 1 to bit 4 + e starts a skew search of element e at the clk
+       edge after the write takes effect (Skew Search Specification)
    * - ERROR
      - 0
      - LOCKED_WRITE
@@ -1517,6 +1523,20 @@ effect (edge E + 3 of section 4.2).
      - Window-shaping fields (front end and qualifier) are sampled when a
        window opens, so the write applies from the next window. Solver and
        controller fields apply from the next result that reads them.
+   * - TX_DELAY written while windows are enabled, or within 64 cycles after
+       the engine leaves RUN
+     - The front end keeps the delay in use until the window enable has been
+       low for 64 cycles and then applies the new value, so no window opens
+       in HOLD and no control entry is repeated or skipped (Front End
+       Specification, section 3).
+   * - SKEW_START(e) written while a skew search of element e runs or after
+       it has ended
+     - The search and the code it found are unchanged. The value is the
+       start code of the next search, and obs_skew follows it again once the
+       element is disabled.
+   * - SKEW_EN written while elements are enabled
+     - Read only when an enable is accepted, so it applies from the next
+       enable.
    * - Two-word register written while a unit reads it
      - Both halves change in one cycle, so a unit never sees half a value.
    * - Two-word register read while the engine updates it

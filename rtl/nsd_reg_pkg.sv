@@ -43,6 +43,7 @@ package nsd_reg_pkg;
   localparam int CTRL_TLM_HOLD_BIT      = 6;
 
   localparam int COMMAND_CNT_CLEAR_BIT = 0;
+  localparam int COMMAND_SKEW_SEARCH_LSB = 4;
 
   localparam int ERROR_LOCKED_WRITE_BIT = 0;
 

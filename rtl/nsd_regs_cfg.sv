@@ -91,6 +91,19 @@ module nsd_regs_cfg
     end
   end
 
+  // Skew search commands, one-cycle pulses
+  logic [MAX_ELEMENTS-1:0] skew_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skew_cmd_q <= '0;
+    end else if (wr_valid && wr_addr == REG_COMMAND) begin
+      skew_cmd_q <= wr_data[COMMAND_SKEW_SEARCH_LSB+:MAX_ELEMENTS];
+    end else begin
+      skew_cmd_q <= '0;
+    end
+  end
+
   // Sticky error, a new drop wins over a clear in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,6 +541,7 @@ module nsd_regs_cfg
       regs_cfg.start_i[e]    = start_i_q[e];
       regs_cfg.start_q[e]    = start_q_q[e];
       regs_cfg.skew_start[e] = skew_start_q[e];
+      regs_cfg.skew_cmd[e]   = skew_cmd_q[e];
     end
   end
 
