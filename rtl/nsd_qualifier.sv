@@ -35,7 +35,7 @@ module nsd_qualifier
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int SEG_LOG2 = 3;
+  localparam int SEG_LOG2 = SEGMENT_LOG2;
   localparam int INDEX_W = LOG2N_MAX;
   localparam int SEG_MASK_W = LOG2N_MAX - SEG_LOG2;
   localparam int SUM_W = POW_W + LOG2N_MAX;
