@@ -29,10 +29,15 @@ lint-verilator:
 	  $(VERILATOR) --lint-only -Wall lint/waivers.vlt -F rtl/nsd_$$b.f --top-module nsd_$$b -GLOG2N_LOW=4 || exit 1; \
 	done
 
+# slang waivers
+#   empty-output-connection  The one-element wrapper leaves the coupler select
+#                            of the shared core open, because it has no switch.
+SLANG_WAIVERS := -Wno-empty-output-connection
+
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "slang nsd_$$b"; \
-	  $(SLANG) -Weverything -Wno-unused-but-set-net --error-limit 0 -F rtl/nsd_$$b.f --top nsd_$$b > $(BUILD)/slang_$$b.log 2>&1 \
+	  $(SLANG) -Weverything $(SLANG_WAIVERS) --error-limit 0 -F rtl/nsd_$$b.f --top nsd_$$b > $(BUILD)/slang_$$b.log 2>&1 \
 	    || { cat $(BUILD)/slang_$$b.log; exit 1; }; \
 	  if grep -q "warning:" $(BUILD)/slang_$$b.log; then cat $(BUILD)/slang_$$b.log; exit 1; fi; \
 	done

@@ -33,9 +33,6 @@ module nsd_dpd1
   output logic              irq
 );
 
-  // The select is meaningful only with a coupler switch
-  logic [ELEM_W-1:0] obs_sel_unused;
-
   nsd_core #(
     .NUM_ELEMENTS (1),
     .LOG2N_LOW    (LOG2N_LOW)
@@ -52,7 +49,7 @@ module nsd_dpd1
     .dac_i       (dac_i),
     .dac_q       (dac_q),
     .dac_load    (dac_load),
-    .obs_sel     (obs_sel_unused),
+    .obs_sel     (),
     .obs_skew    (obs_skew),
     .spi_sclk    (spi_sclk),
     .spi_cs_n    (spi_cs_n),
