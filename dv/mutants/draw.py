@@ -48,6 +48,7 @@ def candidates(files):
     rows = []
     for path in files:
         in_comment = False
+        in_reset = False
         for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
             if "/*" in code:
@@ -55,13 +56,20 @@ def candidates(files):
             if in_comment:
                 in_comment = "*/" not in code
                 continue
+            # Reset branches only load constants, so their lines are passed over
+            if re.search(r"if\s*\(\s*!\s*rst_n\s*\)", code):
+                in_reset = True
+                continue
+            if in_reset:
+                in_reset = "end else" not in code
+                continue
             stripped = code.strip()
             if not stripped or stripped.startswith(("logic", "input", "output", "localparam", "parameter",
                                                     "typedef", "import", "module", "assert", "`")):
                 continue
             if not STATEMENT.search(code):
                 continue
-            nba = re.match(r"\s*[\w\[\]\.:+\-]+\s*<=", code)
+            nba = re.match(r"\s*(\w+'?\w*\s*:\s*)?[\w\[\]\.+\-]+\s*<=", code)
             head, body = (code[:nba.end()], code[nba.end():]) if nba else ("", code)
             for old, new in OPERATORS:
                 if old in body:
@@ -102,10 +110,15 @@ def main():
         per_unit[unit] = candidates(files)
     total_lines = sum(len(v) for v in per_unit.values()) or 1
 
+    # Shares by largest remainder, so that they add up to the total
+    quota = {u: args.total * len(c) / total_lines for u, c in per_unit.items()}
+    shares = {u: int(q) for u, q in quota.items()}
+    for unit in sorted(quota, key=lambda u: quota[u] - shares[u], reverse=True)[:args.total - sum(shares.values())]:
+        shares[unit] += 1
+
     for unit in args.units.split(","):
         pool = [c for c in per_unit[unit] if (c[0], str(c[1])) not in taken]
-        share = max(2, round(args.total * len(per_unit[unit]) / total_lines))
-        share -= sum(1 for r in rows if r["unit"] == unit)
+        share = shares[unit] - sum(1 for r in rows if r["unit"] == unit)
         if share <= 0:
             continue
         control = [c for c in pool if c[4] == "control"]
