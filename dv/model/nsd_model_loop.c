@@ -1,0 +1,1236 @@
+/* ============================================================================
+ * nsd_model_loop.c
+ * Transaction model of solver, controller and sequencer
+ * ============================================================================ */
+
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "nsd_model_loop.h"
+
+typedef __int128 wide_t;
+
+#define MAX_ELEMENTS 4
+#define MANTISSA     23
+
+/* ============================================================================
+ * Arithmetic primitives
+ * ============================================================================ */
+
+static int bit_length(long long value)
+{
+  unsigned long long magnitude = value < 0 ? (unsigned long long)(-(value + 1))
+                                           : (unsigned long long)value;
+  int length = 0;
+
+  while (magnitude) {
+    length++;
+    magnitude >>= 1;
+  }
+  return length;
+}
+
+static int max_int(int a, int b) { return a > b ? a : b; }
+static int min_int(int a, int b) { return a < b ? a : b; }
+
+static int group_length(const long long *values, int count)
+{
+  int length = 0;
+
+  for (int i = 0; i < count; i++)
+    length = max_int(length, bit_length(values[i]));
+  return length;
+}
+
+static wide_t shift_wide(wide_t value, int shift)
+{
+  if (shift >= 0)
+    return value * ((wide_t)1 << shift);
+  if (shift < -126)
+    return value < 0 ? -1 : 0;
+  return value >> -shift;
+}
+
+static long long norm(long long value, int shift)
+{
+  return (long long)shift_wide(value, -shift);
+}
+
+static long long prod(long long a, long long b)
+{
+  long long product = (long long)(((wide_t)a * b) >> MANTISSA);
+
+  return product > (1LL << MANTISSA) - 1 ? (1LL << MANTISSA) - 1 : product;
+}
+
+static long long floor_div(long long num, int shift)
+{
+  return (long long)(((wide_t)num) >> shift);
+}
+
+static long long sat_signed(wide_t value, int width)
+{
+  wide_t high = ((wide_t)1 << (width - 1)) - 1;
+  wide_t low = -((wide_t)1 << (width - 1));
+
+  if (value > high)
+    return (long long)high;
+  if (value < low)
+    return (long long)low;
+  return (long long)value;
+}
+
+/* Compare a * 2^sa with b * 2^sb exactly; returns -1, 0 or 1 */
+static int compare_scaled(long long a, int sa, long long b, int sb)
+{
+  int common = min_int(sa, sb);
+  int shift_a = min_int(sa - common, 90);
+  int shift_b = min_int(sb - common, 90);
+  wide_t left = (wide_t)a * ((wide_t)1 << shift_a);
+  wide_t right = (wide_t)b * ((wide_t)1 << shift_b);
+
+  return left < right ? -1 : (left > right ? 1 : 0);
+}
+
+/* ============================================================================
+ * Window solve
+ * ============================================================================ */
+
+static long long fraction(long long n, int v, long long divisor)
+{
+  wide_t dividend;
+
+  if (n == 0)
+    return 0;
+  dividend = shift_wide(n, v);
+  if (dividend >= ((wide_t)1 << 48) || divisor <= 0 ||
+      dividend >= (wide_t)divisor << 17)
+    return 1 << 17;
+  return (long long)(dividend / divisor);
+}
+
+static int r3_component(long long p, long long dd, int s)
+{
+  wide_t dividend = shift_wide(p < 0 ? -p : p, 26 + s);
+  long long quotient = (long long)(dividend / dd);
+  long long magnitude = (quotient + 1) >> 1;
+
+  if (magnitude > (1 << 23) - 1)
+    magnitude = (1 << 23) - 1;
+  return (int)(p < 0 ? -magnitude : magnitude);
+}
+
+int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
+                   long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                   long long py, int det_tau, int resid_max,
+                   int *r3_re, int *r3_im, int *rho2, int *resid)
+{
+  long long cross1[2] = {c1_re, c1_im};
+  long long cross2[2] = {c2_re, c2_im};
+  int la, lc, s, eg, ec, ep, ed, en, d;
+  long long am, bm_re, bm_im, cm, c1m_re, c1m_im, c2m_re, c2m_im, pm;
+  long long ac, det, num_re, num_im, den_re, den_im, n1, apy, tac;
+  long long dn, nm_re, nm_im, em_re, em_im, dp, p_re, p_im, dd, q, lm;
+  long long group[4];
+  long long explained;
+  int poor, range;
+
+  *r3_re = 0;
+  *r3_im = 0;
+  *rho2 = 0;
+  *resid = 0;
+
+  /* normalization */
+  if (a == 0 || c == 0)
+    return NSD_RES_SINGULAR;
+  la = bit_length(a);
+  lc = bit_length(c);
+  s = (la - lc) >= 0 ? (la - lc) / 2 : -((lc - la + 1) / 2);
+  eg = la - MANTISSA;
+  ec = max_int(group_length(cross1, 2), group_length(cross2, 2) + s) - MANTISSA;
+  ep = bit_length(py) - MANTISSA;
+
+  am = norm(a, eg);
+  bm_re = norm(b_re, eg - s);
+  bm_im = norm(b_im, eg - s);
+  cm = norm(c, eg - 2 * s);
+  c1m_re = norm(c1_re, ec);
+  c1m_im = norm(c1_im, ec);
+  c2m_re = norm(c2_re, ec - s);
+  c2m_im = norm(c2_im, ec - s);
+  pm = norm(py, ep);
+
+  /* first product pass */
+  ac = prod(am, cm);
+  det = ac - prod(bm_re, bm_re) - prod(bm_im, bm_im);
+  num_re = prod(am, c2m_re) - prod(bm_re, c1m_re) - prod(bm_im, c1m_im);
+  num_im = prod(am, c2m_im) - prod(bm_re, c1m_im) + prod(bm_im, c1m_re);
+  den_re = prod(cm, c1m_re) - prod(bm_re, c2m_re) + prod(bm_im, c2m_im);
+  den_im = prod(cm, c1m_im) - prod(bm_re, c2m_im) - prod(bm_im, c2m_re);
+  n1 = prod(c1m_re, c1m_re) + prod(c1m_im, c1m_im);
+  apy = prod(am, pm);
+  tac = prod(128LL * det_tau, ac);
+
+  /* determinant test */
+  if (det <= 0 || det < tac)
+    return NSD_RES_SINGULAR;
+
+  ed = bit_length(det) - MANTISSA;
+  dn = norm(det, ed);
+  group[0] = num_re;
+  group[1] = num_im;
+  group[2] = den_re;
+  group[3] = den_im;
+  en = group_length(group, 4) - MANTISSA;
+  nm_re = norm(num_re, en);
+  nm_im = norm(num_im, en);
+  em_re = norm(den_re, en);
+  em_im = norm(den_im, en);
+
+  /* second product pass */
+  dp = prod(dn, pm);
+  p_re = prod(nm_re, em_re) + prod(nm_im, em_im);
+  p_im = prod(nm_im, em_re) - prod(nm_re, em_im);
+  dd = prod(em_re, em_re) + prod(em_im, em_im);
+  q = prod(c1m_re, em_re) + prod(c1m_im, em_im) + prod(c2m_re, nm_re) +
+      prod(c2m_im, nm_im);
+  lm = dp - prod(128LL * resid_max, dp);
+  d = eg + ed + ep - 2 * ec - en;
+
+  /* fractions */
+  *rho2 = (int)fraction(n1, 16 + 2 * ec - eg - ep, apy);
+  if (*rho2 > 65535)
+    *rho2 = 65535;
+  explained = fraction(q > 0 ? q : 0, 16 - d, dp);
+  explained = 65536 - explained;
+  *resid = (int)(explained < 0 ? 0 : (explained > 65535 ? 65535 : explained));
+
+  /* poor-fit and range tests */
+  poor = q <= 0 || compare_scaled(q, max_int(-d, 0), lm, max_int(d, 0)) < 0;
+  if (poor)
+    return NSD_RES_RESIDUAL;
+  range = compare_scaled(p_re < 0 ? -p_re : p_re, 2 + s, dd, 0) >= 0 ||
+          compare_scaled(p_im < 0 ? -p_im : p_im, 2 + s, dd, 0) >= 0;
+  if (range)
+    return NSD_RES_RANGE;
+
+  /* quotient */
+  *r3_re = r3_component(p_re, dd, s);
+  *r3_im = r3_component(p_im, dd, s);
+  return NSD_RES_OK;
+}
+
+/* Double-precision solve of the same sums, for tolerance checks.
+ * part 0 and 1 give r3, 2 rho squared and 3 the residual fraction. */
+double nsd_loop_r3_double(long long a, long long b_re, long long b_im, long long c,
+                          long long c1_re, long long c1_im, long long c2_re,
+                          long long c2_im, int part)
+{
+  double ar = (double)a, cr = (double)c;
+  double num_re = ar * c2_re - (b_re * (double)c1_re + b_im * (double)c1_im);
+  double num_im = ar * c2_im - (b_re * (double)c1_im - b_im * (double)c1_re);
+  double den_re = cr * c1_re - (b_re * (double)c2_re - b_im * (double)c2_im);
+  double den_im = cr * c1_im - (b_re * (double)c2_im + b_im * (double)c2_re);
+  double mag = den_re * den_re + den_im * den_im;
+
+  if (mag == 0.0)
+    return 0.0;
+  if (part == 0)
+    return 32.0 * (num_re * den_re + num_im * den_im) / mag;
+  return 32.0 * (num_im * den_re - num_re * den_im) / mag;
+}
+
+/* ============================================================================
+ * Jacobian job
+ * ============================================================================ */
+
+int nsd_loop_jacobian(int j00, int j01, int j10, int j11, int jac_tau,
+                      int *k00, int *k01, int *k10, int *k11, int *k_exp)
+{
+  long long jac[4] = {j00, j01, j10, j11};
+  long long jm[4], kp[4];
+  long long detj, fro, jt, magnitude, dn, rd;
+  int ej, edj, sk, exponent, sign;
+
+  *k00 = 0;
+  *k01 = 0;
+  *k10 = 0;
+  *k11 = 0;
+  *k_exp = 0;
+
+  if (j00 == 0 && j01 == 0 && j10 == 0 && j11 == 0)
+    return NSD_RES_JAC_ILL;
+
+  ej = group_length(jac, 4) - (MANTISSA - 1);
+  for (int i = 0; i < 4; i++)
+    jm[i] = norm(jac[i], ej);
+
+  detj = prod(jm[0], jm[3]) - prod(jm[1], jm[2]);
+  fro = prod(jm[0], jm[0]) + prod(jm[1], jm[1]) + prod(jm[2], jm[2]) +
+        prod(jm[3], jm[3]);
+  jt = prod(128LL * jac_tau, fro);
+  magnitude = detj < 0 ? -detj : detj;
+  if (detj == 0 || magnitude < jt)
+    return NSD_RES_JAC_ILL;
+
+  edj = bit_length(magnitude) - MANTISSA;
+  dn = norm(magnitude, edj);
+  rd = (1LL << (2 * MANTISSA - 2)) / dn;
+  sign = detj < 0 ? -1 : 1;
+
+  kp[0] = prod(jm[3], sign * rd);
+  kp[1] = prod(jm[1], -sign * rd);
+  kp[2] = prod(jm[2], -sign * rd);
+  kp[3] = prod(jm[0], sign * rd);
+  sk = group_length(kp, 4) - 17;
+  exponent = sk - MANTISSA - edj - ej;
+  if (exponent < -32 || exponent > 31)
+    return NSD_RES_JAC_ILL;
+
+  *k00 = (int)norm(kp[0], sk);
+  *k01 = (int)norm(kp[1], sk);
+  *k10 = (int)norm(kp[2], sk);
+  *k11 = (int)norm(kp[3], sk);
+  *k_exp = exponent;
+  return NSD_RES_JAC_OK;
+}
+
+/* ============================================================================
+ * Window sums for solver stimulus
+ * ============================================================================ */
+
+enum {
+  WINDOW_GAUSS     = 0,
+  WINDOW_CONSTANT  = 1,
+  WINDOW_TWO_LEVEL = 2,
+  WINDOW_UNIFORM   = 3
+};
+
+static uint64_t random_state;
+
+static uint64_t random_next(void)
+{
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return random_state;
+}
+
+static double random_uniform(void)
+{
+  return (double)(random_next() >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static double random_gauss(void)
+{
+  double u1 = random_uniform();
+  double u2 = random_uniform();
+
+  if (u1 < 1e-300)
+    u1 = 1e-300;
+  return sqrt(-2.0 * log(u1)) * cos(2.0 * M_PI * u2);
+}
+
+static long long quantize(double value, int low, int high)
+{
+  long long count = (long long)llround(value);
+
+  return count < low ? low : (count > high ? high : count);
+}
+
+void nsd_loop_window(int seed, int log2n, int kind, double amplitude,
+                     double r3_re, double r3_im, double snr_db,
+                     double step_db, int step_pairs,
+                     long long *a, long long *b_re, long long *b_im, long long *c,
+                     long long *c1_re, long long *c1_im, long long *c2_re,
+                     long long *c2_im, long long *py)
+{
+  long long pairs = 1LL << log2n;
+  double theta, g1_re, g1_im, noise_rms, step_gain;
+
+  random_state = 0x9e3779b97f4a7c15ULL ^ ((uint64_t)(unsigned)seed * 0x2545f4914f6cdd1dULL);
+  if (random_state == 0)
+    random_state = 1;
+  for (int i = 0; i < 8; i++)
+    random_next();
+
+  theta = 2.0 * M_PI * random_uniform();
+  g1_re = 0.8 * cos(theta);
+  g1_im = 0.8 * sin(theta);
+  noise_rms = 0.8 * amplitude * pow(10.0, -snr_db / 20.0) / sqrt(2.0);
+  step_gain = pow(10.0, step_db / 20.0);
+
+  *a = *b_re = *b_im = *c = *c1_re = *c1_im = *c2_re = *c2_im = *py = 0;
+
+  for (long long n = 0; n < pairs; n++) {
+    double x_re, x_im, mag2, u_re, u_im, y_re, y_im, gain;
+    long long xr, xi, yr, yi, pow_x, pr, pi;
+
+    /* reference sample */
+    switch (kind) {
+    case WINDOW_CONSTANT:
+      theta = 2.0 * M_PI * random_uniform();
+      x_re = amplitude * cos(theta);
+      x_im = amplitude * sin(theta);
+      break;
+    case WINDOW_TWO_LEVEL:
+      theta = 2.0 * M_PI * random_uniform();
+      gain = (random_next() & 1) ? 1.0 + step_db : 1.0;
+      x_re = amplitude * gain * cos(theta);
+      x_im = amplitude * gain * sin(theta);
+      break;
+    case WINDOW_UNIFORM:
+      x_re = amplitude * (2.0 * random_uniform() - 1.0);
+      x_im = amplitude * (2.0 * random_uniform() - 1.0);
+      break;
+    default:
+      x_re = amplitude * random_gauss() / sqrt(2.0);
+      x_im = amplitude * random_gauss() / sqrt(2.0);
+      break;
+    }
+    xr = quantize(x_re * 512.0, -512, 511);
+    xi = quantize(x_im * 512.0, -512, 511);
+
+    /* plant in full-scale units */
+    x_re = xr / 512.0;
+    x_im = xi / 512.0;
+    mag2 = x_re * x_re + x_im * x_im;
+    u_re = x_re + mag2 * (r3_re * x_re - r3_im * x_im);
+    u_im = x_im + mag2 * (r3_re * x_im + r3_im * x_re);
+    y_re = g1_re * u_re - g1_im * u_im;
+    y_im = g1_re * u_im + g1_im * u_re;
+    gain = (kind == WINDOW_GAUSS && n >= pairs - step_pairs) ? step_gain : 1.0;
+    y_re = gain * y_re + noise_rms * random_gauss();
+    y_im = gain * y_im + noise_rms * random_gauss();
+    yr = quantize(y_re * 512.0, -512, 511);
+    yi = quantize(y_im * 512.0, -512, 511);
+
+    /* correlation terms */
+    pow_x = xr * xr + xi * xi;
+    pr = sat_signed(((wide_t)xr * pow_x + 4096) >> 13, 16);
+    pi = sat_signed(((wide_t)xi * pow_x + 4096) >> 13, 16);
+
+    *a += pow_x;
+    *b_re += xr * pr + xi * pi;
+    *b_im += xr * pi - xi * pr;
+    *c += pr * pr + pi * pi;
+    *c1_re += xr * yr + xi * yi;
+    *c1_im += xr * yi - xi * yr;
+    *c2_re += pr * yr + pi * yi;
+    *c2_im += pr * yi - pi * yr;
+    *py += yr * yr + yi * yi;
+  }
+}
+
+/* ============================================================================
+ * Configuration
+ * ============================================================================ */
+
+typedef struct {
+  const char *name;
+  long long value;
+} cfg_entry_t;
+
+static cfg_entry_t cfg_table[] = {
+  {"code_min_i", 0},       {"code_max_i", 255},    {"code_min_q", 0},
+  {"code_max_q", 255},     {"step_max", 15},       {"delta_log2", 2},
+  {"ident_avg_log2", 0},   {"mu_adapt_log2", 0},   {"mu_track_log2", 3},
+  {"mu_halve_updates", 0}, {"track_hyst", 0},      {"good_thresh", 0},
+  {"track_count", 1},      {"save_count", 0},      {"ident_holdoff", 0},
+  {"wd_floor", 0},         {"wd_gain_log2", 0},    {"wd_count", 0},
+  {"adapt_limit", 0},      {"trip_limit", 0},      {"skew_en", 0},
+  {"start_i0", 128},       {"start_q0", 128},      {"start_i1", 128},
+  {"start_q1", 128},       {"start_i2", 128},      {"start_q2", 128},
+  {"start_i3", 128},       {"start_q3", 128},      {"enable", 0},
+  {"freeze", 0},           {"load_guard", 0},      {"boundary_load_en", 0},
+  {"tx_delay", 0},         {NULL, 0}
+};
+
+static cfg_entry_t *cfg_find(const char *name)
+{
+  for (cfg_entry_t *entry = cfg_table; entry->name; entry++)
+    if (strcmp(entry->name, name) == 0)
+      return entry;
+  abort();
+}
+
+void nsd_loop_cfg_set(const char *name, long long value)
+{
+  cfg_find(name)->value = value;
+}
+
+long long nsd_loop_cfg_get(const char *name)
+{
+  return cfg_find(name)->value;
+}
+
+static long long cfg(const char *name)
+{
+  return cfg_find(name)->value;
+}
+
+static int cfg_start(int axis, int elem)
+{
+  char name[16];
+
+  name[0] = '\0';
+  strcat(name, axis ? "start_q0" : "start_i0");
+  name[7] = (char)('0' + elem);
+  return (int)cfg(name);
+}
+
+static int cfg_delta(void)
+{
+  return 1 << min_int((int)cfg("delta_log2"), 4);
+}
+
+static int cfg_mu(const char *name)
+{
+  return min_int((int)cfg(name), 6);
+}
+
+/* ============================================================================
+ * Controller
+ * ============================================================================ */
+
+typedef struct {
+  int code[2];
+  int res[2];
+  int err[2];
+  int jac[4];
+  int kinv[4];
+  int k_exp;
+  int step;
+  int centre[2];
+  int count;
+  long long sum[2];
+  int mu_log2;
+  int halve_count;
+  int good_run;
+  long long adapt_ref;
+  int adapt_ref_valid;
+  int held[2];
+  int alarm;
+  int good[2];
+  long long good_metric;
+  int dac[2];
+  int force_load;
+  int restore;
+  int load_seq;
+  int seq_check;
+  long long load_count;
+  int done_next;
+  int wd_armed;
+  int wd_run;
+  int adapt_count;
+  int trip_count;
+} bank_t;
+
+static bank_t bank[MAX_ELEMENTS];
+static int bank_count = 1;
+
+/* A request stays up until accepted even when its element abandons, so
+ * the handshake and the outstanding job are tracked apart. */
+static int request_valid;
+static int request_elem;
+static int request_cancel;
+static int job_outstanding;
+static int job_elem;
+static int job_cancelled;
+
+static int load_pending(const bank_t *b)
+{
+  return b->force_load || b->code[0] != b->dac[0] || b->code[1] != b->dac[1];
+}
+
+static int code_bound(int axis, int high)
+{
+  if (axis)
+    return (int)cfg(high ? "code_max_q" : "code_min_q");
+  return (int)cfg(high ? "code_max_i" : "code_min_i");
+}
+
+static void commit(bank_t *b, int code_i, int code_q)
+{
+  b->code[0] = code_i;
+  b->code[1] = code_q;
+  b->restore = 0;
+}
+
+void nsd_loop_ctrl_reset(int elements)
+{
+  bank_count = elements;
+  memset(bank, 0, sizeof bank);
+  for (int e = 0; e < MAX_ELEMENTS; e++) {
+    bank[e].code[0] = bank[e].code[1] = 128;
+    bank[e].centre[0] = bank[e].centre[1] = 128;
+    bank[e].good[0] = bank[e].good[1] = 128;
+    bank[e].dac[0] = bank[e].dac[1] = 128;
+  }
+  request_valid = 0;
+  request_cancel = 0;
+  job_outstanding = 0;
+  job_cancelled = 0;
+}
+
+static void clear_ident(bank_t *b)
+{
+  b->step = NSD_STEP_IDLE;
+  b->count = 0;
+  b->sum[0] = b->sum[1] = 0;
+}
+
+static void cancel_job(int elem)
+{
+  if (request_valid && request_elem == elem)
+    request_cancel = 1;
+  if (job_outstanding && job_elem == elem)
+    job_cancelled = 1;
+}
+
+void nsd_loop_ctrl_enable(int elem)
+{
+  bank_t *b = &bank[elem];
+
+  commit(b, cfg_start(0, elem), cfg_start(1, elem));
+  b->good[0] = b->code[0];
+  b->good[1] = b->code[1];
+  b->good_metric = 0;
+  b->res[0] = b->res[1] = 0;
+  b->err[0] = b->err[1] = 0;
+  clear_ident(b);
+  b->mu_log2 = 0;
+  b->halve_count = 0;
+  b->good_run = 0;
+  b->adapt_ref = 0;
+  b->adapt_ref_valid = 0;
+  b->held[0] = b->held[1] = 0;
+  b->alarm = 0;
+  b->wd_armed = 0;
+  b->wd_run = 0;
+  b->adapt_count = 0;
+  b->trip_count = 0;
+  b->force_load = 1;
+  b->done_next = 0;
+  cancel_job(elem);
+}
+
+static void start_point(bank_t *b, int step)
+{
+  int delta = cfg_delta();
+
+  b->step = step;
+  b->count = 0;
+  switch (step) {
+  case NSD_STEP_PLUS_I:
+    commit(b, b->centre[0] + delta, b->centre[1]);
+    break;
+  case NSD_STEP_MINUS_I:
+    commit(b, b->centre[0] - delta, b->centre[1]);
+    break;
+  case NSD_STEP_PLUS_Q:
+    commit(b, b->centre[0], b->centre[1] + delta);
+    break;
+  case NSD_STEP_MINUS_Q:
+    commit(b, b->centre[0], b->centre[1] - delta);
+    break;
+  default:
+    commit(b, b->centre[0], b->centre[1]);
+    break;
+  }
+}
+
+static void restart_ident(bank_t *b)
+{
+  b->res[0] = b->res[1] = 0;
+  b->sum[0] = b->sum[1] = 0;
+  b->adapt_ref_valid = 0;
+  b->wd_armed = 0;
+  b->wd_run = 0;
+  b->adapt_count = 0;
+  start_point(b, NSD_STEP_PLUS_I);
+}
+
+void nsd_loop_ctrl_ident_start(int elem)
+{
+  bank_t *b = &bank[elem];
+  int delta = cfg_delta();
+
+  if (b->step == NSD_STEP_IDLE) {
+    for (int axis = 0; axis < 2; axis++) {
+      int low = code_bound(axis, 0) + delta;
+      int high = code_bound(axis, 1) - delta;
+      b->centre[axis] = max_int(low, min_int(high, b->code[axis]));
+    }
+  }
+  b->done_next = 0;
+  cancel_job(elem);
+  restart_ident(b);
+}
+
+void nsd_loop_ctrl_abandon(int elem)
+{
+  bank_t *b = &bank[elem];
+
+  if (b->step == NSD_STEP_IDLE)
+    return;
+  commit(b, b->centre[0], b->centre[1]);
+  b->restore = 1;
+  clear_ident(b);
+  b->done_next = 0;
+  cancel_job(elem);
+}
+
+static void ident_finish(bank_t *b)
+{
+  b->step = NSD_STEP_IDLE;
+  b->mu_log2 = cfg_mu("mu_adapt_log2");
+  b->halve_count = 0;
+  b->alarm = 0;
+}
+
+static int stale(const bank_t *b, int seq)
+{
+  if (load_pending(b))
+    return 1;
+  return b->seq_check && ((seq - b->load_seq) & 0xff) >= 128;
+}
+
+static void write_column(bank_t *b, int column)
+{
+  int shift = 3 - min_int((int)cfg("delta_log2"), 4) - (int)cfg("ident_avg_log2");
+
+  for (int row = 0; row < 2; row++) {
+    wide_t value = b->sum[row];
+    if (shift >= 0)
+      value = value * ((wide_t)1 << shift);
+    else
+      value = (value + ((wide_t)1 << (-shift - 1))) >> -shift;
+    b->jac[2 * row + column] = (int)sat_signed(value, 24);
+    b->sum[row] = 0;
+  }
+}
+
+static long long metric_of(int r3_re, int r3_im)
+{
+  long long square = (long long)r3_re * r3_re + (long long)r3_im * r3_im;
+  long long metric = square >> 12;
+
+  return metric > 0xffffffffLL ? 0xffffffffLL : metric;
+}
+
+static long long saturate_metric(long long value, int shift)
+{
+  wide_t scaled = (wide_t)value << min_int(shift, 62);
+
+  return scaled > 0xffffffffLL ? 0xffffffffLL : (long long)scaled;
+}
+
+static long long max_metric(long long a, long long b) { return a > b ? a : b; }
+
+static void trip(bank_t *b)
+{
+  b->code[0] = b->good[0];
+  b->code[1] = b->good[1];
+  b->res[0] = b->res[1] = 0;
+  b->good_run = 0;
+  b->wd_run = 0;
+  b->adapt_count = 0;
+  b->wd_armed = 0;
+  b->trip_count = min_int(b->trip_count + 1, 15);
+  b->alarm = 1;
+  b->restore = 1;
+}
+
+static int update(bank_t *b, int mode, int r3_re, int r3_im)
+{
+  int events = NSD_EV_UPDATE;
+  int shift = b->k_exp - 5;
+  int hyst = mode == NSD_MODE_TRACK ? (int)cfg("track_hyst") : 0;
+  int threshold_t = 2048 + hyst;
+  int gain = (int)cfg("wd_gain_log2");
+  int mu;
+  int good_both = 1;
+  int before[2] = {b->code[0], b->code[1]};
+  int above, entry, metric_fail, limit_fail;
+  long long metric = metric_of(r3_re, r3_im);
+  long long limit, track_limit;
+
+  /* error */
+  for (int axis = 0; axis < 2; axis++) {
+    wide_t x = -((wide_t)b->kinv[2 * axis] * r3_re + (wide_t)b->kinv[2 * axis + 1] * r3_im);
+    if (shift >= 0)
+      x = x * ((wide_t)1 << min_int(shift, 60));
+    else
+      x = (x + ((wide_t)1 << (-shift - 1))) >> -shift;
+    b->err[axis] = (int)sat_signed(x, 21);
+  }
+
+  /* watchdog references and thresholds */
+  if (mode == NSD_MODE_ADAPT && !b->adapt_ref_valid) {
+    b->adapt_ref = metric;
+    b->adapt_ref_valid = 1;
+  }
+  limit = max_metric(cfg("wd_floor"), saturate_metric(b->adapt_ref, gain));
+  track_limit = max_metric(cfg("wd_floor"), saturate_metric(b->good_metric, gain));
+
+  /* step exponent */
+  if (mode == NSD_MODE_TRACK) {
+    mu = cfg_mu("mu_track_log2");
+    b->mu_log2 = mu;
+  } else {
+    mu = b->mu_log2;
+    b->halve_count++;
+    if (cfg("mu_halve_updates") != 0 && b->halve_count >= cfg("mu_halve_updates")) {
+      b->halve_count = 0;
+      if (b->mu_log2 < cfg_mu("mu_track_log2"))
+        b->mu_log2++;
+    }
+  }
+
+  /* accumulator and code */
+  for (int axis = 0; axis < 2; axis++) {
+    long long e = b->err[axis];
+    long long diff = e - b->res[axis];
+    long long step = mu == 0 ? diff : floor_div(diff + (1LL << (mu - 1)), mu);
+    long long acc = b->res[axis] + step;
+    int code = b->code[axis];
+    int low = code_bound(axis, 0);
+    int high = code_bound(axis, 1);
+    int held = ((code == high && e > 0) || (code == low && e < 0)) && metric <= limit;
+    long long magnitude = e < 0 ? -e : e;
+
+    b->held[axis] = held;
+    if (!(magnitude <= cfg("good_thresh") || held))
+      good_both = 0;
+
+    if ((acc < 0 ? -acc : acc) <= threshold_t) {
+      b->res[axis] = (int)acc;
+    } else {
+      long long quantum = floor_div(acc + 2048, 12);
+      long long step_max = cfg("step_max");
+      long long move = quantum > step_max ? step_max : (quantum < -step_max ? -step_max : quantum);
+      long long next = code + move;
+      long long residue;
+      next = next < low ? low : (next > high ? high : next);
+      residue = acc - 4096 * (next - code);
+      residue = residue > threshold_t ? threshold_t : (residue < -threshold_t ? -threshold_t : residue);
+      if (next != code)
+        b->restore = 0;
+      b->code[axis] = (int)next;
+      b->res[axis] = (int)residue;
+    }
+  }
+
+  /* metric test */
+  if (mode == NSD_MODE_ADAPT)
+    above = metric > limit;
+  else
+    above = b->wd_armed && metric > track_limit;
+  if (cfg("wd_count") == 0)
+    b->wd_run = 0;
+  else
+    b->wd_run = above ? min_int(b->wd_run + 1, 255) : 0;
+  metric_fail = cfg("wd_count") != 0 && above && b->wd_run >= cfg("wd_count");
+
+  /* TRACK entry, save and limit test */
+  entry = 0;
+  limit_fail = 0;
+  if (mode == NSD_MODE_ADAPT) {
+    int needed = cfg("track_count") == 0 ? 1 : (int)cfg("track_count");
+    b->good_run = good_both ? b->good_run + 1 : 0;
+    entry = b->good_run >= needed;
+    b->adapt_count = min_int(b->adapt_count + 1, 255);
+    limit_fail = cfg("adapt_limit") != 0 && b->adapt_count >= cfg("adapt_limit") && !entry;
+    if (entry && !metric_fail) {
+      b->good_run = 0;
+      events |= NSD_EV_CONVERGE;
+    }
+  } else if (cfg("save_count") == 0) {
+    b->good_run = 0;
+  } else {
+    b->good_run = good_both ? min_int(b->good_run + 1, 255) : 0;
+    if (b->good_run >= cfg("save_count") && !metric_fail) {
+      b->good_run = 0;
+      b->good[0] = before[0];
+      b->good[1] = before[1];
+      b->good_metric = metric;
+      b->wd_armed = 1;
+      b->trip_count = 0;
+    }
+  }
+
+  /* trip */
+  if (metric_fail || limit_fail) {
+    trip(b);
+    events |= NSD_EV_ROLLBACK | NSD_EV_ALARM;
+    if (cfg("trip_limit") != 0 && b->trip_count >= cfg("trip_limit"))
+      events |= NSD_EV_PARK;
+  }
+  return events;
+}
+
+static int measure(bank_t *b, int r3_re, int r3_im)
+{
+  int sign = (b->step == NSD_STEP_PLUS_I || b->step == NSD_STEP_PLUS_Q) ? 1 : -1;
+  int needed = 1 << cfg("ident_avg_log2");
+
+  b->sum[0] += sign * r3_re;
+  b->sum[1] += sign * r3_im;
+  b->count++;
+  if (b->count < needed)
+    return NSD_EV_SUMS;
+
+  switch (b->step) {
+  case NSD_STEP_PLUS_I:
+    start_point(b, NSD_STEP_MINUS_I);
+    break;
+  case NSD_STEP_MINUS_I:
+    write_column(b, 0);
+    start_point(b, NSD_STEP_PLUS_Q);
+    break;
+  case NSD_STEP_PLUS_Q:
+    start_point(b, NSD_STEP_MINUS_Q);
+    break;
+  default:
+    write_column(b, 1);
+    start_point(b, NSD_STEP_JOB);
+    return NSD_EV_SUMS | NSD_EV_JOB_REQ;
+  }
+  return NSD_EV_SUMS;
+}
+
+int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
+                         int r3_re, int r3_im, int k00, int k01, int k10,
+                         int k11, int k_exp, int mode, int obs_elem,
+                         int obs_settled, int fe_next_seq)
+{
+  bank_t *b;
+  int writable = obs_settled && elem == obs_elem && elem < bank_count;
+  int running;
+
+  (void)fe_next_seq;
+
+  /* Jacobian result */
+  if (jacobian) {
+    int cancelled = job_cancelled;
+    if (!job_outstanding)
+      return 0;
+    job_outstanding = 0;
+    job_cancelled = 0;
+    b = &bank[job_elem];
+    if (cancelled || b->step != NSD_STEP_JOB)
+      return 0;
+    if (!(obs_settled && job_elem == obs_elem))
+      return NSD_EV_JOB_REQ;
+    if (status == NSD_RES_JAC_OK) {
+      b->kinv[0] = k00;
+      b->kinv[1] = k01;
+      b->kinv[2] = k10;
+      b->kinv[3] = k11;
+      b->k_exp = k_exp;
+      if (load_pending(b)) {
+        b->step = NSD_STEP_CENTRE;
+        return 0;
+      }
+      ident_finish(b);
+      return NSD_EV_IDENT_DONE;
+    }
+    b->alarm = 1;
+    b->step = NSD_STEP_HOLDOFF;
+    b->count = (int)cfg("ident_holdoff");
+    if (b->count == 0)
+      restart_ident(b);
+    return NSD_EV_IDENT_FAIL | NSD_EV_ALARM;
+  }
+
+  /* window result */
+  if (!writable)
+    return 0;
+  b = &bank[elem];
+
+  if (b->step == NSD_STEP_HOLDOFF) {
+    if (b->count > 0)
+      b->count--;
+    if (b->count == 0)
+      restart_ident(b);
+    return 0;
+  }
+  if (status != NSD_RES_OK)
+    return 0;
+
+  running = (mode == NSD_MODE_IDENTIFY && b->step >= NSD_STEP_PLUS_I &&
+             b->step <= NSD_STEP_MINUS_Q) ||
+            ((mode == NSD_MODE_ADAPT || mode == NSD_MODE_TRACK) &&
+             b->step == NSD_STEP_IDLE);
+  if (!running)
+    return 0;
+  if (stale(b, seq))
+    return NSD_EV_STALE;
+  if (mode == NSD_MODE_IDENTIFY)
+    return measure(b, r3_re, r3_im);
+  return update(b, mode, r3_re, r3_im);
+}
+
+int nsd_loop_ctrl_grant(int elem, int fe_next_seq)
+{
+  bank_t *b = &bank[elem];
+
+  if (!load_pending(b))
+    return 0;
+  b->dac[0] = b->code[0];
+  b->dac[1] = b->code[1];
+  b->load_count = (b->load_count + 1) & 0xffffffffLL;
+  b->load_seq = fe_next_seq & 0xff;
+  b->seq_check = 1;
+  b->force_load = 0;
+  b->restore = 0;
+  if (b->step == NSD_STEP_CENTRE)
+    b->done_next = 1;
+  return NSD_EV_LOAD;
+}
+
+/* Once per clock, after the grants of the cycle. Returns the elements whose
+ * identification completes on a centre load, one bit per element. */
+int nsd_loop_ctrl_tick(int fe_next_seq)
+{
+  int done = 0;
+
+  for (int e = 0; e < bank_count; e++) {
+    bank_t *b = &bank[e];
+    if (b->seq_check && ((fe_next_seq - b->load_seq) & 0xff) >= 64)
+      b->seq_check = 0;
+    if (b->done_next) {
+      b->done_next = 0;
+      if (b->step == NSD_STEP_CENTRE) {
+        ident_finish(b);
+        done |= 1 << e;
+      }
+    }
+  }
+  return done;
+}
+
+int nsd_loop_ctrl_job_request(int *elem, int *j00, int *j01, int *j10, int *j11)
+{
+  if (!request_valid && !job_outstanding) {
+    for (int e = 0; e < bank_count; e++) {
+      if (bank[e].step == NSD_STEP_JOB) {
+        request_valid = 1;
+        request_elem = e;
+        request_cancel = 0;
+        break;
+      }
+    }
+  }
+  if (!request_valid)
+    return 0;
+  *elem = request_elem;
+  *j00 = bank[request_elem].jac[0];
+  *j01 = bank[request_elem].jac[1];
+  *j10 = bank[request_elem].jac[2];
+  *j11 = bank[request_elem].jac[3];
+  return 1;
+}
+
+void nsd_loop_ctrl_job_accept(void)
+{
+  if (!request_valid)
+    return;
+  request_valid = 0;
+  job_outstanding = 1;
+  job_elem = request_elem;
+  job_cancelled = request_cancel;
+}
+
+long long nsd_loop_ctrl_get(int elem, const char *field)
+{
+  const bank_t *b = &bank[elem];
+  static const char *names[] = {
+    "code_i", "code_q", "res_i", "res_q", "err_i", "err_q", "j00", "j01",
+    "j10", "j11", "k00", "k01", "k10", "k11", "k_exp", "ident_step",
+    "mu_log2", "load_pending", "restore_pending", "alarm", "good_i", "good_q",
+    "good_metric", "dac_i", "dac_q", "load_count", "held_i", "held_q",
+    "centre_i", "centre_q", "job_outstanding", "good_run", "count", NULL
+  };
+  long long values[] = {
+    b->code[0], b->code[1], b->res[0], b->res[1], b->err[0], b->err[1],
+    b->jac[0], b->jac[1], b->jac[2], b->jac[3], b->kinv[0], b->kinv[1],
+    b->kinv[2], b->kinv[3], b->k_exp, b->step, b->mu_log2, load_pending(b),
+    load_pending(b) && b->restore, b->alarm, b->good[0], b->good[1],
+    b->good_metric, b->dac[0], b->dac[1], b->load_count, b->held[0],
+    b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count
+  };
+
+  for (int i = 0; names[i]; i++)
+    if (strcmp(names[i], field) == 0)
+      return values[i];
+  abort();
+}
+
+/* ============================================================================
+ * Sequencer
+ * ============================================================================ */
+
+typedef struct {
+  int mode;
+  int ident_wait;
+  int ident_active;
+  int enable_prev;
+  int refused;
+  int enable_pulse;
+  int start_pulse;
+  int abandon_pulse;
+  int grant;
+} element_t;
+
+static element_t element[MAX_ELEMENTS];
+static int element_count = 1;
+static int run_state;
+static int tx_sample;
+static int idle_count;
+static int low_count;
+static int hold_entry;
+
+void nsd_loop_seq_reset(int elements)
+{
+  element_count = elements;
+  memset(element, 0, sizeof element);
+  run_state = NSD_RUN_HOLD;
+  tx_sample = 0;
+  idle_count = 0;
+  low_count = 0;
+  hold_entry = 0;
+}
+
+static int enable_checks_pass(int elem)
+{
+  int delta = 1 << (int)cfg("delta_log2");
+
+  for (int axis = 0; axis < 2; axis++) {
+    int low = code_bound(axis, 0);
+    int high = code_bound(axis, 1);
+    int start = cfg_start(axis, elem);
+    if (start < low || start > high || high - low < 2 * delta)
+      return 0;
+  }
+  return 1;
+}
+
+void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
+                       int ident_fail, int converge, int rollback,
+                       int load_pending_mask, int restore_pending_mask)
+{
+  int freeze = (int)cfg("freeze");
+  int hold_request = !tx_sample || freeze;
+  int opportunity;
+  int next_state = run_state;
+
+  (void)ident_fail;
+
+  /* global state */
+  switch (run_state) {
+  case NSD_RUN_RUN:
+    if (hold_request) {
+      next_state = NSD_RUN_DRAIN;
+      idle_count = 0;
+    }
+    break;
+  case NSD_RUN_DRAIN:
+    idle_count = idle ? idle_count + 1 : 0;
+    if (idle_count >= 4)
+      next_state = NSD_RUN_HOLD;
+    break;
+  default:
+    if (!hold_request)
+      next_state = NSD_RUN_RUN;
+    break;
+  }
+  hold_entry = next_state == NSD_RUN_HOLD && run_state != NSD_RUN_HOLD;
+
+  /* load opportunity */
+  low_count = tx_en ? 0 : min_int(low_count + 1, 256);
+  opportunity = (!tx_en && low_count >= cfg("load_guard") + 1) ||
+                (load_strobe && cfg("boundary_load_en"));
+
+  /* element modes and grants */
+  for (int e = 0; e < element_count; e++) {
+    element_t *el = &element[e];
+    int enabled = (int)((cfg("enable") >> e) & 1);
+    int may_load = ((restore_pending_mask >> e) & 1) ||
+                   (!freeze && el->mode != NSD_MODE_DISABLED && el->mode != NSD_MODE_PARKED);
+    int grant = opportunity && ((load_pending_mask >> e) & 1) && !el->grant && may_load;
+    int done = (ident_done >> e) & 1;
+
+    el->enable_pulse = 0;
+    el->start_pulse = 0;
+    el->abandon_pulse = 0;
+
+    if (!enabled && el->mode != NSD_MODE_DISABLED) {
+      el->abandon_pulse = el->ident_active && !done;
+      el->mode = NSD_MODE_DISABLED;
+      el->ident_wait = 0;
+      el->ident_active = 0;
+    } else if (enabled && !el->enable_prev && el->mode == NSD_MODE_DISABLED) {
+      if (enable_checks_pass(e)) {
+        el->mode = NSD_MODE_IDENTIFY;
+        el->enable_pulse = 1;
+        el->ident_wait = 1;
+      } else {
+        el->refused = 1;
+      }
+    } else if (done && el->mode == NSD_MODE_IDENTIFY) {
+      el->mode = NSD_MODE_ADAPT;
+      el->ident_wait = 0;
+      el->ident_active = 0;
+    } else if (((rollback >> e) & 1) &&
+               (el->mode == NSD_MODE_ADAPT || el->mode == NSD_MODE_TRACK)) {
+      el->mode = NSD_MODE_IDENTIFY;
+      el->ident_wait = 1;
+    } else if (((converge >> e) & 1) && el->mode == NSD_MODE_ADAPT) {
+      el->mode = NSD_MODE_TRACK;
+    } else if (freeze && el->ident_active) {
+      el->abandon_pulse = 1;
+      el->ident_active = 0;
+      el->ident_wait = 1;
+    } else if (el->ident_wait && el->mode == NSD_MODE_IDENTIFY && !freeze) {
+      el->start_pulse = 1;
+      el->ident_wait = 0;
+      el->ident_active = 1;
+    }
+    if (!enabled)
+      el->refused = 0;
+    el->enable_prev = enabled;
+    el->grant = grant;
+  }
+
+  run_state = next_state;
+  tx_sample = tx_en;
+}
+
+int nsd_loop_seq_get(int elem, const char *field)
+{
+  const element_t *el = &element[elem];
+
+  if (strcmp(field, "mode") == 0)
+    return el->mode;
+  if (strcmp(field, "enable") == 0)
+    return el->enable_pulse;
+  if (strcmp(field, "ident_start") == 0)
+    return el->start_pulse;
+  if (strcmp(field, "abandon") == 0)
+    return el->abandon_pulse;
+  if (strcmp(field, "grant") == 0)
+    return el->grant;
+  if (strcmp(field, "refused") == 0)
+    return el->refused;
+  if (strcmp(field, "run_state") == 0)
+    return run_state;
+  if (strcmp(field, "run") == 0)
+    return run_state == NSD_RUN_RUN;
+  if (strcmp(field, "hold_entry") == 0)
+    return hold_entry;
+  abort();
+}

@@ -1,0 +1,942 @@
+// =============================================================================
+// nsd_coef_ctrl_tb.sv
+// Unit testbench of the coefficient controller against the loop model
+// =============================================================================
+
+module nsd_coef_ctrl_tb;
+  import nsd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int nsd_loop_jacobian(
+    input int j00,
+    input int j01,
+    input int j10,
+    input int j11,
+    input int jac_tau,
+    output int k00,
+    output int k01,
+    output int k10,
+    output int k11,
+    output int k_exp
+  );
+  import "DPI-C" function void nsd_loop_cfg_set(
+    input string  name,
+    input longint value
+  );
+  import "DPI-C" function void nsd_loop_ctrl_reset(input int elements);
+  import "DPI-C" function void nsd_loop_ctrl_enable(input int elem);
+  import "DPI-C" function void nsd_loop_ctrl_ident_start(input int elem);
+  import "DPI-C" function void nsd_loop_ctrl_abandon(input int elem);
+  import "DPI-C" function int nsd_loop_ctrl_result(
+    input int jacobian,
+    input int status,
+    input int elem,
+    input int seq,
+    input int r3_re,
+    input int r3_im,
+    input int k00,
+    input int k01,
+    input int k10,
+    input int k11,
+    input int k_exp,
+    input int mode,
+    input int obs_elem,
+    input int obs_settled,
+    input int fe_next_seq
+  );
+  import "DPI-C" function int nsd_loop_ctrl_grant(
+    input int elem,
+    input int fe_next_seq
+  );
+  import "DPI-C" function int nsd_loop_ctrl_tick(input int fe_next_seq);
+  import "DPI-C" function int nsd_loop_ctrl_job_request(
+    output int elem,
+    output int j00,
+    output int j01,
+    output int j10,
+    output int j11
+  );
+  import "DPI-C" function void nsd_loop_ctrl_job_accept();
+  import "DPI-C" function longint nsd_loop_ctrl_get(
+    input int    elem,
+    input string field
+  );
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int      ELEMENTS       = 4;
+  localparam realtime CLK_PERIOD     = 12.5ns;
+  localparam int      UPDATE_LATENCY = 16;
+  localparam int      RESULT_SPACING = 40;
+  localparam int      JOB_CYCLES     = 43;
+  localparam int      WATCHDOG       = 2_000_000;
+  localparam int      HALF_CODE      = 1 << (CODE_FRAC - 1);
+
+  localparam int      EV_UPDATE      = 1 << 0;
+  localparam int      EV_STALE       = 1 << 1;
+  localparam int      EV_IDENT_DONE  = 1 << 2;
+  localparam int      EV_IDENT_FAIL  = 1 << 3;
+  localparam int      EV_CONVERGE    = 1 << 4;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic                                  clk;
+  logic                                  rst_n;
+  cfg_t                                  cfg;
+  result_t                               solver_result;
+  jac_req_t                              ctrl_jac_req;
+  logic                                  solver_jac_ready;
+  logic [SEQ_W-1:0]                      fe_next_seq;
+  mode_e [ELEMENTS-1:0]                  seq_ctrl_mode;
+  logic [ELEMENTS-1:0]                   seq_ctrl_enable;
+  logic [ELEMENTS-1:0]                   seq_ctrl_ident_start;
+  logic [ELEMENTS-1:0]                   seq_ctrl_abandon;
+  logic [ELEMENTS-1:0]                   seq_ctrl_grant;
+  logic [ELEM_W-1:0]                     seq_ctrl_obs_elem;
+  logic                                  seq_ctrl_obs_settled;
+  logic [ELEMENTS-1:0]                   ctrl_seq_ident_done;
+  logic [ELEMENTS-1:0]                   ctrl_seq_ident_fail;
+  logic [ELEMENTS-1:0]                   ctrl_seq_converge;
+  logic [ELEMENTS-1:0]                   ctrl_seq_rollback;
+  logic [ELEMENTS-1:0]                   ctrl_seq_load_pending;
+  logic [ELEMENTS-1:0]                   ctrl_seq_restore_pending;
+  logic                                  ctrl_seq_busy;
+  logic                                  ctrl_seq_jac_pending;
+  logic [ELEMENTS-1:0][CODE_W-1:0]       dac_i;
+  logic [ELEMENTS-1:0][CODE_W-1:0]       dac_q;
+  logic [ELEMENTS-1:0]                   dac_load;
+  bank_status_t [ELEMENTS-1:0]           ctrl_bank_status;
+  logic [ELEMENTS-1:0][EVENT_CNT_W-1:0]  ctrl_load_count;
+  ctrl_event_t                           ctrl_event;
+
+  nsd_coef_ctrl #(
+    .NUM_ELEMENTS(ELEMENTS)
+  ) dut (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .cfg                     (cfg),
+    .solver_result           (solver_result),
+    .ctrl_jac_req            (ctrl_jac_req),
+    .solver_jac_ready        (solver_jac_ready),
+    .fe_next_seq             (fe_next_seq),
+    .seq_ctrl_mode           (seq_ctrl_mode),
+    .seq_ctrl_enable         (seq_ctrl_enable),
+    .seq_ctrl_ident_start    (seq_ctrl_ident_start),
+    .seq_ctrl_abandon        (seq_ctrl_abandon),
+    .seq_ctrl_grant          (seq_ctrl_grant),
+    .seq_ctrl_obs_elem       (seq_ctrl_obs_elem),
+    .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
+    .ctrl_seq_ident_done     (ctrl_seq_ident_done),
+    .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
+    .ctrl_seq_converge       (ctrl_seq_converge),
+    .ctrl_seq_rollback       (ctrl_seq_rollback),
+    .ctrl_seq_load_pending   (ctrl_seq_load_pending),
+    .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
+    .ctrl_seq_busy           (ctrl_seq_busy),
+    .ctrl_seq_jac_pending    (ctrl_seq_jac_pending),
+    .dac_i                   (dac_i),
+    .dac_q                   (dac_q),
+    .dac_load                (dac_load),
+    .ctrl_bank_status        (ctrl_bank_status),
+    .ctrl_load_count         (ctrl_load_count),
+    .ctrl_event              (ctrl_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, cycle count and watchdog
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  string  test_name;
+  int     seed;
+  int     errors;
+  bit     debug;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED %s cycle watchdog at %0d cycles", test_name, cycle);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors < 40) $error("%s at cycle %0d", message, cycle);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Plant: r3 linear in the DAC codes around an optimum
+  // ---------------------------------------------------------------------------
+  // Jacobian in 2^-24 r3 per code, optimum in 2^-12 codes
+  int  plant_jac[4];
+  int  plant_opt_i;
+  int  plant_opt_q;
+  int  plant_noise;
+
+  function automatic int gauss_noise(input int rms);
+    int sum;
+
+    sum = 0;
+    for (int i = 0; i < 12; i++) sum += $urandom_range(2000) - 1000;
+    return rms == 0 ? 0 : int'((longint'(sum) * rms) / 1000);
+  endfunction
+
+  // r3 in 2^-20 units seen at the codes on the DAC pins of element elem
+  function automatic void plant_r3(input int elem, output int r3_re, output int r3_im);
+    longint dist_i;
+    longint dist_q;
+
+    dist_i = longint'(dac_i[elem]) * 4096 - plant_opt_i;
+    dist_q = longint'(dac_q[elem]) * 4096 - plant_opt_q;
+    r3_re  = int'((plant_jac[0] * dist_i + plant_jac[1] * dist_q) / 65536) + gauss_noise(plant_noise);
+    r3_im  = int'((plant_jac[2] * dist_i + plant_jac[3] * dist_q) / 65536) + gauss_noise(plant_noise);
+    if (r3_re > 8388607) r3_re = 8388607;
+    if (r3_re < -8388608) r3_re = -8388608;
+    if (r3_im > 8388607) r3_im = 8388607;
+    if (r3_im < -8388608) r3_im = -8388608;
+  endfunction
+
+  function automatic void plant_set(input real magnitude, input real angle_deg, input bit swap,
+                                    input real opt_i, input real opt_q, input int noise);
+    real angle;
+
+    angle = angle_deg * 3.14159265358979 / 180.0;
+    plant_jac[0] = int'(magnitude * $cos(angle));
+    plant_jac[1] = int'(-magnitude * $sin(angle));
+    plant_jac[2] = int'(magnitude * $sin(angle));
+    plant_jac[3] = int'(magnitude * $cos(angle));
+    if (swap) begin
+      int column;
+      column = plant_jac[0];
+      plant_jac[0] = plant_jac[1];
+      plant_jac[1] = column;
+      column = plant_jac[2];
+      plant_jac[2] = plant_jac[3];
+      plant_jac[3] = column;
+    end
+    plant_opt_i = int'(opt_i * 4096.0);
+    plant_opt_q = int'(opt_q * 4096.0);
+    plant_noise = noise;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration, mirrored into the model
+  // ---------------------------------------------------------------------------
+  function automatic void sync_cfg();
+    nsd_loop_cfg_set("code_min_i", longint'(cfg.code_min_i));
+    nsd_loop_cfg_set("code_max_i", longint'(cfg.code_max_i));
+    nsd_loop_cfg_set("code_min_q", longint'(cfg.code_min_q));
+    nsd_loop_cfg_set("code_max_q", longint'(cfg.code_max_q));
+    nsd_loop_cfg_set("step_max", longint'(cfg.step_max));
+    nsd_loop_cfg_set("delta_log2", longint'(cfg.delta_log2));
+    nsd_loop_cfg_set("ident_avg_log2", longint'(cfg.ident_avg_log2));
+    nsd_loop_cfg_set("mu_adapt_log2", longint'(cfg.mu_adapt_log2));
+    nsd_loop_cfg_set("mu_track_log2", longint'(cfg.mu_track_log2));
+    nsd_loop_cfg_set("mu_halve_updates", longint'(cfg.mu_halve_updates));
+    nsd_loop_cfg_set("track_hyst", longint'(cfg.track_hyst));
+    nsd_loop_cfg_set("good_thresh", longint'(cfg.good_thresh));
+    nsd_loop_cfg_set("track_count", longint'(cfg.track_count));
+    nsd_loop_cfg_set("ident_holdoff", longint'(cfg.ident_holdoff));
+    nsd_loop_cfg_set("wd_floor", longint'(cfg.wd_floor));
+    nsd_loop_cfg_set("wd_gain_log2", longint'(cfg.wd_gain_log2));
+    for (int e = 0; e < MAX_ELEMENTS; e++) begin
+      nsd_loop_cfg_set($sformatf("start_i%0d", e), longint'(cfg.start_i[e]));
+      nsd_loop_cfg_set($sformatf("start_q%0d", e), longint'(cfg.start_q[e]));
+    end
+  endfunction
+
+  function automatic void default_cfg();
+    cfg                  = '0;
+    cfg.code_min_i       = 8'd0;
+    cfg.code_max_i       = 8'd255;
+    cfg.code_min_q       = 8'd0;
+    cfg.code_max_q       = 8'd255;
+    cfg.step_max         = 4'd8;
+    cfg.delta_log2       = 3'd2;
+    cfg.ident_avg_log2   = 3'd1;
+    cfg.mu_adapt_log2    = 3'd0;
+    cfg.mu_track_log2    = 3'd3;
+    cfg.mu_halve_updates = 8'd0;
+    cfg.track_hyst       = 11'd512;
+    cfg.good_thresh      = 16'd1024;
+    cfg.track_count      = 8'd3;
+    cfg.ident_holdoff    = 8'd2;
+    cfg.wd_floor         = 32'd1000;
+    cfg.wd_gain_log2     = 4'd2;
+    cfg.jac_tau          = 16'd655;
+    for (int e = 0; e < MAX_ELEMENTS; e++) begin
+      cfg.start_i[e] = 8'd128;
+      cfg.start_q[e] = 8'd128;
+    end
+    sync_cfg();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Event counts and continuous checks
+  // ---------------------------------------------------------------------------
+  int dut_events[ELEMENTS][5];
+  int model_events[ELEMENTS][5];
+  int loads_seen[ELEMENTS];
+  bit stale_checked;
+  bit job_solver_on;
+  int updates_seen;
+  int worst_residual;
+
+  function automatic int event_index(input int mask);
+    for (int i = 0; i < 5; i++) if (mask == (1 << i)) return i;
+    return 0;
+  endfunction
+
+  function automatic void count_model(input int elem, input int events);
+    for (int i = 0; i < 5; i++) if (events[i]) model_events[elem][i]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        int hyst;
+        int res;
+        if (ctrl_seq_ident_done[e]) dut_events[e][event_index(EV_IDENT_DONE)]++;
+        if (ctrl_seq_ident_fail[e]) dut_events[e][event_index(EV_IDENT_FAIL)]++;
+        if (ctrl_seq_converge[e]) dut_events[e][event_index(EV_CONVERGE)]++;
+        if (ctrl_seq_rollback[e]) fail($sformatf("rollback of element %0d", e));
+
+        // residual invariant and bounds of the committed code
+        hyst = int'(cfg.track_hyst);
+        res  = int'(ctrl_bank_status[e].res_i);
+        if (res < 0) res = -res;
+        if (res > worst_residual) worst_residual = res;
+        if (res > HALF_CODE + hyst) fail($sformatf("element %0d residual I %0d", e, res));
+        res = int'(ctrl_bank_status[e].res_q);
+        if (res < 0) res = -res;
+        if (res > worst_residual) worst_residual = res;
+        if (res > HALF_CODE + hyst) fail($sformatf("element %0d residual Q %0d", e, res));
+        if (seq_ctrl_mode[e] inside {MODE_ADAPT, MODE_TRACK} &&
+            (ctrl_bank_status[e].code_i < cfg.code_min_i ||
+             ctrl_bank_status[e].code_i > cfg.code_max_i ||
+             ctrl_bank_status[e].code_q < cfg.code_min_q ||
+             ctrl_bank_status[e].code_q > cfg.code_max_q))
+          fail($sformatf("element %0d code outside its bounds", e));
+        if (dac_load[e]) loads_seen[e]++;
+      end
+      if (ctrl_event.update) begin
+        dut_events[ctrl_event.elem][event_index(EV_UPDATE)]++;
+        updates_seen++;
+      end
+      if (ctrl_event.stale) dut_events[ctrl_event.elem][event_index(EV_STALE)]++;
+    end
+  end
+
+  // Centre loads complete identification one cycle after the load
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int done;
+      done = nsd_loop_ctrl_tick(int'(fe_next_seq));
+      for (int e = 0; e < ELEMENTS; e++) if (done[e]) count_model(e, EV_IDENT_DONE);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Solver stand-in for Jacobian jobs
+  // ---------------------------------------------------------------------------
+  res_status_e job_force_status;
+  bit          job_force;
+  int          job_wrong_elem;
+
+  initial begin
+    solver_jac_ready = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && job_solver_on && ctrl_jac_req.valid && !solver_jac_ready) begin
+        int elem;
+        int j[4];
+        int k[4];
+        int k_exp;
+        int status;
+        jac_req_t request;
+
+        request = ctrl_jac_req;
+        if (nsd_loop_ctrl_job_request(elem, j[0], j[1], j[2], j[3]) == 0)
+          fail("Jacobian request the model does not make");
+        else if (request.elem != ELEM_W'(elem) || request.jac.j00 != JAC_W'(j[0]) ||
+                 request.jac.j01 != JAC_W'(j[1]) || request.jac.j10 != JAC_W'(j[2]) ||
+                 request.jac.j11 != JAC_W'(j[3]))
+          fail($sformatf("Jacobian request %p, expected element %0d J %0d %0d %0d %0d", request,
+                         elem, j[0], j[1], j[2], j[3]));
+        repeat ($urandom_range(6)) @(negedge clk);
+        @(negedge clk);
+        solver_jac_ready = 1'b1;
+        @(posedge clk);
+        nsd_loop_ctrl_job_accept();
+        @(negedge clk);
+        solver_jac_ready = 1'b0;
+        status = nsd_loop_jacobian(int'(request.jac.j00), int'(request.jac.j01),
+                                   int'(request.jac.j10), int'(request.jac.j11),
+                                   int'(cfg.jac_tau), k[0], k[1], k[2], k[3], k_exp);
+        if (job_force) begin
+          status = int'(job_force_status);
+          job_force = 1'b0;
+        end
+        repeat (JOB_CYCLES) @(negedge clk);
+        send_result(1'b1, res_status_e'(status), request.elem, '0, 0, 0, k, k_exp);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  semaphore result_lock;
+
+  // One result pulse, applied to the model in the cycle the DUT takes it
+  task automatic send_result(input bit jacobian, input res_status_e status,
+                             input logic [ELEM_W-1:0] elem, input logic [SEQ_W-1:0] seq,
+                             input int r3_re, input int r3_im, input int k[4],
+                             input int k_exp);
+    int events;
+    int target;
+
+    result_lock.get(1);
+    @(negedge clk);
+    solver_result                = '0;
+    solver_result.valid          = 1'b1;
+    solver_result.jacobian       = jacobian;
+    solver_result.status         = status;
+    solver_result.tag.elem       = elem;
+    solver_result.tag.seq        = seq;
+    solver_result.r3_re          = R3_W'(r3_re);
+    solver_result.r3_im          = R3_W'(r3_im);
+    solver_result.kinv.k00       = K_W'(k[0]);
+    solver_result.kinv.k01       = K_W'(k[1]);
+    solver_result.kinv.k10       = K_W'(k[2]);
+    solver_result.kinv.k11       = K_W'(k[3]);
+    solver_result.kinv.k_exp     = K_EXP_W'(k_exp);
+    @(posedge clk);
+    target = jacobian ? job_target() : int'(elem);
+    events = nsd_loop_ctrl_result(int'(jacobian), int'(status), int'(elem), int'(seq), r3_re,
+                                  r3_im, k[0], k[1], k[2], k[3], k_exp,
+                                  int'(seq_ctrl_mode[target]), int'(seq_ctrl_obs_elem),
+                                  int'(seq_ctrl_obs_settled), int'(fe_next_seq));
+    count_model(target, events);
+    @(negedge clk);
+    solver_result = '0;
+    repeat (RESULT_SPACING) @(negedge clk);
+    result_lock.put(1);
+  endtask
+
+  int last_job_elem;
+
+  function automatic int job_target();
+    return int'(solver_result.tag.elem);
+  endfunction
+
+  // One window: opens now, closes later, and its result is taken
+  task automatic send_window(input int elem, input res_status_e status = RES_OK);
+    int r3_re;
+    int r3_im;
+    int k[4];
+    logic [SEQ_W-1:0] seq;
+
+    seq = fe_next_seq;
+    fe_next_seq++;
+    plant_r3(elem, r3_re, r3_im);
+    k = '{0, 0, 0, 0};
+    send_result(1'b0, status, ELEM_W'(elem), seq, r3_re, r3_im, k, 0);
+  endtask
+
+  task automatic pulse_command(input int kind, input int elem);
+    @(negedge clk);
+    case (kind)
+      0: seq_ctrl_enable[elem] = 1'b1;
+      1: seq_ctrl_ident_start[elem] = 1'b1;
+      default: seq_ctrl_abandon[elem] = 1'b1;
+    endcase
+    @(posedge clk);
+    case (kind)
+      0: nsd_loop_ctrl_enable(elem);
+      1: nsd_loop_ctrl_ident_start(elem);
+      default: nsd_loop_ctrl_abandon(elem);
+    endcase
+    @(negedge clk);
+    seq_ctrl_enable      = '0;
+    seq_ctrl_ident_start = '0;
+    seq_ctrl_abandon     = '0;
+  endtask
+
+  // Grant every element whose load is pending, as a TX-off gap would
+  task automatic grant_pending();
+    logic [ELEMENTS-1:0] pending;
+
+    @(negedge clk);
+    pending = ctrl_seq_load_pending;
+    seq_ctrl_grant = pending;
+    @(posedge clk);
+    for (int e = 0; e < ELEMENTS; e++)
+      if (pending[e]) void'(nsd_loop_ctrl_grant(e, int'(fe_next_seq)));
+    @(negedge clk);
+    seq_ctrl_grant = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // A grant to an element with nothing pending must do nothing
+  task automatic grant_idle(input int elem);
+    @(negedge clk);
+    seq_ctrl_grant[elem] = 1'b1;
+    @(posedge clk);
+    void'(nsd_loop_ctrl_grant(elem, int'(fe_next_seq)));
+    @(negedge clk);
+    seq_ctrl_grant = '0;
+  endtask
+
+  // Sequencer stand-in: modes follow the controller events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        if (ctrl_seq_ident_done[e] && seq_ctrl_mode[e] == MODE_IDENTIFY)
+          seq_ctrl_mode[e] <= MODE_ADAPT;
+        else if (ctrl_seq_converge[e] && seq_ctrl_mode[e] == MODE_ADAPT)
+          seq_ctrl_mode[e] <= MODE_TRACK;
+      end
+    end
+  end
+
+  task automatic enable_element(input int elem);
+    pulse_command(0, elem);
+    seq_ctrl_mode[elem] <= MODE_IDENTIFY;
+    pulse_command(1, elem);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Comparison with the model
+  // ---------------------------------------------------------------------------
+  function automatic void compare_field(input int elem, input string field,
+                                        input longint seen);
+    longint expected;
+
+    expected = nsd_loop_ctrl_get(elem, field);
+    if (seen != expected)
+      fail($sformatf("element %0d %s %0d, expected %0d", elem, field, seen, expected));
+  endfunction
+
+  task automatic compare_all(input string where);
+    int errors_before;
+
+    errors_before = errors;
+    while (ctrl_seq_busy) @(posedge clk);
+    @(negedge clk);
+    for (int e = 0; e < ELEMENTS; e++) begin
+      bank_status_t status;
+      status = ctrl_bank_status[e];
+      compare_field(e, "code_i", longint'(status.code_i));
+      compare_field(e, "code_q", longint'(status.code_q));
+      compare_field(e, "res_i", longint'(status.res_i));
+      compare_field(e, "res_q", longint'(status.res_q));
+      compare_field(e, "err_i", longint'(status.err_i));
+      compare_field(e, "err_q", longint'(status.err_q));
+      compare_field(e, "j00", longint'(status.jac.j00));
+      compare_field(e, "j01", longint'(status.jac.j01));
+      compare_field(e, "j10", longint'(status.jac.j10));
+      compare_field(e, "j11", longint'(status.jac.j11));
+      compare_field(e, "k00", longint'(status.kinv.k00));
+      compare_field(e, "k01", longint'(status.kinv.k01));
+      compare_field(e, "k10", longint'(status.kinv.k10));
+      compare_field(e, "k11", longint'(status.kinv.k11));
+      compare_field(e, "k_exp", longint'(status.kinv.k_exp));
+      compare_field(e, "ident_step", longint'(status.ident_step));
+      compare_field(e, "mu_log2", longint'(status.mu_log2));
+      compare_field(e, "alarm", longint'(status.alarm));
+      compare_field(e, "good_i", longint'(status.good_i));
+      compare_field(e, "good_q", longint'(status.good_q));
+      compare_field(e, "load_pending", longint'(ctrl_seq_load_pending[e]));
+      compare_field(e, "restore_pending", longint'(ctrl_seq_restore_pending[e]));
+      compare_field(e, "dac_i", longint'(dac_i[e]));
+      compare_field(e, "dac_q", longint'(dac_q[e]));
+      compare_field(e, "load_count", longint'(ctrl_load_count[e]));
+      if (e == 0) begin
+        bit job_wanted;
+        job_wanted = nsd_loop_ctrl_get(0, "job_outstanding") != 0;
+        for (int other = 0; other < ELEMENTS; other++)
+          if (nsd_loop_ctrl_get(other, "ident_step") == 5) job_wanted = 1'b1;
+        if (ctrl_seq_jac_pending != job_wanted)
+          fail($sformatf("ctrl_seq_jac_pending %0d, expected %0d", ctrl_seq_jac_pending,
+                         job_wanted));
+      end
+      if (loads_seen[e] != int'(ctrl_load_count[e]))
+        fail($sformatf("element %0d %0d dac_load pulses, load count %0d", e, loads_seen[e],
+                       ctrl_load_count[e]));
+      for (int i = 0; i < 5; i++) begin
+        if (i == event_index(EV_STALE) && !stale_checked) continue;
+        if (dut_events[e][i] != model_events[e][i])
+          fail($sformatf("element %0d event %0d seen %0d times, expected %0d", e, i,
+                         dut_events[e][i], model_events[e][i]));
+      end
+    end
+    if (errors != errors_before) $display("mismatch %s", where);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Loop helpers
+  // ---------------------------------------------------------------------------
+  // Windows until the element leaves identification, with loads in gaps
+  task automatic identify(input int elem, input int max_windows = 200);
+    for (int i = 0; i < max_windows && seq_ctrl_mode[elem] == MODE_IDENTIFY; i++) begin
+      if (ctrl_seq_load_pending[elem]) grant_pending();
+      else if (!ctrl_seq_jac_pending) send_window(elem);
+      else repeat (20) @(negedge clk);
+      compare_all($sformatf("identification window %0d", i));
+    end
+    if (seq_ctrl_mode[elem] == MODE_IDENTIFY)
+      fail($sformatf("element %0d still identifying", elem));
+  endtask
+
+  task automatic adapt(input int elem, input int windows);
+    for (int i = 0; i < windows; i++) begin
+      if (ctrl_seq_load_pending[elem]) grant_pending();
+      send_window(elem);
+      compare_all($sformatf("update %0d", i));
+      if (debug)
+        $display("update %0d mode %s dut mu %0d code %0d %0d res %0d %0d, model mu %0d code %0d %0d",
+                 i, seq_ctrl_mode[elem].name(), ctrl_bank_status[elem].mu_log2,
+                 ctrl_bank_status[elem].code_i, ctrl_bank_status[elem].code_q,
+                 ctrl_bank_status[elem].res_i, ctrl_bank_status[elem].res_q,
+                 nsd_loop_ctrl_get(elem, "mu_log2"), nsd_loop_ctrl_get(elem, "code_i"),
+                 nsd_loop_ctrl_get(elem, "code_q"));
+    end
+  endtask
+
+  task automatic start_test();
+    nsd_loop_ctrl_reset(ELEMENTS);
+    sync_cfg();
+    job_solver_on = 1'b1;
+    seq_ctrl_obs_elem = '0;
+    seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int e = 0; e < ELEMENTS; e++) begin
+      loads_seen[e] = 0;
+      for (int i = 0; i < 5; i++) begin
+        dut_events[e][i]   = 0;
+        model_events[e][i] = 0;
+      end
+    end
+  endtask
+
+  function automatic int code_distance(input int elem, input real opt_i, input real opt_q);
+    real di;
+    real dq;
+
+    di = real'(ctrl_bank_status[elem].code_i) - opt_i;
+    dq = real'(ctrl_bank_status[elem].code_q) - opt_q;
+    if (di < 0) di = -di;
+    if (dq < 0) dq = -dq;
+    return di > dq ? int'(di) : int'(dq);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Identification with rotated and swapped axes, then NLMS to the optimum
+  task automatic test_ident();
+    real angles[4] = '{0.0, 35.0, 88.0, -91.0};
+
+    foreach (angles[a]) begin
+      start_test();
+      plant_set(real'(1 << (13 + a)), angles[a], a == 3, 140.3, 110.5, 20);
+      enable_element(0);
+      compare_all("enable");
+      identify(0);
+      adapt(0, 30);
+      if (code_distance(0, 140.3, 110.5) > 1)
+        fail($sformatf("angle %.0f: codes %0d %0d far from the optimum", angles[a],
+                       ctrl_bank_status[0].code_i, ctrl_bank_status[0].code_q));
+    end
+  endtask
+
+  // Optimum beyond each rail and at a rail, narrow bounds and small step limit
+  task automatic test_rails();
+    real opt_i[4] = '{300.0, -40.0, 249.0, 3.2};
+    real opt_q[4] = '{-25.0, 280.0, 2.0, 253.0};
+
+    foreach (opt_i[a]) begin
+      start_test();
+      cfg.step_max   = 4'(a + 2);
+      cfg.code_min_i = 8'(a * 3);
+      cfg.code_max_i = 8'(255 - a * 2);
+      cfg.start_i[0] = 8'(200 - a * 40);
+      cfg.start_q[0] = 8'(60 + a * 40);
+      sync_cfg();
+      plant_set(real'(1 << 14), 20.0 * a, 1'b0, opt_i[a], opt_q[a], 10);
+      enable_element(0);
+      identify(0);
+      adapt(0, 80);
+      if (seq_ctrl_mode[0] != MODE_TRACK)
+        fail($sformatf("optimum %.1f %.1f: element did not reach TRACK", opt_i[a], opt_q[a]));
+    end
+  endtask
+
+  // Random bounds, steps, schedules and noise
+  task automatic test_steps();
+    for (int run = 0; run < 8; run++) begin
+      start_test();
+      cfg.step_max         = 4'($urandom_range(15));
+      cfg.code_min_i       = 8'($urandom_range(100));
+      cfg.code_max_i       = 8'($urandom_range(255, 150));
+      cfg.code_min_q       = 8'($urandom_range(100));
+      cfg.code_max_q       = 8'($urandom_range(255, 150));
+      cfg.start_i[0]       = 8'($urandom_range(150, 100));
+      cfg.start_q[0]       = 8'($urandom_range(150, 100));
+      cfg.delta_log2       = 3'($urandom_range(5));
+      cfg.ident_avg_log2   = 3'($urandom_range(2));
+      cfg.mu_adapt_log2    = 3'($urandom_range(3));
+      cfg.mu_track_log2    = 3'($urandom_range(7, 3));
+      cfg.track_hyst       = 11'($urandom_range(2047));
+      cfg.good_thresh      = 16'($urandom_range(4096));
+      cfg.track_count      = 8'($urandom_range(4));
+      sync_cfg();
+      plant_set(real'($urandom_range(1 << 17, 1 << 13)), real'($urandom_range(360)),
+                $urandom_range(1) == 1, real'($urandom_range(300)) - 20.0,
+                real'($urandom_range(300)) - 20.0, $urandom_range(600));
+      enable_element(0);
+      identify(0);
+      adapt(0, 40);
+    end
+  endtask
+
+  // Step schedule: halving in ADAPT, then the track exponent
+  task automatic test_schedule();
+    int periods[4] = '{1, 2, 4, 7};
+
+    foreach (periods[p]) begin
+      start_test();
+      cfg.mu_adapt_log2    = 3'(p);
+      cfg.mu_track_log2    = 3'(p + 3);
+      cfg.mu_halve_updates = 8'(periods[p]);
+      cfg.good_thresh      = 16'd16;
+      sync_cfg();
+      plant_set(real'(1 << 14), 30.0, 1'b0, 170.2, 90.7, 200);
+      enable_element(0);
+      identify(0);
+      adapt(0, 24);
+    end
+  endtask
+
+  // Stale rule: pending loads, windows older than the load, sequence wrap
+  task automatic test_stale();
+    int k[4];
+    int r3_re;
+    int r3_im;
+    logic [SEQ_W-1:0] old_seq;
+
+    stale_checked = 1'b1;
+    start_test();
+    plant_set(real'(1 << 14), 10.0, 1'b0, 150.0, 100.0, 0);
+    enable_element(0);
+
+    // results while the start codes wait for their load
+    for (int i = 0; i < 3; i++) send_window(0);
+    compare_all("pending load");
+    identify(0);
+
+    // a window that opened before the last load
+    adapt(0, 3);
+    old_seq = fe_next_seq;
+    fe_next_seq++;
+    for (int i = 0; i < 50 && !ctrl_seq_load_pending[0]; i++) send_window(0);
+    grant_pending();
+    plant_r3(0, r3_re, r3_im);
+    k = '{0, 0, 0, 0};
+    send_result(1'b0, RES_OK, 2'd0, old_seq, r3_re, r3_im, k, 0);
+    compare_all("window older than the load");
+
+    // many windows after a load: sequence numbers wrap without false stale
+    for (int i = 0; i < 300; i++) begin
+      fe_next_seq++;
+      @(negedge clk);
+    end
+    adapt(0, 10);
+  endtask
+
+  // Identification corner cases
+  task automatic test_ident_cases();
+    int k[4];
+
+    start_test();
+    plant_set(real'(1 << 15), 60.0, 1'b0, 120.0, 135.0, 30);
+    cfg.ident_holdoff = 8'd3;
+    sync_cfg();
+    enable_element(0);
+
+    // non-OK results and other elements' results change nothing
+    grant_pending();
+    send_window(0, RES_SINGULAR);
+    send_window(0, RES_RANGE);
+    send_window(0, RES_RESIDUAL);
+    send_window(1);
+    seq_ctrl_obs_settled = 1'b0;
+    send_window(0);
+    seq_ctrl_obs_settled = 1'b1;
+    compare_all("ignored results");
+
+    // rejected Jacobian, hold-off and restart
+    job_force        = 1'b1;
+    job_force_status = RES_JAC_ILL;
+    identify(0);
+    compare_all("after a rejected Jacobian");
+
+    // Jacobian result while the switch sits on another element
+    start_test();
+    enable_element(0);
+    job_solver_on = 1'b0;
+    for (int i = 0; i < 40 && !ctrl_seq_jac_pending; i++) begin
+      if (ctrl_seq_load_pending[0]) grant_pending();
+      else send_window(0);
+    end
+    seq_ctrl_obs_elem = 2'd1;
+    job_solver_on = 1'b1;
+    repeat (80) @(negedge clk);
+    seq_ctrl_obs_elem = 2'd0;
+    identify(0);
+    compare_all("Jacobian result for an unsettled element");
+
+    // abandon at each identification step, restart during a running one
+    for (int step = 1; step <= 6; step++) begin
+      start_test();
+      enable_element(0);
+      for (int i = 0; i < 60 && int'(ctrl_bank_status[0].ident_step) < step; i++) begin
+        if (ctrl_seq_load_pending[0]) grant_pending();
+        else if (!ctrl_seq_jac_pending) send_window(0);
+        else repeat (10) @(negedge clk);
+      end
+      pulse_command(2, 0);
+      repeat (60) @(negedge clk);
+      compare_all($sformatf("abandon at step %0d", step));
+      grant_pending();
+      pulse_command(1, 0);
+      send_window(0);
+      grant_pending();
+      pulse_command(1, 0);
+      compare_all($sformatf("restart after step %0d", step));
+      identify(0);
+    end
+    k = '{0, 0, 0, 0};
+  endtask
+
+  // Four elements, the switch moving between them
+  task automatic test_elements();
+    start_test();
+    plant_set(real'(1 << 14), 45.0, 1'b0, 100.0, 160.0, 40);
+    for (int e = 0; e < ELEMENTS; e++) begin
+      cfg.start_i[e] = 8'(90 + 10 * e);
+      cfg.start_q[e] = 8'(150 - 10 * e);
+    end
+    sync_cfg();
+    for (int e = 0; e < ELEMENTS; e++) enable_element(e);
+    grant_idle(0);
+    for (int round = 0; round < 6; round++) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        seq_ctrl_obs_elem = ELEM_W'(e);
+        repeat (4) @(negedge clk);
+        for (int i = 0; i < 12; i++) begin
+          if (ctrl_seq_load_pending[e]) grant_pending();
+          else if (!ctrl_seq_jac_pending || seq_ctrl_mode[e] != MODE_IDENTIFY) send_window(e);
+          else repeat (20) @(negedge clk);
+          compare_all($sformatf("element %0d round %0d", e, round));
+        end
+      end
+    end
+  endtask
+
+  // Reset in mid-update, then a result in the first cycle after reset
+  task automatic test_reset();
+    start_test();
+    plant_set(real'(1 << 14), 0.0, 1'b0, 140.0, 120.0, 0);
+    enable_element(0);
+    identify(0);
+    @(negedge clk);
+    solver_result.valid  = 1'b1;
+    solver_result.status = RES_OK;
+    solver_result.r3_re  = 24'd30000;
+    @(negedge clk);
+    solver_result = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (|dac_load || ctrl_seq_busy || ctrl_jac_req.valid || |ctrl_seq_ident_done)
+      fail("controller output active in reset");
+    rst_n = 1'b1;
+    nsd_loop_ctrl_reset(ELEMENTS);
+    seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
+    for (int e = 0; e < ELEMENTS; e++) begin
+      loads_seen[e] = 0;
+      for (int i = 0; i < 5; i++) begin
+        dut_events[e][i]   = 0;
+        model_events[e][i] = 0;
+      end
+    end
+    send_window(0);
+    compare_all("after reset");
+    enable_element(0);
+    identify(0);
+    adapt(0, 10);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    cycle = 0;
+    errors = 0;
+    stale_checked = 1'b0;
+    updates_seen = 0;
+    worst_residual = 0;
+    result_lock = new(1);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_ident";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+
+    default_cfg();
+    solver_result        = '0;
+    fe_next_seq          = '0;
+    seq_ctrl_mode       <= {ELEMENTS{MODE_DISABLED}};
+    seq_ctrl_enable      = '0;
+    seq_ctrl_ident_start = '0;
+    seq_ctrl_abandon     = '0;
+    seq_ctrl_grant       = '0;
+    seq_ctrl_obs_elem    = '0;
+    seq_ctrl_obs_settled = 1'b1;
+    job_force            = 1'b0;
+    rst_n                = 1'b0;
+
+    case (test_name)
+      "ctrl_ident":       test_ident();
+      "ctrl_rails":       test_rails();
+      "ctrl_steps":       test_steps();
+      "ctrl_stale":       test_stale();
+      "ctrl_schedule":    test_schedule();
+      "ctrl_ident_cases": test_ident_cases();
+      "ctrl_elements":    test_elements();
+      "ctrl_reset":       test_reset();
+      default:            fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("%s: %0d updates, largest residual %0d of %0d plus hysteresis, %0d cycles",
+             test_name, updates_seen, worst_residual, HALF_CODE, cycle);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s %0d mismatches", test_name, errors);
+    $finish;
+  end
+
+endmodule
