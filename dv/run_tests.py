@@ -77,7 +77,7 @@ def judge(name, rc, log):
 
 
 def run_one(test, args, root=ROOT):
-    work = Path(args.out) / test["name"]
+    work = Path(args.out).resolve() / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "sim.log"
     start = time.time()

@@ -6,7 +6,8 @@
 """A mutant is killed only when its test runs and reports a failure: a failed
 check, an assertion or the testbench's cycle watchdog. A copy that does not
 build, or a wall-clock time-out, is not a kill. The product files are never
-changed; each mutant lives in its own copy under the output folder.
+changed; each mutant lives in its own copy of the committed sources under the
+output folder.
 """
 
 import argparse
@@ -49,11 +50,13 @@ def main():
     rows = [r for r in csv.DictReader(open(args.table), delimiter="\t") if r["unit"] in args.units.split(",")]
     survivors = []
     for row in rows:
-        copy = Path(args.out) / row["id"]
+        copy = Path(args.out).resolve() / row["id"]
         shutil.rmtree(copy, ignore_errors=True)
-        for folder in COPIED:
-            if (ROOT / folder).exists():
-                shutil.copytree(ROOT / folder, copy / folder)
+        copy.mkdir(parents=True)
+        archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"] + COPIED, capture_output=True)
+        if archive.returncode != 0:
+            sys.exit("cannot export the committed sources: " + archive.stderr.decode(errors="replace"))
+        subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
         if not apply(row, copy):
             print(f"{row['id']}  line gone      {row['file']}:{row['line']}")
             survivors.append(row["id"])
