@@ -9,6 +9,7 @@ PYTHON    ?= python3
 BUILD     := build
 BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
+TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -61,7 +62,7 @@ elab: | $(BUILD)
 # Tests
 # -----------------------------------------------------------------------------
 test: | $(BUILD)
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --list dv/tests/tests.list --known dv/tests/known_failures.list \
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known dv/tests/known_failures.list \
 	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/test
 
 # -----------------------------------------------------------------------------

@@ -106,7 +106,7 @@ def run_one(test, args, root=ROOT):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, action="append", help="test list, may be given more than once")
     parser.add_argument("--known")
     parser.add_argument("--sim", required=True)
     parser.add_argument("--out", required=True)
@@ -115,7 +115,9 @@ def main():
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
     args = parser.parse_args()
 
-    tests = [t for t in read_list(args.list) if re.search(args.only, t["name"])]
+    tests = [t for path in args.list for t in read_list(path) if re.search(args.only, t["name"])]
+    if len({t["name"] for t in tests}) != len(tests):
+        sys.exit("a test name appears in two lists")
     known = read_known(args.known)
     if not tests:
         sys.exit("no tests selected")

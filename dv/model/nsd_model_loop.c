@@ -445,7 +445,7 @@ static cfg_entry_t cfg_table[] = {
   {"start_q1", 128},       {"start_i2", 128},      {"start_q2", 128},
   {"start_i3", 128},       {"start_q3", 128},      {"enable", 0},
   {"freeze", 0},           {"load_guard", 0},      {"boundary_load_en", 0},
-  {"tx_delay", 0},         {NULL, 0}
+  {"tx_delay", 0},         {"skew_cmd", 0},        {NULL, 0}
 };
 
 static cfg_entry_t *cfg_find(const char *name)
@@ -859,6 +859,7 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
       b->good_metric = metric;
       b->wd_armed = 1;
       b->trip_count = 0;
+      events |= NSD_EV_SAVE;
     }
   }
 
@@ -1053,7 +1054,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     "j10", "j11", "k00", "k01", "k10", "k11", "k_exp", "ident_step",
     "mu_log2", "load_pending", "restore_pending", "alarm", "good_i", "good_q",
     "good_metric", "dac_i", "dac_q", "load_count", "held_i", "held_q",
-    "centre_i", "centre_q", "job_outstanding", "good_run", "count", NULL
+    "centre_i", "centre_q", "job_outstanding", "good_run", "count",
+    "adapt_ref", "wd_armed", "wd_run", "adapt_count", "trip_count", NULL
   };
   long long values[] = {
     b->code[0], b->code[1], b->res[0], b->res[1], b->err[0], b->err[1],
@@ -1061,7 +1063,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     b->kinv[2], b->kinv[3], b->k_exp, b->step, b->mu_log2, load_pending(b),
     load_pending(b) && b->restore, b->alarm, b->good[0], b->good[1],
     b->good_metric, b->dac[0], b->dac[1], b->load_count, b->held[0],
-    b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count
+    b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count,
+    b->adapt_ref, b->wd_armed, b->wd_run, b->adapt_count, b->trip_count
   };
 
   for (int i = 0; names[i]; i++)
@@ -1083,6 +1086,7 @@ typedef struct {
   int enable_pulse;
   int start_pulse;
   int abandon_pulse;
+  int skew_start_pulse;
   int grant;
 } element_t;
 
@@ -1119,9 +1123,10 @@ static int enable_checks_pass(int elem)
   return 1;
 }
 
-void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
-                       int ident_fail, int converge, int rollback,
-                       int load_pending_mask, int restore_pending_mask)
+void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int observed,
+                       int ident_done, int ident_fail, int converge, int rollback,
+                       int park, int skew_done, int load_pending_mask,
+                       int restore_pending_mask)
 {
   int freeze = (int)cfg("freeze");
   int hold_request = !tx_sample || freeze;
@@ -1155,7 +1160,7 @@ void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
   opportunity = (!tx_en && low_count >= cfg("load_guard") + 1) ||
                 (load_strobe && cfg("boundary_load_en"));
 
-  /* element modes and grants */
+  /* element modes and grants, rows in priority order */
   for (int e = 0; e < element_count; e++) {
     element_t *el = &element[e];
     int enabled = (int)((cfg("enable") >> e) & 1);
@@ -1163,10 +1168,13 @@ void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
                    (!freeze && el->mode != NSD_MODE_DISABLED && el->mode != NSD_MODE_PARKED);
     int grant = opportunity && ((load_pending_mask >> e) & 1) && !el->grant && may_load;
     int done = (ident_done >> e) & 1;
+    int updating = el->mode == NSD_MODE_ADAPT || el->mode == NSD_MODE_TRACK;
+    int adjusting = updating || el->mode == NSD_MODE_IDENTIFY;
 
     el->enable_pulse = 0;
     el->start_pulse = 0;
     el->abandon_pulse = 0;
+    el->skew_start_pulse = 0;
 
     if (!enabled && el->mode != NSD_MODE_DISABLED) {
       el->abandon_pulse = el->ident_active && !done;
@@ -1175,27 +1183,45 @@ void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
       el->ident_active = 0;
     } else if (enabled && !el->enable_prev && el->mode == NSD_MODE_DISABLED) {
       if (enable_checks_pass(e)) {
-        el->mode = NSD_MODE_IDENTIFY;
         el->enable_pulse = 1;
-        el->ident_wait = 1;
+        if (cfg("skew_en")) {
+          el->mode = NSD_MODE_SKEW;
+          el->skew_start_pulse = 1;
+        } else {
+          el->mode = NSD_MODE_IDENTIFY;
+          el->ident_wait = 1;
+        }
       } else {
         el->refused = 1;
       }
+    } else if (((park >> e) & 1) && updating) {
+      el->mode = NSD_MODE_PARKED;
+      el->ident_wait = 0;
+      el->ident_active = 0;
     } else if (done && el->mode == NSD_MODE_IDENTIFY) {
       el->mode = NSD_MODE_ADAPT;
       el->ident_wait = 0;
       el->ident_active = 0;
-    } else if (((rollback >> e) & 1) &&
-               (el->mode == NSD_MODE_ADAPT || el->mode == NSD_MODE_TRACK)) {
+    } else if (((rollback >> e) & 1) && updating) {
       el->mode = NSD_MODE_IDENTIFY;
       el->ident_wait = 1;
     } else if (((converge >> e) & 1) && el->mode == NSD_MODE_ADAPT) {
       el->mode = NSD_MODE_TRACK;
+    } else if (((skew_done >> e) & 1) && el->mode == NSD_MODE_SKEW) {
+      el->mode = NSD_MODE_IDENTIFY;
+      el->ident_wait = 1;
+    } else if (((cfg("skew_cmd") >> e) & 1) && adjusting) {
+      el->abandon_pulse = el->ident_active;
+      el->skew_start_pulse = 1;
+      el->mode = NSD_MODE_SKEW;
+      el->ident_wait = 0;
+      el->ident_active = 0;
     } else if (freeze && el->ident_active) {
       el->abandon_pulse = 1;
       el->ident_active = 0;
       el->ident_wait = 1;
-    } else if (el->ident_wait && el->mode == NSD_MODE_IDENTIFY && !freeze) {
+    } else if (el->ident_wait && el->mode == NSD_MODE_IDENTIFY && !freeze &&
+               ((observed >> e) & 1)) {
       el->start_pulse = 1;
       el->ident_wait = 0;
       el->ident_active = 1;
@@ -1224,6 +1250,8 @@ int nsd_loop_seq_get(int elem, const char *field)
     return el->abandon_pulse;
   if (strcmp(field, "grant") == 0)
     return el->grant;
+  if (strcmp(field, "skew_start") == 0)
+    return el->skew_start_pulse;
   if (strcmp(field, "refused") == 0)
     return el->refused;
   if (strcmp(field, "run_state") == 0)

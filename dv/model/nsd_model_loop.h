@@ -60,7 +60,10 @@ enum {
   NSD_EV_ALARM      = 1 << 5,
   NSD_EV_LOAD       = 1 << 6,
   NSD_EV_SUMS       = 1 << 7,
-  NSD_EV_JOB_REQ    = 1 << 8
+  NSD_EV_JOB_REQ    = 1 << 8,
+  NSD_EV_ROLLBACK   = 1 << 9,
+  NSD_EV_PARK       = 1 << 10,
+  NSD_EV_SAVE       = 1 << 11
 };
 
 /* ----------------------------------------------------------------------------
@@ -113,9 +116,10 @@ long long nsd_loop_ctrl_get(int elem, const char *field);
  * Sequencer, one call per clock edge with the inputs of the cycle before it
  * ---------------------------------------------------------------------------- */
 void nsd_loop_seq_reset(int elements);
-void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int ident_done,
-                       int ident_fail, int converge, int rollback,
-                       int load_pending, int restore_pending);
+void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int observed,
+                       int ident_done, int ident_fail, int converge, int rollback,
+                       int park, int skew_done, int load_pending,
+                       int restore_pending);
 int nsd_loop_seq_get(int elem, const char *field);
 
 #ifdef __cplusplus

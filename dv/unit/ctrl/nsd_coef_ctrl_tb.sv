@@ -80,6 +80,9 @@ module nsd_coef_ctrl_tb;
   localparam int      EV_IDENT_DONE  = 1 << 2;
   localparam int      EV_IDENT_FAIL  = 1 << 3;
   localparam int      EV_CONVERGE    = 1 << 4;
+  localparam int      EV_ROLLBACK    = 1 << 9;
+  localparam int      EV_PARK        = 1 << 10;
+  localparam int      EVENT_KINDS    = 7;
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -102,6 +105,7 @@ module nsd_coef_ctrl_tb;
   logic [ELEMENTS-1:0]                   ctrl_seq_ident_fail;
   logic [ELEMENTS-1:0]                   ctrl_seq_converge;
   logic [ELEMENTS-1:0]                   ctrl_seq_rollback;
+  logic [ELEMENTS-1:0]                   ctrl_seq_park;
   logic [ELEMENTS-1:0]                   ctrl_seq_load_pending;
   logic [ELEMENTS-1:0]                   ctrl_seq_restore_pending;
   logic                                  ctrl_seq_busy;
@@ -134,6 +138,7 @@ module nsd_coef_ctrl_tb;
     .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
     .ctrl_seq_converge       (ctrl_seq_converge),
     .ctrl_seq_rollback       (ctrl_seq_rollback),
+    .ctrl_seq_park           (ctrl_seq_park),
     .ctrl_seq_load_pending   (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
     .ctrl_seq_busy           (ctrl_seq_busy),
@@ -248,6 +253,10 @@ module nsd_coef_ctrl_tb;
     nsd_loop_cfg_set("ident_holdoff", longint'(cfg.ident_holdoff));
     nsd_loop_cfg_set("wd_floor", longint'(cfg.wd_floor));
     nsd_loop_cfg_set("wd_gain_log2", longint'(cfg.wd_gain_log2));
+    nsd_loop_cfg_set("wd_count", longint'(cfg.wd_count));
+    nsd_loop_cfg_set("save_count", longint'(cfg.save_count));
+    nsd_loop_cfg_set("adapt_limit", longint'(cfg.adapt_limit));
+    nsd_loop_cfg_set("trip_limit", longint'(cfg.trip_limit));
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
       nsd_loop_cfg_set($sformatf("start_i%0d", e), longint'(cfg.start_i[e]));
       nsd_loop_cfg_set($sformatf("start_q%0d", e), longint'(cfg.start_q[e]));
@@ -283,21 +292,27 @@ module nsd_coef_ctrl_tb;
   // ---------------------------------------------------------------------------
   // Event counts and continuous checks
   // ---------------------------------------------------------------------------
-  int dut_events[ELEMENTS][5];
-  int model_events[ELEMENTS][5];
+  int dut_events[ELEMENTS][EVENT_KINDS];
+  int model_events[ELEMENTS][EVENT_KINDS];
   int loads_seen[ELEMENTS];
   bit stale_checked;
   bit job_solver_on;
   int updates_seen;
   int worst_residual;
 
+  // Event masks of the model, in the order of the count arrays
+  localparam int EVENT_MASK[EVENT_KINDS] = '{EV_UPDATE, EV_STALE, EV_IDENT_DONE, EV_IDENT_FAIL,
+                                             EV_CONVERGE, EV_ROLLBACK, EV_PARK};
+
   function automatic int event_index(input int mask);
-    for (int i = 0; i < 5; i++) if (mask == (1 << i)) return i;
+    for (int i = 0; i < EVENT_KINDS; i++) if (mask == EVENT_MASK[i]) return i;
     return 0;
   endfunction
 
+  // A parking trip is counted as a park only, as the two pulses are exclusive
   function automatic void count_model(input int elem, input int events);
-    for (int i = 0; i < 5; i++) if (events[i]) model_events[elem][i]++;
+    if (events & EV_PARK) events &= ~EV_ROLLBACK;
+    for (int i = 0; i < EVENT_KINDS; i++) if (events & EVENT_MASK[i]) model_events[elem][i]++;
   endfunction
 
   always @(posedge clk) begin
@@ -308,7 +323,10 @@ module nsd_coef_ctrl_tb;
         if (ctrl_seq_ident_done[e]) dut_events[e][event_index(EV_IDENT_DONE)]++;
         if (ctrl_seq_ident_fail[e]) dut_events[e][event_index(EV_IDENT_FAIL)]++;
         if (ctrl_seq_converge[e]) dut_events[e][event_index(EV_CONVERGE)]++;
-        if (ctrl_seq_rollback[e]) fail($sformatf("rollback of element %0d", e));
+        if (ctrl_seq_rollback[e]) dut_events[e][event_index(EV_ROLLBACK)]++;
+        if (ctrl_seq_park[e]) dut_events[e][event_index(EV_PARK)]++;
+        if (ctrl_seq_rollback[e] && ctrl_seq_park[e])
+          fail($sformatf("element %0d rollback and park together", e));
 
         // residual invariant and bounds of the committed code
         hyst = int'(cfg.track_hyst);
@@ -501,8 +519,12 @@ module nsd_coef_ctrl_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < ELEMENTS; e++) begin
-        if (ctrl_seq_ident_done[e] && seq_ctrl_mode[e] == MODE_IDENTIFY)
+        if (ctrl_seq_park[e] && seq_ctrl_mode[e] inside {MODE_ADAPT, MODE_TRACK})
+          seq_ctrl_mode[e] <= MODE_PARKED;
+        else if (ctrl_seq_ident_done[e] && seq_ctrl_mode[e] == MODE_IDENTIFY)
           seq_ctrl_mode[e] <= MODE_ADAPT;
+        else if (ctrl_seq_rollback[e] && seq_ctrl_mode[e] inside {MODE_ADAPT, MODE_TRACK})
+          seq_ctrl_mode[e] <= MODE_IDENTIFY;
         else if (ctrl_seq_converge[e] && seq_ctrl_mode[e] == MODE_ADAPT)
           seq_ctrl_mode[e] <= MODE_TRACK;
       end
@@ -556,6 +578,9 @@ module nsd_coef_ctrl_tb;
       compare_field(e, "alarm", longint'(status.alarm));
       compare_field(e, "good_i", longint'(status.good_i));
       compare_field(e, "good_q", longint'(status.good_q));
+      compare_field(e, "good_metric", longint'(status.good_metric));
+      compare_field(e, "held_i", longint'(status.held_i));
+      compare_field(e, "held_q", longint'(status.held_q));
       compare_field(e, "load_pending", longint'(ctrl_seq_load_pending[e]));
       compare_field(e, "restore_pending", longint'(ctrl_seq_restore_pending[e]));
       compare_field(e, "dac_i", longint'(dac_i[e]));
@@ -573,7 +598,7 @@ module nsd_coef_ctrl_tb;
       if (loads_seen[e] != int'(ctrl_load_count[e]))
         fail($sformatf("element %0d %0d dac_load pulses, load count %0d", e, loads_seen[e],
                        ctrl_load_count[e]));
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < EVENT_KINDS; i++) begin
         if (i == event_index(EV_STALE) && !stale_checked) continue;
         if (dut_events[e][i] != model_events[e][i])
           fail($sformatf("element %0d event %0d seen %0d times, expected %0d", e, i,
@@ -626,7 +651,7 @@ module nsd_coef_ctrl_tb;
     repeat (2) @(negedge clk);
     for (int e = 0; e < ELEMENTS; e++) begin
       loads_seen[e] = 0;
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
       end
@@ -880,7 +905,7 @@ module nsd_coef_ctrl_tb;
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
     for (int e = 0; e < ELEMENTS; e++) begin
       loads_seen[e] = 0;
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
       end
@@ -890,6 +915,226 @@ module nsd_coef_ctrl_tb;
     enable_element(0);
     identify(0);
     adapt(0, 10);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog tests
+  // ---------------------------------------------------------------------------
+  function automatic void watchdog_cfg();
+    cfg.save_count   = 8'd8;
+    cfg.wd_count     = 8'd4;
+    cfg.adapt_limit  = 8'd64;
+    cfg.trip_limit   = 4'd3;
+    cfg.wd_floor     = 32'd256;
+    cfg.wd_gain_log2 = 4'd2;
+    cfg.good_thresh  = 16'd2048;
+    sync_cfg();
+  endfunction
+
+  function automatic int trips_seen(input int elem);
+    return dut_events[elem][event_index(EV_ROLLBACK)] + dut_events[elem][event_index(EV_PARK)];
+  endfunction
+
+  function automatic int updates_of(input int elem);
+    return dut_events[elem][event_index(EV_UPDATE)];
+  endfunction
+
+  // A trip leaves exactly the last-good codes, zero residuals and a restoring load
+  function automatic void check_trip(input int elem);
+    bank_status_t status;
+
+    status = ctrl_bank_status[elem];
+    if (status.code_i != status.good_i || status.code_q != status.good_q)
+      fail($sformatf("trip left codes %0d %0d, last good %0d %0d", status.code_i, status.code_q,
+                     status.good_i, status.good_q));
+    if (status.res_i != 0 || status.res_q != 0)
+      fail($sformatf("trip left residuals %0d %0d", status.res_i, status.res_q));
+    if (!status.alarm) fail("trip without the alarm");
+    if (ctrl_seq_restore_pending[elem] != ctrl_seq_load_pending[elem])
+      fail("load after a trip not marked restoring");
+  endfunction
+
+  // Windows with loads in gaps and a new identification after each rollback
+  task automatic run_windows(input int elem, input int windows);
+    for (int i = 0; i < windows && seq_ctrl_mode[elem] != MODE_PARKED; i++) begin
+      int trips;
+      trips = trips_seen(elem);
+      if (ctrl_seq_load_pending[elem]) grant_pending();
+      else if (seq_ctrl_mode[elem] == MODE_IDENTIFY &&
+               ctrl_bank_status[elem].ident_step == IDENT_IDLE)
+        pulse_command(1, elem);
+      else if (ctrl_seq_jac_pending) repeat (20) @(negedge clk);
+      else send_window(elem);
+      compare_all($sformatf("window %0d", i));
+      if (trips_seen(elem) != trips) check_trip(elem);
+      if (debug)
+        $display("window %0d mode %s step %0d code %0d %0d err %0d %0d good %0d %0d metric %0d armed %0d trips %0d",
+                 i, seq_ctrl_mode[elem].name(), ctrl_bank_status[elem].ident_step,
+                 ctrl_bank_status[elem].code_i, ctrl_bank_status[elem].code_q,
+                 ctrl_bank_status[elem].err_i, ctrl_bank_status[elem].err_q,
+                 ctrl_bank_status[elem].good_i, ctrl_bank_status[elem].good_q,
+                 ctrl_bank_status[elem].good_metric, nsd_loop_ctrl_get(elem, "wd_armed"),
+                 trips_seen(elem));
+    end
+  endtask
+
+  task automatic run_until_trip(input int elem, input int windows);
+    int trips;
+
+    trips = trips_seen(elem);
+    for (int i = 0; i < windows && trips_seen(elem) == trips; i++) run_windows(elem, 1);
+    if (trips_seen(elem) == trips) fail($sformatf("no trip within %0d windows", windows));
+  endtask
+
+  // Large start errors, also with an optimum beyond a bound: nothing trips
+  task automatic test_wd_start();
+    real opt_i[4]   = '{250.0, 3.0, 200.4, 300.0};
+    real opt_q[4]   = '{20.0, 251.0, 40.7, 60.0};
+    int  start_i[4] = '{128, 240, 10, 20};
+    int  start_q[4] = '{128, 10, 230, 200};
+
+    foreach (opt_i[a]) begin
+      start_test();
+      watchdog_cfg();
+      cfg.start_i[0] = 8'(start_i[a]);
+      cfg.start_q[0] = 8'(start_q[a]);
+      sync_cfg();
+      plant_set(real'(1 << 14), 40.0 * a, a == 2, opt_i[a], opt_q[a], 20);
+      enable_element(0);
+      run_windows(0, 160);
+      if (trips_seen(0) != 0) fail($sformatf("start %0d %0d: %0d trips", start_i[a], start_q[a],
+                                             trips_seen(0)));
+      if (seq_ctrl_mode[0] != MODE_TRACK)
+        fail($sformatf("start %0d %0d: mode %s", start_i[a], start_q[a], seq_ctrl_mode[0].name()));
+      if (nsd_loop_ctrl_get(0, "wd_armed") == 0)
+        fail($sformatf("start %0d %0d: no save in TRACK", start_i[a], start_q[a]));
+      if (code_distance(0, opt_i[a] > 255.0 ? 255.0 : opt_i[a], opt_q[a]) > 1)
+        fail($sformatf("start %0d %0d: codes %0d %0d", start_i[a], start_q[a],
+                       ctrl_bank_status[0].code_i, ctrl_bank_status[0].code_q));
+    end
+  endtask
+
+  // TRACK save, then a plant step: the metric test restores the saved codes
+  task automatic test_wd_restore();
+    int saved_i;
+    int saved_q;
+
+    start_test();
+    watchdog_cfg();
+    plant_set(real'(1 << 14), 25.0, 1'b0, 150.3, 100.6, 20);
+    enable_element(0);
+    for (int i = 0; i < 200 && nsd_loop_ctrl_get(0, "wd_armed") == 0; i++) run_windows(0, 1);
+    if (seq_ctrl_mode[0] != MODE_TRACK || ctrl_bank_status[0].good_metric == 0 &&
+        nsd_loop_ctrl_get(0, "wd_armed") == 0)
+      fail("no save in TRACK");
+    saved_i = int'(ctrl_bank_status[0].good_i);
+    saved_q = int'(ctrl_bank_status[0].good_q);
+
+    // optimum moves by 40 codes
+    plant_opt_i += 40 * 4096;
+    run_until_trip(0, 40);
+    if (dut_events[0][event_index(EV_ROLLBACK)] != 1) fail("plant step gave no rollback");
+    if (int'(ctrl_bank_status[0].code_i) != saved_i || int'(ctrl_bank_status[0].code_q) != saved_q)
+      fail($sformatf("codes %0d %0d after the trip, saved %0d %0d", ctrl_bank_status[0].code_i,
+                     ctrl_bank_status[0].code_q, saved_i, saved_q));
+    grant_pending();
+    if (int'(dac_i[0]) != saved_i || int'(dac_q[0]) != saved_q)
+      fail($sformatf("DAC %0d %0d after the restoring load, saved %0d %0d", dac_i[0], dac_q[0],
+                     saved_i, saved_q));
+
+    // identification again, convergence and a new last good
+    run_windows(0, 200);
+    if (trips_seen(0) != 1) fail($sformatf("%0d trips after the plant step", trips_seen(0)));
+    if (seq_ctrl_mode[0] != MODE_TRACK) fail("no TRACK after the rollback");
+    if (code_distance(0, 190.3, 100.6) > 1 || int'(ctrl_bank_status[0].good_i) < 189)
+      fail($sformatf("codes %0d %0d and last good %0d %0d after the rollback",
+                     ctrl_bank_status[0].code_i, ctrl_bank_status[0].code_q,
+                     ctrl_bank_status[0].good_i, ctrl_bank_status[0].good_q));
+  endtask
+
+  // ADAPT trips: the update limit, then a Jacobian of the wrong sign
+  task automatic test_wd_adapt();
+    int first;
+
+    // limit test alone, TRACK never reached
+    start_test();
+    watchdog_cfg();
+    cfg.wd_count    = 8'd0;
+    cfg.adapt_limit = 8'd12;
+    cfg.good_thresh = 16'd0;
+    sync_cfg();
+    plant_set(real'(1 << 14), 10.0, 1'b0, 140.0, 110.0, 400);
+    enable_element(0);
+    identify(0);
+    first = updates_of(0);
+    run_until_trip(0, 40);
+    if (updates_of(0) - first != 12)
+      fail($sformatf("limit trip after %0d updates, limit 12", updates_of(0) - first));
+    if (ctrl_bank_status[0].code_i != 8'd128 || ctrl_bank_status[0].code_q != 8'd128)
+      fail("limit trip did not restore the start codes");
+
+    // identified J, then the plant's J changes sign
+    start_test();
+    watchdog_cfg();
+    plant_set(real'(1 << 14), 10.0, 1'b0, 150.0, 110.0, 20);
+    enable_element(0);
+    identify(0);
+    foreach (plant_jac[i]) plant_jac[i] = -plant_jac[i];
+    first = updates_of(0);
+    run_until_trip(0, 40);
+    if (updates_of(0) - first >= 64) fail("wrong-sign Jacobian tripped only at the limit");
+    if (dut_events[0][event_index(EV_CONVERGE)] != 0) fail("wrong-sign Jacobian reached TRACK");
+    if (ctrl_bank_status[0].code_i != 8'd128 || ctrl_bank_status[0].code_q != 8'd128)
+      fail("metric trip did not restore the start codes");
+  endtask
+
+  // trip_limit trips without a save park the element at its last-good codes
+  task automatic test_wd_park();
+    start_test();
+    watchdog_cfg();
+    cfg.wd_count    = 8'd0;
+    cfg.adapt_limit = 8'd8;
+    cfg.good_thresh = 16'd0;
+    cfg.start_i[0]  = 8'd120;
+    cfg.start_q[0]  = 8'd135;
+    sync_cfg();
+    plant_set(real'(1 << 14), 50.0, 1'b0, 140.0, 110.0, 400);
+    enable_element(0);
+    run_windows(0, 400);
+    if (seq_ctrl_mode[0] != MODE_PARKED) fail("element not parked");
+    if (dut_events[0][event_index(EV_ROLLBACK)] != 2 || dut_events[0][event_index(EV_PARK)] != 1)
+      fail($sformatf("%0d rollbacks and %0d parks, expected 2 and 1",
+                     dut_events[0][event_index(EV_ROLLBACK)],
+                     dut_events[0][event_index(EV_PARK)]));
+    grant_pending();
+    if (dac_i[0] != 8'd120 || dac_q[0] != 8'd135 || !ctrl_bank_status[0].alarm)
+      fail($sformatf("parked with DAC %0d %0d alarm %0d", dac_i[0], dac_q[0],
+                     ctrl_bank_status[0].alarm));
+
+    // a parked element takes no results
+    for (int i = 0; i < 6; i++) begin
+      send_window(0);
+      compare_all($sformatf("parked window %0d", i));
+    end
+    if (ctrl_seq_load_pending[0] || dac_i[0] != 8'd120 || dac_q[0] != 8'd135)
+      fail("parked element changed its codes");
+  endtask
+
+  // trip_limit = 0: repeated trips never park
+  task automatic test_wd_no_park();
+    start_test();
+    watchdog_cfg();
+    cfg.wd_count    = 8'd0;
+    cfg.adapt_limit = 8'd6;
+    cfg.good_thresh = 16'd0;
+    cfg.trip_limit  = 4'd0;
+    sync_cfg();
+    plant_set(real'(1 << 14), -30.0, 1'b0, 160.0, 100.0, 400);
+    enable_element(0);
+    for (int i = 0; i < 800 && trips_seen(0) < 6; i++) run_windows(0, 1);
+    if (dut_events[0][event_index(EV_ROLLBACK)] < 6) fail("fewer than 6 rollbacks");
+    if (dut_events[0][event_index(EV_PARK)] != 0 || seq_ctrl_mode[0] == MODE_PARKED)
+      fail("element parked with trip_limit 0");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -929,6 +1174,11 @@ module nsd_coef_ctrl_tb;
       "ctrl_ident_cases": test_ident_cases();
       "ctrl_elements":    test_elements();
       "ctrl_reset":       test_reset();
+      "ctrl_wd_start":    test_wd_start();
+      "ctrl_wd_restore":  test_wd_restore();
+      "ctrl_wd_adapt":    test_wd_adapt();
+      "ctrl_wd_park":     test_wd_park();
+      "ctrl_wd_no_park":  test_wd_no_park();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
