@@ -83,10 +83,10 @@ formal: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= frontend,qualifier,correlation
+MUTANT_UNITS ?= solver,controller
 
 mutants: | $(BUILD)
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner

@@ -41,7 +41,7 @@ UNITS = {
 CONTROL = re.compile(r"(state|valid|_en\b|enable|busy|pending|count|cnt|ptr|open|abort|first|last|"
                      r"grant|mode|load|hold|accept|start|done|ready|flag)", re.IGNORECASE)
 STATEMENT = re.compile(r"(<=|=|\?|\bif\b|\bcase\b)")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 
 def candidates(files):
@@ -127,7 +127,8 @@ def main():
             shuf(data, share // 2, f"{args.seed}:{unit}:data")
         for path, number, text, mutated, kind in drawn:
             rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
-                         "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": ""})
+                         "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
+                         "waiver": ""})
 
     with table.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")

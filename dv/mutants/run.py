@@ -39,15 +39,18 @@ def apply(row, copy):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
-    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
+    parser.add_argument("--list", action="append", required=True, help="test list, may be given more than once")
     parser.add_argument("--units", required=True, help="comma-separated units whose mutants run")
     parser.add_argument("--sim", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--python", default="python3")
     args = parser.parse_args()
 
-    tests = {t["name"]: t for t in run_tests.read_list(args.list)}
+    tests = {t["name"]: t for path in args.list for t in run_tests.read_list(path)}
     rows = [r for r in csv.DictReader(open(args.table), delimiter="\t") if r["unit"] in args.units.split(",")]
+    unassigned = [r["id"] for r in rows if not r["test"]]
+    if unassigned:
+        sys.exit("mutants without a test: " + " ".join(unassigned))
     survivors = []
     for row in rows:
         copy = Path(args.out).resolve() / row["id"]
@@ -67,10 +70,12 @@ def main():
         log = (copy / "run" / test["name"] / "sim.log").read_text(errors="replace")
         ran = "TEST PASSED" in log or "TEST FAILED" in log or "Assertion" in log or "assertion" in log
         killed = (not ok) and ran and "time-out" not in why
-        print(f"{row['id']}  {'killed  ' if killed else 'SURVIVED'}  {row['test']:28s} {why[:80]}")
-        if not killed:
+        verdict = "killed  " if killed else ("waived  " if row.get("waiver") else "SURVIVED")
+        print(f"{row['id']}  {verdict}  {row['test']:28s} {why[:80]}")
+        if not killed and not row.get("waiver"):
             survivors.append(row["id"])
-    print(f"{len(rows)} mutants, {len(rows) - len(survivors)} killed")
+    waived = sum(1 for r in rows if r.get("waiver"))
+    print(f"{len(rows)} mutants, {len(survivors)} surviving, {waived} waived as equivalent")
     sys.exit(1 if survivors else 0)
 
 
