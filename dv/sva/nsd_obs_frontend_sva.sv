@@ -282,7 +282,7 @@ bind nsd_obs_frontend nsd_obs_frontend_sva #(
 ) u_obs_frontend_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .tx_delay       (cfg.tx_delay),
+    .tx_delay       (delay_used),
     .adc_valid      (adc_valid),
     .tx_en          (tx_en),
     .seq_fe_win_en  (seq_fe_win_en),

@@ -1,0 +1,896 @@
+/* =============================================================================
+ * nsd_model_obs.c
+ * Front end, qualifier and correlation reference model
+ * ============================================================================= */
+
+#include "nsd_model_obs.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ---------------------------------------------------------------------------
+ * Sizes and timing
+ * --------------------------------------------------------------------------- */
+#define HISTORY       128
+#define DELAY_LINE    64
+#define SCHEDULE      64
+#define RAILS         4
+#define SEGMENTS      8
+#define HIST_BINS     64
+#define WAITING       8
+#define LOG2N_MAX     16
+#define ADC_MAX       511
+#define ADC_MIN       (-512)
+#define DC_FRAC       22
+#define FE_LATENCY    5   /* ports to fe_bus */
+#define S1_CYCLE      2   /* slot processed in the framer */
+#define CLOSE_DECIDE  5   /* overrun decided with the release of t + 5 */
+#define VERDICT_DELAY 8
+
+/* ---------------------------------------------------------------------------
+ * Types
+ * --------------------------------------------------------------------------- */
+typedef struct {
+  int dc_en, dc_shift, rail_margin, tx_delay, guard_on, guard_off, settle_cycles, win_log2;
+  int pwr_min, pwr_max, papr_min, papr_max, clip_frac, hist_shift, occ_bin, occ_min, gain_tol,
+      gap_floor;
+} cfg_t;
+
+typedef struct {
+  int valid;
+  int raw[RAILS];
+  int tx, win, elem, event;
+} port_t;
+
+typedef struct {
+  int pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
+  int x_re, x_im, y_re, y_im, x_pow, y_pow;
+} fe_entry_t;
+
+typedef struct {
+  int valid, ok, halt, tag;
+} tail_entry_t;
+
+typedef struct {
+  int pwr_x, pwr_y, peak_x, clip_rail[RAILS], clip_pair, occ_count, gain_dev_max, tag;
+} stats_t;
+
+typedef struct {
+  int64_t a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py;
+} sums_t;
+
+typedef struct {
+  int     tag;
+  int     limit_mask;
+  stats_t stats;
+  int     tail_seen;
+  int     tail_mask;
+  int64_t due;
+  int     overrun_known;
+  int     overrun;
+} closed_t;
+
+typedef struct {
+  int64_t cycle;
+  int     tag;
+  sums_t  sums;
+} pending_close_t;
+
+typedef struct {
+  int     valid;
+  int64_t cycle;
+  int     accept, cause, mask, tag;
+  int     closed;
+  stats_t stats;
+} verdict_event_t;
+
+typedef struct {
+  int     valid;
+  int64_t cycle;
+  int     overrun, tag;
+} close_event_t;
+
+/* ---------------------------------------------------------------------------
+ * State
+ * --------------------------------------------------------------------------- */
+static struct {
+  int     elements;
+  int     log2n_low;
+  int64_t cycle;
+  cfg_t   cfg;
+  int     delay_prev;
+  int     delay_now;
+  int64_t last_win;
+  port_t  port[HISTORY];
+
+  /* front end */
+  int64_t dc_est[RAILS];
+  int     on_count;
+  int     blank_count;
+  int     open;
+  int     count;
+  int     open_tag;
+  int     open_guard;
+  int     next_seq;
+  int     tail_active;
+  int     tail_left;
+  int     tail_tag;
+
+  fe_entry_t   fe_sched[SCHEDULE];
+  tail_entry_t tail_sched[SCHEDULE];
+
+  /* qualifier */
+  cfg_t    qcfg;
+  int      q_index;
+  int64_t  sum_x, sum_y;
+  int      peak_x;
+  int      clip_rail[RAILS];
+  int      clip_pair;
+  int      occ_count;
+  int64_t  seg_x[SEGMENTS], seg_y[SEGMENTS];
+  int      hist[HIST_BINS];
+  int      hist_pending;
+  int64_t  hist_pending_cycle;
+  int      hist_staged[HIST_BINS];
+  int      hist_copy[HIST_BINS];
+  int      tlm_hold;
+  closed_t waiting[WAITING];
+  int      waiting_count;
+  verdict_event_t verdicts[WAITING * 2];
+  stats_t  stats_now;
+  stats_t  stats_staged;
+  int64_t  stats_cycle;
+  int      stats_pending;
+
+  /* correlation */
+  sums_t          acc;
+  pending_close_t closes[WAITING];
+  int             close_count;
+  close_event_t   close_now;
+  close_event_t   close_next;
+  int             snap_valid;
+  int             snap_tag;
+  sums_t          snap;
+
+  /* outputs of the current cycle */
+  int             out_dc[RAILS];
+  int             out_open;
+  int             out_tail_pending;
+  int             out_next_seq;
+  int             out_fe_busy;
+  int             out_qual_busy;
+  int             out_corr_busy;
+  int             out_snap_valid;
+  int             out_snap_tag;
+  sums_t          out_snap;
+  fe_entry_t      out_fe;
+  tail_entry_t    out_tail;
+  verdict_event_t out_verdict;
+
+  int errors;
+} m;
+
+static void model_error(const char *text) {
+  if (m.errors < 20) fprintf(stderr, "nsd_model_obs: cycle %lld: %s\n", (long long)m.cycle, text);
+  m.errors++;
+}
+
+int nsd_obs_errors(void) { return m.errors; }
+
+/* ---------------------------------------------------------------------------
+ * Helpers
+ * --------------------------------------------------------------------------- */
+static int tag_make(int seq, int elem, int log2n) {
+  return ((seq & 0xFF) << 7) | ((elem & 0x3) << 5) | (log2n & 0x1F);
+}
+
+static int tag_log2n(int tag) { return tag & 0x1F; }
+
+static int sign10(int value) {
+  value &= 0x3FF;
+  return value >= 512 ? value - 1024 : value;
+}
+
+static int clamp_int(int value, int low, int high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+static int64_t floor_shift(int64_t value, int shift) {
+  /* arithmetic right shift, which is floor division by 2^shift */
+  return value >= 0 ? value >> shift : -((-value + ((int64_t)1 << shift) - 1) >> shift);
+}
+
+/* Mantissa table of the gain test: round(64 log2(1 + (2m + 1) / 128)) */
+static int log2_table[64];
+
+static void build_log2_table(void) {
+  for (int mant = 0; mant < 64; mant++) {
+    double value = 64.0 * log2(1.0 + (2.0 * mant + 1.0) / 128.0);
+    log2_table[mant] = (int)(value + 0.5);
+  }
+}
+
+static int lg(int64_t value) {
+  if (value <= 0) return log2_table[0];
+  int     exponent = 63 - __builtin_clzll((uint64_t)value);
+  int64_t scaled = exponent <= 6 ? value << (6 - exponent) : value >> (exponent - 6);
+  int     mant = (int)(scaled - 64);
+  return 64 * exponent + log2_table[mant];
+}
+
+/* ---------------------------------------------------------------------------
+ * Reset
+ * --------------------------------------------------------------------------- */
+static void clear_state(void) {
+  memset(m.port, 0, sizeof(m.port));
+  m.delay_prev = 0;
+  m.delay_now = 0;
+  m.last_win = -2 * HISTORY;
+  memset(m.dc_est, 0, sizeof(m.dc_est));
+  m.on_count = 0;
+  m.blank_count = 0;
+  m.open = 0;
+  m.count = 0;
+  m.open_tag = 0;
+  m.open_guard = 0;
+  m.next_seq = 0;
+  m.tail_active = 0;
+  m.tail_left = 0;
+  m.tail_tag = 0;
+  memset(m.fe_sched, 0, sizeof(m.fe_sched));
+  memset(m.tail_sched, 0, sizeof(m.tail_sched));
+  m.q_index = 0;
+  m.hist_pending = 0;
+  memset(m.hist_copy, 0, sizeof(m.hist_copy));
+  m.waiting_count = 0;
+  memset(m.verdicts, 0, sizeof(m.verdicts));
+  memset(&m.stats_now, 0, sizeof(m.stats_now));
+  m.stats_pending = 0;
+  m.close_count = 0;
+  memset(&m.close_now, 0, sizeof(m.close_now));
+  memset(&m.close_next, 0, sizeof(m.close_next));
+  m.snap_valid = 0;
+  m.snap_tag = 0;
+  memset(&m.snap, 0, sizeof(m.snap));
+  memset(&m.out_fe, 0, sizeof(m.out_fe));
+  memset(&m.out_tail, 0, sizeof(m.out_tail));
+  memset(&m.out_verdict, 0, sizeof(m.out_verdict));
+  memset(m.out_dc, 0, sizeof(m.out_dc));
+  m.out_fe_busy = 0;
+  m.out_qual_busy = 0;
+  m.out_corr_busy = 0;
+  m.out_open = 0;
+  m.out_tail_pending = 0;
+  m.out_next_seq = 0;
+  m.out_snap_valid = 0;
+  m.out_snap_tag = 0;
+  memset(&m.out_snap, 0, sizeof(m.out_snap));
+}
+
+void nsd_obs_init(int elements, int log2n_low) {
+  memset(&m, 0, sizeof(m));
+  m.elements = elements;
+  m.log2n_low = log2n_low;
+  build_log2_table();
+  clear_state();
+}
+
+void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay, int guard_on,
+                          int guard_off, int settle_cycles, int win_log2) {
+  m.cfg.dc_en = dc_en & 1;
+  m.cfg.dc_shift = dc_shift & 0x1F;
+  m.cfg.rail_margin = rail_margin & 0x3F;
+  m.cfg.tx_delay = tx_delay & 0x3F;
+  m.cfg.guard_on = guard_on & 0xFF;
+  m.cfg.guard_off = guard_off & 0xFF;
+  m.cfg.settle_cycles = settle_cycles & 0x3FF;
+  m.cfg.win_log2 = win_log2 & 0x1F;
+}
+
+void nsd_obs_cfg_hold(int tlm_hold) { m.tlm_hold = tlm_hold & 1; }
+
+int nsd_obs_hist(int bin) { return bin >= 0 && bin < HIST_BINS ? m.hist_copy[bin] : -1; }
+
+void nsd_obs_cfg_qualifier(int pwr_min, int pwr_max, int papr_min, int papr_max, int clip_frac,
+                           int hist_shift, int occ_bin, int occ_min, int gain_tol,
+                           int gap_floor) {
+  m.cfg.pwr_min = pwr_min & 0xFFFFF;
+  m.cfg.pwr_max = pwr_max & 0xFFFFF;
+  m.cfg.papr_min = papr_min & 0xFF;
+  m.cfg.papr_max = papr_max & 0xFF;
+  m.cfg.clip_frac = clip_frac & 0xFFFF;
+  m.cfg.hist_shift = hist_shift & 0x1F;
+  m.cfg.occ_bin = occ_bin & 0x3F;
+  m.cfg.occ_min = occ_min & 0x1FFFF;
+  m.cfg.gain_tol = gain_tol & 0xFF;
+  m.cfg.gap_floor = gap_floor & 0xFFFFF;
+}
+
+static tail_entry_t tail_event(int ok, int halt, int tag) {
+  tail_entry_t event;
+  event.valid = 1;
+  event.ok = ok;
+  event.halt = halt;
+  event.tag = tag;
+  return event;
+}
+
+/* ---------------------------------------------------------------------------
+ * Front end: one slot in its S1 cycle
+ * --------------------------------------------------------------------------- */
+static void frontend_slot(int64_t slot) {
+  const port_t *pair_in = &m.port[slot % HISTORY];
+  const port_t *control = &m.port[(slot - m.delay_prev + HISTORY) % HISTORY];
+  fe_entry_t    entry;
+  tail_entry_t  tail;
+  memset(&entry, 0, sizeof(entry));
+  memset(&tail, 0, sizeof(tail));
+
+  /* DC correction and rails */
+  int shift = clamp_int(m.cfg.dc_shift, 8, 16);
+  int margin = m.cfg.rail_margin;
+  int corrected[RAILS];
+  int raw_hit_any = 0;
+  int rail_hit = 0;
+  for (int rail = 0; rail < RAILS; rail++) {
+    int raw = pair_in->raw[rail];
+    int dc = (int)floor_shift(m.dc_est[rail] + ((int64_t)1 << (DC_FRAC - 1)), DC_FRAC);
+    int corr = raw - dc;
+    int raw_hit = raw >= ADC_MAX - margin || raw <= ADC_MIN + margin;
+    int sat = corr > ADC_MAX || corr < ADC_MIN;
+    corrected[rail] = clamp_int(corr, ADC_MIN, ADC_MAX);
+    raw_hit_any |= raw_hit;
+    if (raw_hit || sat) rail_hit |= 1 << rail;
+  }
+
+  /* Guards and blanking */
+  int tx_ok = control->tx && m.on_count >= m.cfg.guard_on;
+  m.on_count = control->tx ? (m.on_count < 255 ? m.on_count + 1 : 255) : 0;
+
+  int settle = m.cfg.settle_cycles;
+  int blanked = control->event ? settle != 0 : m.blank_count != 0;
+  if (control->event) m.blank_count = settle > 0 ? settle - 1 : 0;
+  else m.blank_count = m.blank_count > 0 ? m.blank_count - 1 : 0;
+
+  int in_service = pair_in->valid && tx_ok && !blanked;
+  int win_d = control->win;
+
+  /* DC estimate update */
+  if (pair_in->valid && m.cfg.dc_en && !blanked && !raw_hit_any) {
+    for (int rail = 0; rail < RAILS; rail++) {
+      int64_t target = (int64_t)pair_in->raw[rail] * ((int64_t)1 << DC_FRAC);
+      m.dc_est[rail] += floor_shift(target - m.dc_est[rail], shift);
+    }
+  }
+
+  /* Framer decision */
+  enum framer_action { IDLE, OPEN, TAKE, CLOSE, ABORT, HALT };
+  enum framer_action action = IDLE;
+  if (!m.open) {
+    if (win_d && in_service) action = OPEN;
+  } else if (!in_service) {
+    action = ABORT;
+  } else if (!win_d) {
+    action = HALT;
+  } else if (m.count == (1 << tag_log2n(m.open_tag)) - 1) {
+    action = CLOSE;
+  } else {
+    action = TAKE;
+  }
+
+  /* Tail guard of an earlier close */
+  int guard_running = m.tail_active;
+  if (m.tail_active) {
+    if (!win_d) {
+      tail = tail_event(0, 1, m.tail_tag);
+      m.tail_active = 0;
+    } else if (!in_service) {
+      tail = tail_event(0, 0, m.tail_tag);
+      m.tail_active = 0;
+    } else if (m.tail_left == 1 || action == CLOSE) {
+      tail = tail_event(1, 0, m.tail_tag);
+      m.tail_active = 0;
+    } else {
+      m.tail_left--;
+    }
+  }
+
+  /* Framer state and bus entry */
+  switch (action) {
+    case OPEN: {
+      int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
+      m.open_tag = tag_make(m.next_seq, control->elem, log2n);
+      m.open_guard = m.cfg.guard_off;
+      m.next_seq = (m.next_seq + 1) & 0xFF;
+      m.open = 1;
+      m.count = 1;
+      entry.pair = 1;
+      entry.first = 1;
+      break;
+    }
+    case TAKE:
+      m.count++;
+      entry.pair = 1;
+      break;
+    case CLOSE:
+      m.open = 0;
+      entry.pair = 1;
+      entry.last = 1;
+      if (!guard_running && m.open_guard == 0) {
+        tail = tail_event(1, 0, m.open_tag);
+      } else {
+        m.tail_active = 1;
+        m.tail_tag = m.open_tag;
+        m.tail_left = guard_running && m.open_guard == 0 ? 1 : m.open_guard;
+      }
+      break;
+    case ABORT:
+    case HALT:
+      m.open = 0;
+      entry.abort_flag = 1;
+      entry.abort_cause = action == ABORT ? OBS_CAUSE_ABORT : OBS_CAUSE_HALT;
+      entry.tag = m.open_tag;
+      break;
+    default: break;
+  }
+
+  if (entry.pair) {
+    entry.tag = m.open_tag;
+    entry.rail_hit = rail_hit;
+    entry.clip = rail_hit != 0;
+    entry.x_re = corrected[0];
+    entry.x_im = corrected[1];
+    entry.y_re = corrected[2];
+    entry.y_im = corrected[3];
+    entry.x_pow = entry.x_re * entry.x_re + entry.x_im * entry.x_im;
+    entry.y_pow = entry.y_re * entry.y_re + entry.y_im * entry.y_im;
+  }
+
+  int64_t out_cycle = slot + FE_LATENCY;
+  m.fe_sched[out_cycle % SCHEDULE] = entry;
+  m.tail_sched[out_cycle % SCHEDULE] = tail;
+}
+
+/* ---------------------------------------------------------------------------
+ * Verdict scheduling
+ * --------------------------------------------------------------------------- */
+static int lowest_cause(int mask) {
+  for (int cause = 1; cause < 16; cause++)
+    if (mask & (1 << cause)) return cause;
+  return OBS_CAUSE_NONE;
+}
+
+static void schedule_verdict(int64_t due, int mask, int tag, int closed, const stats_t *stats) {
+  for (int k = 0; k < WAITING * 2; k++) {
+    verdict_event_t *v = &m.verdicts[k];
+    if (v->valid && v->cycle == due) {
+      model_error("two verdicts in one cycle");
+      return;
+    }
+  }
+  for (int k = 0; k < WAITING * 2; k++) {
+    verdict_event_t *v = &m.verdicts[k];
+    if (v->valid) continue;
+    v->valid = 1;
+    v->cycle = due;
+    v->mask = mask;
+    v->cause = lowest_cause(mask);
+    v->accept = mask == 0;
+    v->tag = tag;
+    v->closed = closed;
+    if (stats) v->stats = *stats;
+    return;
+  }
+  model_error("verdict schedule full");
+}
+
+/* Release the oldest closed windows whose inputs are complete */
+static void flush_waiting(void) {
+  while (m.waiting_count > 0) {
+    closed_t *w = &m.waiting[0];
+    if (!w->tail_seen || !w->overrun_known) return;
+    int mask = w->limit_mask | w->tail_mask | (w->overrun ? 1 << OBS_CAUSE_OVERRUN : 0);
+    schedule_verdict(w->due, mask, w->tag, 1, &w->stats);
+    memmove(&m.waiting[0], &m.waiting[1], sizeof(closed_t) * (size_t)(m.waiting_count - 1));
+    m.waiting_count--;
+  }
+}
+
+/* ---------------------------------------------------------------------------
+ * Qualifier and correlation engine: one fe_bus entry
+ * --------------------------------------------------------------------------- */
+static int64_t round_phi(int64_t cube) { return floor_shift(cube + 4096, 13); }
+
+static void limit_tests(closed_t *w) {
+  const cfg_t *c = &m.qcfg;
+  int          log2n = tag_log2n(w->tag);
+  int          mask = 0;
+  int64_t      pwr_x = m.sum_x >> log2n;
+  int64_t      pwr_y = m.sum_y >> log2n;
+
+  if (pwr_x < c->pwr_min) mask |= 1 << OBS_CAUSE_POWER_LOW;
+  if (pwr_x > c->pwr_max) mask |= 1 << OBS_CAUSE_POWER_HIGH;
+  if ((int64_t)m.peak_x << (log2n + 3) < (int64_t)c->papr_min * m.sum_x)
+    mask |= 1 << OBS_CAUSE_PAPR_LOW;
+  if ((int64_t)m.peak_x << (log2n + 3) > (int64_t)c->papr_max * m.sum_x)
+    mask |= 1 << OBS_CAUSE_PAPR_HIGH;
+  if ((int64_t)m.clip_pair << (16 - log2n) > c->clip_frac) mask |= 1 << OBS_CAUSE_CLIP;
+  if (m.occ_count < c->occ_min) mask |= 1 << OBS_CAUSE_OCCUPANCY;
+
+  int r0 = lg(m.seg_y[0]) - lg(m.seg_x[0]);
+  int worst = 0;
+  for (int s = 0; s < SEGMENTS; s++) {
+    if (m.seg_x[s] < ((int64_t)c->gap_floor << (log2n - 3))) mask |= 1 << OBS_CAUSE_GAP;
+    int dev = lg(m.seg_y[s]) - lg(m.seg_x[s]) - r0;
+    if (s > 0 && abs(dev) > c->gain_tol) mask |= 1 << OBS_CAUSE_GAIN_STEP;
+    if (abs(dev) > abs(worst)) worst = dev;
+  }
+
+  w->limit_mask = mask;
+  w->stats.tag = w->tag;
+  w->stats.pwr_x = (int)pwr_x;
+  w->stats.pwr_y = (int)pwr_y;
+  w->stats.peak_x = m.peak_x;
+  for (int rail = 0; rail < RAILS; rail++) w->stats.clip_rail[rail] = m.clip_rail[rail];
+  w->stats.clip_pair = m.clip_pair;
+  w->stats.occ_count = m.occ_count;
+  w->stats.gain_dev_max = clamp_int(worst, -128, 127);
+}
+
+static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *tail) {
+  if (e->pair) {
+    if (e->first) {
+      m.qcfg = m.cfg;
+      m.q_index = 0;
+      m.sum_x = m.sum_y = 0;
+      m.peak_x = 0;
+      m.clip_pair = 0;
+      m.occ_count = 0;
+      memset(m.clip_rail, 0, sizeof(m.clip_rail));
+      memset(m.seg_x, 0, sizeof(m.seg_x));
+      memset(m.seg_y, 0, sizeof(m.seg_y));
+      memset(m.hist, 0, sizeof(m.hist));
+      memset(&m.acc, 0, sizeof(m.acc));
+    }
+
+    /* qualifier statistics */
+    int log2n = tag_log2n(e->tag);
+    int segment = m.q_index >> (log2n - 3);
+    if (segment >= SEGMENTS) {
+      model_error("pair beyond the window length");
+      segment = SEGMENTS - 1;
+    }
+    m.q_index++;
+    for (int rail = 0; rail < RAILS; rail++)
+      if (e->rail_hit & (1 << rail)) m.clip_rail[rail]++;
+    if (e->clip) {
+      m.clip_pair++;
+    } else {
+      int bin = e->x_pow >> m.qcfg.hist_shift;
+      if (bin > HIST_BINS - 1) bin = HIST_BINS - 1;
+      m.sum_x += e->x_pow;
+      m.sum_y += e->y_pow;
+      if (e->x_pow > m.peak_x) m.peak_x = e->x_pow;
+      if (bin >= m.qcfg.occ_bin) m.occ_count++;
+      m.hist[bin]++;
+      m.seg_x[segment] += e->x_pow;
+      m.seg_y[segment] += e->y_pow;
+
+      /* correlation terms */
+      int64_t xr = e->x_re, xi = e->x_im, yr = e->y_re, yi = e->y_im;
+      int64_t pr = round_phi(xr * e->x_pow);
+      int64_t pi = round_phi(xi * e->x_pow);
+      m.acc.a += e->x_pow;
+      m.acc.b_re += xr * pr + xi * pi;
+      m.acc.b_im += xr * pi - xi * pr;
+      m.acc.c += pr * pr + pi * pi;
+      m.acc.c1_re += xr * yr + xi * yi;
+      m.acc.c1_im += xr * yi - xi * yr;
+      m.acc.c2_re += pr * yr + pi * yi;
+      m.acc.c2_im += pr * yi - pi * yr;
+      m.acc.py += e->y_pow;
+    }
+
+    if (e->last) {
+      if (m.waiting_count >= WAITING || m.close_count >= WAITING) {
+        model_error("too many windows waiting");
+      } else {
+        closed_t *w = &m.waiting[m.waiting_count++];
+        memset(w, 0, sizeof(*w));
+        w->tag = e->tag;
+        w->due = cycle + VERDICT_DELAY;
+        limit_tests(w);
+
+        /* Statistics are published in cycle t + 8, ahead of a late verdict */
+        m.stats_staged = w->stats;
+        m.stats_cycle = cycle + VERDICT_DELAY;
+        m.stats_pending = 1;
+
+        memcpy(m.hist_staged, m.hist, sizeof(m.hist));
+        m.hist_pending = 1;
+        m.hist_pending_cycle = cycle + 1;
+
+        pending_close_t *p = &m.closes[m.close_count++];
+        p->cycle = cycle;
+        p->tag = e->tag;
+        p->sums = m.acc;
+      }
+    }
+  }
+
+  if (e->abort_flag) schedule_verdict(cycle + VERDICT_DELAY, 1 << e->abort_cause, e->tag, 0, NULL);
+
+  /* Tail event of the oldest closed window still waiting for one */
+  if (tail->valid) {
+    int matched = 0;
+    for (int k = 0; k < m.waiting_count; k++) {
+      closed_t *w = &m.waiting[k];
+      if (w->tail_seen) continue;
+      if (w->tag != tail->tag) model_error("tail event out of order");
+      w->tail_seen = 1;
+      if (tail->halt) w->tail_mask = 1 << OBS_CAUSE_HALT;
+      else if (!tail->ok) w->tail_mask = 1 << OBS_CAUSE_TAIL;
+      if (cycle + 1 > w->due) w->due = cycle + 1;
+      matched = 1;
+      break;
+    }
+    if (!matched) model_error("tail event without a closed window");
+  }
+}
+
+/* Overrun decision with the release of cycle t + 5, capture in t + 6 */
+static void correlation_close(int64_t cycle, int release) {
+  memset(&m.close_next, 0, sizeof(m.close_next));
+  int capture = 0;
+  int held_next = m.snap_valid && !release;
+
+  if (m.close_count > 0 && m.closes[0].cycle + CLOSE_DECIDE == cycle) {
+    pending_close_t p = m.closes[0];
+    memmove(&m.closes[0], &m.closes[1], sizeof(pending_close_t) * (size_t)(m.close_count - 1));
+    m.close_count--;
+
+    int overrun = m.snap_valid && !release;
+    m.close_next.valid = 1;
+    m.close_next.cycle = cycle + 1;
+    m.close_next.overrun = overrun;
+    m.close_next.tag = p.tag;
+    for (int k = 0; k < m.waiting_count; k++) {
+      if (m.waiting[k].tag == p.tag && !m.waiting[k].overrun_known) {
+        m.waiting[k].overrun_known = 1;
+        m.waiting[k].overrun = overrun;
+        break;
+      }
+    }
+    if (!overrun) {
+      capture = 1;
+      m.snap = p.sums;
+      m.snap_tag = p.tag;
+    }
+  }
+  m.snap_valid = capture || held_next;
+}
+
+/* ---------------------------------------------------------------------------
+ * Busy flags for the sequencer's drain
+ * --------------------------------------------------------------------------- */
+static void busy_flags(int64_t k) {
+  int fe_busy = m.open || m.tail_active;
+
+  /* window enable in any cycle from k - d - 2 to k - 1 */
+  for (int64_t c = k - m.delay_now - 2; c <= k - 1; c++)
+    if (c >= 0 && m.port[c % HISTORY].win) fe_busy = 1;
+
+  /* slots k - 5 to k - 3, on fe_bus in cycles k to k + 2 */
+  for (int64_t c = k; c <= k + 2; c++) {
+    const fe_entry_t   *e = &m.fe_sched[c % SCHEDULE];
+    const tail_entry_t *t = &m.tail_sched[c % SCHEDULE];
+    if (e->pair || e->abort_flag || t->valid) fe_busy = 1;
+  }
+  m.out_fe_busy = fe_busy;
+
+  int qual_busy = m.waiting_count > 0;
+  for (int n = 0; n < WAITING * 2; n++)
+    if (m.verdicts[n].valid && m.verdicts[n].cycle > k) qual_busy = 1;
+  m.out_qual_busy = qual_busy;
+
+  m.out_corr_busy = m.snap_valid || m.close_count > 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * One cycle
+ * --------------------------------------------------------------------------- */
+void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int obs_q,
+                  int tx_en, int win_en, int elem, int blank_start, int dac_load,
+                  int snap_release) {
+  int64_t k = m.cycle;
+
+  if (!rst_n) {
+    clear_state();
+    m.cycle++;
+    return;
+  }
+
+  /* A new tx_delay is taken only once no window enable is in the line */
+  m.delay_now = m.last_win < k - DELAY_LINE ? m.cfg.tx_delay : m.delay_prev;
+
+  /* Busy flags of this cycle, before anything of it is taken */
+  busy_flags(k);
+
+  /* Outputs of this cycle */
+  m.out_fe = m.fe_sched[k % SCHEDULE];
+  m.out_tail = m.tail_sched[k % SCHEDULE];
+  memset(&m.fe_sched[k % SCHEDULE], 0, sizeof(fe_entry_t));
+  memset(&m.tail_sched[k % SCHEDULE], 0, sizeof(tail_entry_t));
+
+  m.close_now = m.close_next;
+  memset(&m.close_next, 0, sizeof(m.close_next));
+
+  memset(&m.out_verdict, 0, sizeof(m.out_verdict));
+  for (int n = 0; n < WAITING * 2; n++) {
+    verdict_event_t *v = &m.verdicts[n];
+    if (v->valid && v->cycle == k) {
+      m.out_verdict = *v;
+      v->valid = 0;
+    } else if (v->valid && v->cycle < k) {
+      model_error("verdict missed its cycle");
+      v->valid = 0;
+    }
+  }
+
+  if (m.stats_pending && m.stats_cycle == k) {
+    m.stats_now = m.stats_staged;
+    m.stats_pending = 0;
+  }
+
+  /* Histogram copy at the end of cycle t + 1 unless held */
+  if (m.hist_pending && m.hist_pending_cycle == k) {
+    if (!m.tlm_hold) memcpy(m.hist_copy, m.hist_staged, sizeof(m.hist_copy));
+    m.hist_pending = 0;
+  }
+
+  /* Snapshot state seen in this cycle, then this cycle's release and close */
+  m.out_snap_valid = m.snap_valid;
+  m.out_snap_tag = m.snap_tag;
+  m.out_snap = m.snap;
+  correlation_close(k, snap_release);
+
+  /* Qualifier and correlation inputs on fe_bus in this cycle */
+  consume_fe(k, &m.out_fe, &m.out_tail);
+  flush_waiting();
+
+  /* Framer status after slot k - 3, then S1 of slot k - 2 */
+  for (int rail = 0; rail < RAILS; rail++)
+    m.out_dc[rail] = (int)floor_shift(m.dc_est[rail] + ((int64_t)1 << (DC_FRAC - 1)), DC_FRAC);
+  m.out_open = m.open;
+  m.out_tail_pending = m.tail_active;
+  m.out_next_seq = m.next_seq;
+  if (k >= S1_CYCLE) frontend_slot(k - S1_CYCLE);
+
+  /* Capture of this cycle's ports and control */
+  port_t *p = &m.port[k % HISTORY];
+  p->valid = adc_valid & 1;
+  if (p->valid) {
+    p->raw[0] = sign10(ref_i);
+    p->raw[1] = sign10(ref_q);
+    p->raw[2] = sign10(obs_i);
+    p->raw[3] = sign10(obs_q);
+  } else {
+    const port_t *before = &m.port[(k + HISTORY - 1) % HISTORY];
+    memcpy(p->raw, before->raw, sizeof(p->raw));
+  }
+  p->tx = tx_en & 1;
+  p->win = win_en & 1;
+  p->elem = elem & 3;
+  if (p->win && p->elem >= m.elements) model_error("window enable for an element outside the build");
+  p->event = (blank_start | dac_load) & 1;
+
+  if (p->win) m.last_win = k;
+  m.delay_prev = m.delay_now;
+  m.cycle++;
+}
+
+/* ---------------------------------------------------------------------------
+ * Outputs of the last step
+ * --------------------------------------------------------------------------- */
+int nsd_obs_fe(int *pair, int *first, int *last, int *clip, int *rail_hit, int *abort_flag,
+               int *abort_cause, int *tag, int *x_re, int *x_im, int *y_re, int *y_im,
+               int *x_pow, int *y_pow) {
+  const fe_entry_t *e = &m.out_fe;
+  *pair = e->pair;
+  *first = e->first;
+  *last = e->last;
+  *clip = e->clip;
+  *rail_hit = e->rail_hit;
+  *abort_flag = e->abort_flag;
+  *abort_cause = e->abort_cause;
+  *tag = e->tag;
+  *x_re = e->x_re;
+  *x_im = e->x_im;
+  *y_re = e->y_re;
+  *y_im = e->y_im;
+  *x_pow = e->x_pow;
+  *y_pow = e->y_pow;
+  return e->pair || e->abort_flag;
+}
+
+int nsd_obs_tail(int *ok, int *halt, int *tag) {
+  *ok = m.out_tail.ok;
+  *halt = m.out_tail.halt;
+  *tag = m.out_tail.tag;
+  return m.out_tail.valid;
+}
+
+int nsd_obs_verdict(int *accept, int *cause, int *cause_mask, int *tag) {
+  *accept = m.out_verdict.accept;
+  *cause = m.out_verdict.cause;
+  *cause_mask = m.out_verdict.mask;
+  *tag = m.out_verdict.tag;
+  return m.out_verdict.valid;
+}
+
+void nsd_obs_stats(int *tag, int *pwr_x, int *pwr_y, int *peak_x, int *clip_rail0,
+                   int *clip_rail1, int *clip_rail2, int *clip_rail3, int *clip_pair,
+                   int *occ_count, int *gain_dev_max) {
+  const stats_t *s = &m.stats_now;
+  *tag = s->tag;
+  *pwr_x = s->pwr_x;
+  *pwr_y = s->pwr_y;
+  *peak_x = s->peak_x;
+  *clip_rail0 = s->clip_rail[0];
+  *clip_rail1 = s->clip_rail[1];
+  *clip_rail2 = s->clip_rail[2];
+  *clip_rail3 = s->clip_rail[3];
+  *clip_pair = s->clip_pair;
+  *occ_count = s->occ_count;
+  *gain_dev_max = s->gain_dev_max;
+}
+
+int nsd_obs_close(int *overrun, int *tag) {
+  *overrun = m.close_now.overrun;
+  *tag = m.close_now.tag;
+  return m.close_now.valid;
+}
+
+int nsd_obs_snap(int *tag, long long *a, long long *b_re, long long *b_im, long long *c, long long *c1_re,
+                 long long *c1_im, long long *c2_re, long long *c2_im, long long *py) {
+  const sums_t *s = &m.out_snap;
+  *tag = m.out_snap_tag;
+  *a = s->a;
+  *b_re = s->b_re;
+  *b_im = s->b_im;
+  *c = s->c;
+  *c1_re = s->c1_re;
+  *c1_im = s->c1_im;
+  *c2_re = s->c2_re;
+  *c2_im = s->c2_im;
+  *py = s->py;
+  return m.out_snap_valid;
+}
+
+void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, int *open,
+                    int *tail_pending, int *next_seq) {
+  *dc_ref_i = m.out_dc[0];
+  *dc_ref_q = m.out_dc[1];
+  *dc_obs_i = m.out_dc[2];
+  *dc_obs_q = m.out_dc[3];
+  *open = m.out_open;
+  *tail_pending = m.out_tail_pending;
+  *next_seq = m.out_next_seq;
+}
+
+void nsd_obs_busy(int *fe_busy, int *qual_busy, int *corr_busy) {
+  *fe_busy = m.out_fe_busy;
+  *qual_busy = m.out_qual_busy;
+  *corr_busy = m.out_corr_busy;
+}
+
+int nsd_obs_window(int *open, int *count, int *log2n, int *seq, int *tail_left) {
+  *open = m.open;
+  *count = m.count;
+  *log2n = tag_log2n(m.open_tag);
+  *seq = (m.open_tag >> 7) & 0xFF;
+  *tail_left = m.tail_active ? m.tail_left : 0;
+  return m.open;
+}

@@ -1,0 +1,379 @@
+// =============================================================================
+// nsd_obs_checker.sv
+// Observation path compared with the reference model
+// =============================================================================
+
+module nsd_obs_checker
+  import nsd_pkg::*;
+  import nsd_tb_pkg::*;
+#(
+    parameter int NUM_ELEMENTS = 1,
+    parameter int LOG2N_LOW    = LOG2N_MIN
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           adc_valid,
+    input sample_t                        ref_i,
+    input sample_t                        ref_q,
+    input sample_t                        obs_i,
+    input sample_t                        obs_q,
+    input logic                           tx_en,
+    input logic        [NUM_ELEMENTS-1:0] dac_load,
+    input cfg_t                           cfg,
+    input logic                           seq_fe_win_en,
+    input logic        [      ELEM_W-1:0] seq_fe_elem,
+    input logic                           seq_fe_blank_start,
+    input sample_bus_t                    fe_bus,
+    input tail_event_t                    fe_tail,
+    input fe_status_t                     fe_status,
+    input logic                           fe_seq_busy,
+    input logic                           fe_regs_open,
+    input logic                           qual_seq_busy,
+    input logic                           corr_seq_busy,
+    input verdict_t                       qual_verdict,
+    input qual_stats_t                    qual_stats,
+    input corr_close_t                    corr_close,
+    input logic                           corr_snap_valid,
+    input snapshot_t                      corr_snap,
+    input logic                           solver_corr_release
+);
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  localparam int REPORT_LIMIT = 3;
+
+  longint unsigned cycle;
+  cfg_t            cfg_seen;
+  bit              cfg_known;
+
+  function automatic void mismatch(input string unit, input string field, input longint expected,
+                                   input longint seen);
+    string key = {unit, ": ", field};
+    obs_mismatches++;
+    if (!obs_field_errors.exists(key)) begin
+      obs_field_errors[key] = 0;
+      obs_field_first[key]  = longint'(cycle);
+    end
+    if (obs_field_errors[key] < REPORT_LIMIT) begin
+      $error("%s differs from the model at cycle %0d: expected 0x%0h, seen 0x%0h", key, cycle,
+             expected, seen);
+    end
+    obs_field_errors[key]++;
+  endfunction
+
+  function automatic void check(input string unit, input string field, input longint expected,
+                                input longint seen);
+    assert (expected == seen)
+    else mismatch(unit, field, expected, seen);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model outputs of the current cycle
+  // ---------------------------------------------------------------------------
+  int fe_present, fe_pair, fe_first, fe_last, fe_clip, fe_rail_hit, fe_abort, fe_abort_cause;
+  int fe_tag, fe_x_re, fe_x_im, fe_y_re, fe_y_im, fe_x_pow, fe_y_pow;
+  int tail_valid, tail_ok, tail_halt, tail_tag;
+  int v_valid, v_accept, v_cause, v_mask, v_tag;
+  int s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3;
+  int s_clip_pair, s_occ_count, s_gain_dev;
+  int c_valid, c_overrun, c_tag;
+  int n_valid, n_tag;
+  int st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail, st_next_seq;
+  int b_fe, b_qual, b_corr;
+  longint n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py;
+
+  function automatic void send_config(input cfg_t value);
+    nsd_obs_cfg_frontend(int'(value.dc_en), int'(value.dc_shift), int'(value.rail_margin),
+                         int'(value.tx_delay), int'(value.guard_on), int'(value.guard_off),
+                         int'(value.settle_cycles), int'(value.win_log2));
+    nsd_obs_cfg_qualifier(int'(value.pwr_min), int'(value.pwr_max), int'(value.papr_min),
+                          int'(value.papr_max), int'(value.clip_frac), int'(value.hist_shift),
+                          int'(value.occ_bin), int'(value.occ_min), int'(value.gain_tol),
+                          int'(value.gap_floor));
+    nsd_obs_cfg_hold(int'(value.tlm_hold));
+  endfunction
+
+  function automatic longint wide(input logic [ACC_W-1:0] value, input bit is_signed);
+    return is_signed ? longint'($signed(value)) : longint'({16'b0, value});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Every compared field
+  // ---------------------------------------------------------------------------
+  function automatic void compare();
+    // Front end bus
+    check("front end", "fe_bus.pair", fe_pair, fe_bus.pair);
+    check("front end", "fe_bus.abort", fe_abort, fe_bus.abort);
+    if (fe_present != 0) begin
+      check("front end", "fe_bus.first", fe_first, fe_bus.first);
+      check("front end", "fe_bus.last", fe_last, fe_bus.last);
+      check("front end", "fe_bus.abort_cause", fe_abort_cause, fe_bus.abort_cause);
+      check("front end", "fe_bus.tag", fe_tag, fe_bus.tag);
+      check("front end", "fe_bus.x.re", fe_x_re, fe_bus.x.re);
+      check("front end", "fe_bus.x.im", fe_x_im, fe_bus.x.im);
+      check("front end", "fe_bus.y.re", fe_y_re, fe_bus.y.re);
+      check("front end", "fe_bus.y.im", fe_y_im, fe_bus.y.im);
+      check("front end", "fe_bus.x_pow", fe_x_pow, fe_bus.x_pow);
+      check("front end", "fe_bus.y_pow", fe_y_pow, fe_bus.y_pow);
+    end
+    if (fe_pair != 0) begin
+      check("front end", "fe_bus.clip", fe_clip, fe_bus.clip);
+      check("front end", "fe_bus.rail_hit", fe_rail_hit, fe_bus.rail_hit);
+    end
+
+    check("front end", "fe_tail.valid", tail_valid, fe_tail.valid);
+    if (tail_valid != 0) begin
+      check("front end", "fe_tail.ok", tail_ok, fe_tail.ok);
+      check("front end", "fe_tail.halt", tail_halt, fe_tail.halt);
+      check("front end", "fe_tail.tag", tail_tag, fe_tail.tag);
+    end
+
+    if (rst_n === 1'b1) begin
+      check("front end", "fe_status.dc_est_ref_i", st_dc_ref_i, fe_status.dc_est_ref_i);
+      check("front end", "fe_status.dc_est_ref_q", st_dc_ref_q, fe_status.dc_est_ref_q);
+      check("front end", "fe_status.dc_est_obs_i", st_dc_obs_i, fe_status.dc_est_obs_i);
+      check("front end", "fe_status.dc_est_obs_q", st_dc_obs_q, fe_status.dc_est_obs_q);
+      check("front end", "fe_status.window_open", st_open, fe_status.window_open);
+      check("front end", "fe_status.tail_pending", st_tail, fe_status.tail_pending);
+      check("front end", "fe_status.next_seq", st_next_seq, fe_status.next_seq);
+    end
+
+    check("front end", "fe_seq_busy", b_fe, fe_seq_busy);
+    check("front end", "fe_regs_open", fe_first, fe_regs_open);
+    check("qualifier", "qual_seq_busy", b_qual, qual_seq_busy);
+    check("correlation", "corr_seq_busy", b_corr, corr_seq_busy);
+
+    // Correlation close report and snapshot
+    check("correlation", "corr_close.valid", c_valid, corr_close.valid);
+    if (c_valid != 0) begin
+      check("correlation", "corr_close.overrun", c_overrun, corr_close.overrun);
+      check("correlation", "corr_close.tag", c_tag, corr_close.tag);
+    end
+
+    check("correlation", "corr_snap_valid", n_valid, corr_snap_valid);
+    if (n_valid != 0) begin
+      check("correlation", "corr_snap.tag", n_tag, corr_snap.tag);
+      check("correlation", "corr_snap.a", n_a, wide(corr_snap.a, 1'b0));
+      check("correlation", "corr_snap.b_re", n_b_re, wide(corr_snap.b_re, 1'b1));
+      check("correlation", "corr_snap.b_im", n_b_im, wide(corr_snap.b_im, 1'b1));
+      check("correlation", "corr_snap.c", n_c, wide(corr_snap.c, 1'b0));
+      check("correlation", "corr_snap.c1_re", n_c1_re, wide(corr_snap.c1_re, 1'b1));
+      check("correlation", "corr_snap.c1_im", n_c1_im, wide(corr_snap.c1_im, 1'b1));
+      check("correlation", "corr_snap.c2_re", n_c2_re, wide(corr_snap.c2_re, 1'b1));
+      check("correlation", "corr_snap.c2_im", n_c2_im, wide(corr_snap.c2_im, 1'b1));
+      check("correlation", "corr_snap.py", n_py, wide(corr_snap.py, 1'b0));
+    end
+
+    // Verdict, every field
+    check("qualifier", "qual_verdict.valid", v_valid, qual_verdict.valid);
+    if (v_valid != 0) begin
+      check("qualifier", "qual_verdict.accept", v_accept, qual_verdict.accept);
+      check("qualifier", "qual_verdict.cause", v_cause, qual_verdict.cause);
+      check("qualifier", "qual_verdict.cause_mask", v_mask, qual_verdict.cause_mask);
+      check("qualifier", "qual_verdict.tag", v_tag, qual_verdict.tag);
+    end
+
+    // Statistics of the last closed window
+    if (rst_n === 1'b1) begin
+      check("qualifier", "qual_stats.tag", s_tag, qual_stats.tag);
+      check("qualifier", "qual_stats.pwr_x", s_pwr_x, qual_stats.pwr_x);
+      check("qualifier", "qual_stats.pwr_y", s_pwr_y, qual_stats.pwr_y);
+      check("qualifier", "qual_stats.peak_x", s_peak_x, qual_stats.peak_x);
+      check("qualifier", "qual_stats.clip_rail[0]", s_clip0, qual_stats.clip_rail[0]);
+      check("qualifier", "qual_stats.clip_rail[1]", s_clip1, qual_stats.clip_rail[1]);
+      check("qualifier", "qual_stats.clip_rail[2]", s_clip2, qual_stats.clip_rail[2]);
+      check("qualifier", "qual_stats.clip_rail[3]", s_clip3, qual_stats.clip_rail[3]);
+      check("qualifier", "qual_stats.clip_pair", s_clip_pair, qual_stats.clip_pair);
+      check("qualifier", "qual_stats.occ_count", s_occ_count, qual_stats.occ_count);
+      check("qualifier", "qual_stats.gain_dev_max", s_gain_dev, qual_stats.gain_dev_max);
+    end
+
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Compare, one call per clock
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!cfg_known || cfg !== cfg_seen) begin
+      send_config(cfg);
+      cfg_seen  = cfg;
+      cfg_known = 1'b1;
+    end
+
+    nsd_obs_step(int'(rst_n === 1'b1), int'(adc_valid === 1'b1), int'(ref_i), int'(ref_q),
+                 int'(obs_i), int'(obs_q), int'(tx_en === 1'b1), int'(seq_fe_win_en === 1'b1),
+                 int'(seq_fe_elem), int'(seq_fe_blank_start === 1'b1), int'(|dac_load),
+                 int'(solver_corr_release === 1'b1));
+
+    fe_present = nsd_obs_fe(
+      fe_pair,
+      fe_first,
+      fe_last,
+      fe_clip,
+      fe_rail_hit,
+      fe_abort,
+      fe_abort_cause,
+      fe_tag,
+      fe_x_re,
+      fe_x_im,
+      fe_y_re,
+      fe_y_im,
+      fe_x_pow,
+      fe_y_pow
+    );
+    tail_valid = nsd_obs_tail(tail_ok, tail_halt, tail_tag);
+    v_valid = nsd_obs_verdict(v_accept, v_cause, v_mask, v_tag);
+    nsd_obs_stats(s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3,
+                  s_clip_pair, s_occ_count, s_gain_dev);
+    c_valid = nsd_obs_close(c_overrun, c_tag);
+    nsd_obs_busy(b_fe, b_qual, b_corr);
+    nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
+                   st_next_seq);
+    n_valid =
+        nsd_obs_snap(n_tag, n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py);
+
+    // From a random initial state a reset that is low from time zero has no
+    // edge, so the flops clear only at the first clock. Compare from then on.
+    if (cycle != 0) compare();
+
+    // Scoreboard
+    if (v_valid != 0) begin
+      if (obs_verdicts != 0 && (v_tag >> 7) != ((obs_last_seq + 1) & 8'hFF)) obs_seq_breaks++;
+      if (obs_last_verdict_cycle >= 0 &&
+          longint'(cycle) - obs_last_verdict_cycle == longint'(1) << (v_tag & 5'h1F)) begin
+        obs_back_to_back++;
+      end
+      obs_last_verdict_cycle = longint'(cycle);
+      obs_cause_by_seq[v_tag>>7] = v_cause;
+      obs_last_accept = v_accept;
+      obs_last_cause = v_cause;
+      obs_last_mask = v_mask;
+      obs_last_tag = v_tag;
+      obs_verdicts++;
+      obs_last_seq = v_tag >> 7;
+      if (v_accept != 0) obs_accepts++;
+      obs_cause_count[v_cause]++;
+      if (v_mask == (1 << v_cause)) obs_only_count[v_cause]++;
+    end
+    if (c_valid != 0 && c_overrun != 0) obs_overruns++;
+    if (c_valid != 0 && c_overrun == 0) obs_snapshots++;
+
+    cycle++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // Bins count in the coverage data, one per value
+  covergroup verdict_cg @(posedge clk iff (rst_n === 1'b1 && qual_verdict.valid === 1'b1));
+    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_OCCUPANCY]};}
+    alone : coverpoint qual_verdict.cause iff (qual_verdict.cause_mask == cause_mask_t'(1) << qual_verdict.cause) {
+      bins value[] = {[CAUSE_ABORT : CAUSE_OCCUPANCY]};
+    }
+    element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
+    length: coverpoint qual_verdict.tag.log2n {
+      bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
+    }
+  endgroup
+
+  covergroup rail_cg @(posedge clk iff (rst_n === 1'b1 && fe_bus.pair === 1'b1));
+    ref_i: coverpoint fe_bus.rail_hit[RAIL_REF_I] {bins hit = {1};}
+    ref_q: coverpoint fe_bus.rail_hit[RAIL_REF_Q] {bins hit = {1};}
+    obs_i: coverpoint fe_bus.rail_hit[RAIL_OBS_I] {bins hit = {1};}
+    obs_q: coverpoint fe_bus.rail_hit[RAIL_OBS_Q] {bins hit = {1};}
+  endgroup
+
+  verdict_cg verdict_cover = new();
+  rail_cg    rail_cover = new();
+
+  several_causes :
+  cover property (@(posedge clk) disable iff (!rst_n) qual_verdict.valid && $countones(
+      qual_verdict.cause_mask
+  ) > 1);
+
+  windows_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.last ##1 fe_bus.first);
+
+  clipped_first_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.first && fe_bus.clip);
+
+  abort_after_one_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.first ##1 fe_bus.abort);
+
+  halt_of_open_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fe_bus.abort && fe_bus.abort_cause == CAUSE_HALT);
+
+  tail_with_last_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_tail.valid && fe_bus.last);
+
+  tail_with_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_tail.valid && fe_bus.abort);
+
+  tail_halted :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_tail.valid && fe_tail.halt);
+
+  tail_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fe_tail.valid && !fe_tail.ok && !fe_tail.halt);
+
+  overrun_close :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_close.valid && corr_close.overrun);
+
+  release_and_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    corr_close.valid && !corr_close.overrun && $past(
+      corr_snap_valid
+  ));
+
+  reset_in_open_window :
+  cover property (@(posedge clk) $past(fe_status.window_open) && !rst_n);
+
+  window_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.first && fe_bus.tag.log2n == 5'd4);
+
+  window_1k :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.first && fe_bus.tag.log2n == 5'd10);
+
+  window_16k :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.first && fe_bus.tag.log2n == 5'd14);
+
+  dc_estimate_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_status.dc_est_obs_q != $past(
+      fe_status.dc_est_obs_q
+  ));
+
+endmodule
+
+bind nsd_core nsd_obs_checker #(
+    .NUM_ELEMENTS(NUM_ELEMENTS),
+    .LOG2N_LOW   (LOG2N_LOW)
+) u_obs_checker (
+    .clk                (clk),
+    .rst_n              (rst_n_sync),
+    .adc_valid          (adc_valid),
+    .ref_i              (ref_i),
+    .ref_q              (ref_q),
+    .obs_i              (obs_i),
+    .obs_q              (obs_q),
+    .tx_en              (tx_en),
+    .dac_load           (dac_load),
+    .cfg                (regs_cfg),
+    .seq_fe_win_en      (seq_fe_win_en),
+    .seq_fe_elem        (seq_fe_elem),
+    .seq_fe_blank_start (seq_fe_blank_start),
+    .fe_bus             (fe_bus),
+    .fe_tail            (fe_tail),
+    .fe_status          (fe_status),
+    .fe_seq_busy        (fe_seq_busy),
+    .fe_regs_open       (fe_regs_open),
+    .qual_seq_busy      (qual_seq_busy),
+    .corr_seq_busy      (corr_seq_busy),
+    .qual_verdict       (qual_verdict),
+    .qual_stats         (qual_stats),
+    .corr_close         (corr_close),
+    .corr_snap_valid    (corr_snap_valid),
+    .corr_snap          (corr_snap),
+    .solver_corr_release(solver_corr_release)
+);
