@@ -568,13 +568,16 @@ module nsd_tb;
 `endif
 
   // ---------------------------------------------------------------------------
-  // Bad-data defence and element sequencing tests, when present
+  // Defence, element sequencing and register tests, when present
   // ---------------------------------------------------------------------------
 `ifdef NSD_TB_DEFENCE_TESTS
   `include "nsd_tests_defence.svh"
 `endif
 `ifdef NSD_TB_ELEMENT_TESTS
   `include "nsd_tests_elements.svh"
+`endif
+`ifdef NSD_TB_REGS_TESTS
+  `include "nsd_tests_regs.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -626,6 +629,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_ELEMENT_TESTS
     if (!known) run_element_test(test_name, known);
+`endif
+`ifdef NSD_TB_REGS_TESTS
+    if (!known) run_regs_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
