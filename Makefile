@@ -83,7 +83,7 @@ formal: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= solver,controller
+MUTANT_UNITS ?= qualifier,correlation,solver,controller
 
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
