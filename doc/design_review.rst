@@ -41,7 +41,7 @@ Table 1 lists the findings of the first reading.
      - The accumulator is the committed code plus a signed residual held
        within 0.5 + h, and the step is saturated before the add
        (Controller Specification, residual-form update).
-     - Not run yet
+     - Controller unit test ctrl_rails; loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1; the residual bound in the proof formal/steps
    * - 2
      - Adding mu times the error at a quantized code integrates a constant
        offset, so the code limit-cycles between two values at about two
@@ -49,7 +49,7 @@ Table 1 lists the findings of the first reading.
      - Target missed
      - The residual moves toward the error, res <- res + mu(e - res), whose
        fixed point is the unquantized optimum.
-     - Not run yet
+     - loop_optimum_c03_dpd1 and loop_optimum_c05_dpd1 (no code change per 64 accepted windows)
    * - 3
      - A watchdog armed from the start and testing a level trips on every
        large start error and after every real plant shift, and rolls back to
@@ -57,7 +57,7 @@ Table 1 lists the findings of the first reading.
      - Hang
      - Armed in TRACK only after a save since the last identification, and
        disarmed after a trip until the next save.
-     - Not run yet
+     - Controller unit tests ctrl_wd_start and ctrl_wd_restore; the top-level watchdog tests are not run yet
    * - 4
      - At N = 16 an overrun close is dropped by the correlation engine while
        the qualifier still accepts it, so the solver waits for a snapshot
@@ -65,7 +65,7 @@ Table 1 lists the findings of the first reading.
      - Hang, wrong counters
      - The correlation engine reports the overrun and the qualifier's verdict
        becomes the single overrun outcome.
-     - Not run yet
+     - overrun_n16_dpd1r and overrun_n16_dpd4r (one outcome per window, checked against the model); the proof is not run yet
    * - 5
      - A settle blank starting at the switch, skew or load event covers the
        wrong pairs, because the pairs arriving then were sampled up to 63
@@ -93,7 +93,7 @@ Table 1 lists the findings of the first reading.
      - Wrong result
      - Freeze or disable abandons identification and commits the centre code,
        and only that restoring load is granted while frozen.
-     - Not run yet
+     - loop_freeze_ident_dpd1 (freeze at each identification step)
    * - 9
      - Start codes or bounds changed while disabled can leave the committed
        code out of bounds, and bounds closer than 2 delta leave no
@@ -101,13 +101,13 @@ Table 1 lists the findings of the first reading.
      - Wrong result
      - Enable is refused unless min <= start <= max and max - min >= 2 delta,
        and reloads codes, residuals and last good from the start codes.
-     - Not run yet
+     - loop_refused_enable_dpd1; the bounds and step-limit proof formal/steps from any register sequence
    * - 10
      - A Jacobian job following the last identification solve after TX-off
        exceeds the hold bound.
      - Target missed
      - Superseded by finding 14. The hold bound includes one job.
-     - Not run yet
+     - loop_txoff_ident_dpd1 (hold bound checked); the hold proof formal/hold
    * - 11
      - Load counts kept in the banks are written for every element at a grant,
        which breaks the rule that a bank is written only while the switch has
@@ -121,7 +121,7 @@ Table 1 lists the findings of the first reading.
      - Run too long
      - Each target test states its cycle count, the rejection target runs at
        N = 1,024, and long runs are split by seed.
-     - Not run yet
+     - Verification Plan, cycle counts of every test; make test runs every list in under two minutes
 
 3. Second review
 ================
@@ -146,7 +146,7 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - In ADAPT the watchdog compares the metric with the first ADAPT
        result's metric times 2^g, and also trips after adapt_limit updates
        without TRACK. Repeated trips without a save park the element.
-     - Not run yet
+     - Controller unit test ctrl_wd_adapt (wrong-sign column trips the ADAPT test); loop_steps_no_park_dpd1 and loop_steps_park_dpd1
    * - 14
      - A Jacobian job deferred by HOLD either blocks HOLD beyond its bound or,
        counted idle, lets the element switch so that K returns for an element
@@ -154,7 +154,7 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Hang
      - The job runs in HOLD as in RUN, and HOLD and every switch wait for it.
        Freeze or disable cancels it.
-     - Not run yet
+     - loop_txoff_ident_dpd1 (K written before HOLD); the hold proof formal/hold with one job in its bound
    * - 15
      - A 6 dB receiver step 20 pairs before the close of a 1,024-pair window
        moves the last segment's power ratio by only 0.54 dB, inside the
@@ -162,7 +162,7 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Target missed
      - The solver rejects a poor fit, when the least-squares residual exceeds
        a programmable fraction of Py, computed without division.
-     - Not run yet
+     - Solver unit test solver_poor_fit (6 dB step 20 pairs before the close is a poor fit); the top-level gain-step tests are not run yet
 
 4. Third review
 ===============
@@ -186,14 +186,14 @@ Table 3 lists the findings on the fixes of the second reading.
      - An axis held at a bound with its error pointing outward counts as
        converged while the metric is below the ADAPT watchdog threshold, and
        a status bit reports it.
-     - Not run yet
+     - loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1 (TRACK at the bound, no trip); ctrl_rails
    * - 17
      - A start close to the optimum gives a small ADAPT reference, and a plant
        change before TRACK trips the level test although the error shrinks.
      - Behaviour stated
      - Kept as intended, because r3 grew past its reference. trip_limit = 0
        disables parking for fast-moving plants.
-     - Not run yet
+     - loop_adapt_step_dpd1 (one rollback, re-identification, convergence); loop_steps_no_park_dpd1 (trip_limit = 0 never parks)
    * - 18
      - After the last identification solve completes in HOLD, ADAPT commits
        the centre before it has loaded, and a freeze then strands a3 off by
@@ -201,7 +201,7 @@ Table 3 lists the findings on the fixes of the second reading.
      - Wrong result
      - IDENTIFY ends only when the centre has loaded, and restoring loads are
        granted while frozen or disabled.
-     - Not run yet
+     - loop_freeze_ident_drain_dpd1 and loop_freeze_trip_drain_dpd1 (DAC holds the centre or last good during the freeze)
    * - 19
      - A sampling skew puts every window above the poor-fit limit, so the
        skew search, averaging accepted results only, never finishes.
@@ -216,4 +216,4 @@ Table 3 lists the findings on the fixes of the second reading.
      - The proof takes the solve and job start pulses as inputs and assumes at
        most one solve and then one job after hold entry. The same assumptions
        are asserted in simulation.
-     - Not run yet
+     - The hold proof formal/hold with the start-pulse assumptions; the same assumptions are assertions of the sequencer checker in every top-level test
