@@ -10,7 +10,7 @@ Correlation Engine Specification
 1. Description
 ==============
 
-The correlation engine (nsd_corr) forms the cubic regressor phi = x|x|^2 for
+The correlation engine (nsd_corr) forms the cubic regressor phi = x\|x\|^2 for
 every pair of a window and accumulates the Gram terms, the cross terms and the
 observation power that the solver needs for the least-squares fit
 y = g1 x + g3 phi. It takes one pair every cycle from the front-end bus and
@@ -72,12 +72,12 @@ Table 1 lists the ports of nsd_corr.
 ============
 
 The front end delivers x and y as 10-bit two's complement words after DC
-removal, and |x|^2 as a 20-bit unsigned word (fe_bus.x_pow). The regressor is
+removal, and \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow). The regressor is
 
-    phi = floor((x * |x|^2 + 2^12) / 2^13)
+    phi = floor((x * \|x\|^2 + 2^12) / 2^13)
 
 per component, which is rounding to nearest with ties toward plus infinity.
-The product x * |x|^2 is a 30-bit signed word. Because |x| is at most
+The product x * \|x\|^2 is a 30-bit signed word. Because \|x\| is at most
 512 sqrt(2), every component of phi lies in [-32768, 32641] and fits 16 bits
 without saturation, so the rounded value is taken as it is. The extreme
 -32768 occurs only for x = -512 - 512j.

@@ -13,7 +13,7 @@ Qualifier Specification
 The window qualifier (nsd_qualifier) decides whether a window of N = 2^L
 pairs is fit to be solved. It takes one pair every cycle from the front-end
 bus, alongside the correlation engine, and never stalls. For every window it
-accumulates power, peak and clip statistics, a 64-bin histogram of |x|^2 and
+accumulates power, peak and clip statistics, a 64-bin histogram of \|x\|^2 and
 the x and y power of eight equal segments. At the close it applies the power,
 crest-factor, clip and occupancy limits, checks the segments for a gain step
 or a data gap, and joins the result with the front end's tail event and the
@@ -110,10 +110,10 @@ minimum.
      - Minimum occupied count
    * - pwr_min
      - 20
-     - Minimum mean |x|^2, in counts squared
+     - Minimum mean \|x\|^2, in counts squared
    * - pwr_max
      - 20
-     - Maximum mean |x|^2, in counts squared
+     - Maximum mean \|x\|^2, in counts squared
    * - papr_min
      - 8
      - Minimum peak-to-average ratio, unsigned with 3 fraction bits
@@ -128,7 +128,7 @@ minimum.
      - Gain-step tolerance, in units of 1/64 octave of power ratio
    * - gap_floor
      - 20
-     - Minimum segment mean |x|^2, in counts squared
+     - Minimum segment mean \|x\|^2, in counts squared
 
 cfg.tlm_hold is not sampled per window. It acts on the histogram copy in the
 cycle described in section 5.
@@ -139,8 +139,8 @@ cycle described in section 5.
 The qualifier counts every pair of the window toward N, and excludes a pair
 flagged as clipped (fe_bus.clip) from every statistic except the clip counts.
 The first pair of a window loads each statistic instead of adding to it.
-Table 3 defines the statistics. x_pow and y_pow are the 20-bit |x|^2 and
-|y|^2 words of fe_bus, and the sums run over the unclipped pairs of the window
+Table 3 defines the statistics. x_pow and y_pow are the 20-bit \|x\|^2 and
+\|y\|^2 words of fe_bus, and the sums run over the unclipped pairs of the window
 unless stated otherwise.
 
 .. list-table:: Table 3. Statistics
@@ -158,7 +158,7 @@ unless stated otherwise.
      - Sum of y_pow
    * - pwr_x
      - 20
-     - floor(sum_x / 2^L), the mean |x|^2 over N
+     - floor(sum_x / 2^L), the mean \|x\|^2 over N
    * - pwr_y
      - 20
      - floor(sum_y / 2^L)
@@ -267,7 +267,7 @@ window whose every pair is clipped has peak_x = sum_x = 0 and fails neither
 PAPR test. The clip test fails when the clipped fraction clip_pair / N
 exceeds clip_frac / 2^16, so clip_frac = 0 rejects any clipped pair. The gap
 test is the same as floor(seg_x[s] / 2^(L-3)) < gap_floor, the segment mean
-of |x|^2 below the floor.
+of \|x\|^2 below the floor.
 
 7. Gain-step detection
 ======================

@@ -10,7 +10,7 @@ the cubic ratio r3, the coherence rho squared and the residual fraction, and
 inverts the 2x2 Jacobian for the coefficient controller. It fits
 y = h1*x + h3*phi by least squares over the window, where phi is the
 correlation engine's integer cubic term, and reports r3 = g3/g1 for the
-full-scale model y = g1*x + g3*x*|x|^2.
+full-scale model y = g1*x + g3*x*\|x\|^2.
 
 All products run through one pipelined 24x24 multiplier (nsd_mul24) under a
 fixed micro-sequence, and all quotients through one radix-4 divider
@@ -102,7 +102,7 @@ Table 2 gives the formats of the solver's inputs and outputs. Full scale is
    kinv k_exp       signed 6                   -32 to 31
    ===============  =========================  ========================================
 
-The correlation engine forms phi = round(x*|x|^2 * 2^-13) in counts. With
+The correlation engine forms phi = round(x*\|x\|^2 * 2^-13) in counts. With
 x and y in counts, the full-scale model reads y = g1*x + g3*2^-5*phi, so the
 integer fit gives h3 = g3 * 2^-5 and r3 = 32 * h3/h1.
 
@@ -123,7 +123,7 @@ Three operations define every value in sections 6 and 7.
 - Normalization. norm(v, k) = floor(v * 2^-k). A right shift (k > 0) is an
   arithmetic shift that truncates toward minus infinity. A left shift is exact.
 - Product. prod(a, b) = min(floor(a*b * 2^-23), 2^23 - 1), with
-  |a*b| <= 2^46. Every product is truncated this way, none is rounded, and the
+  \|a*b\| <= 2^46. Every product is truncated this way, none is rounded, and the
   upper limit only acts on the square of -2^23.
 
 Mantissas lie in [-2^23, 2^23), so they use the full signed 24-bit operand
@@ -161,8 +161,8 @@ brought to 24-bit mantissas by one shift. Py gets its own exponent.
    c1m = norm(c1, ec)         c2m = norm(c2, ec - s)    Pm = norm(Py, ep)
 
 B, c1 and c2 are normalized per component. Because LC + 2s is LA or LA - 1,
-Am and Cm lie below 2^23, and the Cauchy-Schwarz bound |B|^2 <= A*C keeps
-|Bm| at or below 2^23. A window with A = 0 or C = 0 is rejected as
+Am and Cm lie below 2^23, and the Cauchy-Schwarz bound \|B\|^2 <= A*C keeps
+\|Bm\| at or below 2^23. A window with A = 0 or C = 0 is rejected as
 RES_SINGULAR at once.
 
 6.2 First product pass
@@ -174,29 +174,29 @@ the first.
 
 .. table:: Table 3. First pass, in issue order
 
-   =====  ==================  ==========  =====
-   Issue  Product             Into        Sign
-   =====  ==================  ==========  =====
-   0      prod(Am, Cm)        ac, det     \+
-   1      prod(Bm_re, Bm_re)  det         \-
-   2      prod(Bm_im, Bm_im)  det         \-
-   3      prod(Am, c2m_re)    num_re      \+
-   4      prod(Bm_re, c1m_re) num_re      \-
-   5      prod(Bm_im, c1m_im) num_re      \-
-   6      prod(Am, c2m_im)    num_im      \+
-   7      prod(Bm_re, c1m_im) num_im      \-
-   8      prod(Bm_im, c1m_re) num_im      \+
-   9      prod(Cm, c1m_re)    den_re      \+
-   10     prod(Bm_re, c2m_re) den_re      \-
-   11     prod(Bm_im, c2m_im) den_re      \+
-   12     prod(Cm, c1m_im)    den_im      \+
-   13     prod(Bm_re, c2m_im) den_im      \-
-   14     prod(Bm_im, c2m_re) den_im      \-
-   15     prod(c1m_re, c1m_re) n1         \+
-   16     prod(c1m_im, c1m_im) n1         \+
-   17     prod(Am, Pm)        apy         \+
-   18     prod(128*det_tau, ac) tac       \+
-   =====  ==================  ==========  =====
+   =====  ========================  ==========  =====
+   Issue  Product                   Into        Sign
+   =====  ========================  ==========  =====
+   0      prod(Am, Cm)              ac, det     \+
+   1      prod(Bm_re, Bm_re)        det         \-
+   2      prod(Bm_im, Bm_im)        det         \-
+   3      prod(Am, c2m_re)          num_re      \+
+   4      prod(Bm_re, c1m_re)       num_re      \-
+   5      prod(Bm_im, c1m_im)       num_re      \-
+   6      prod(Am, c2m_im)          num_im      \+
+   7      prod(Bm_re, c1m_im)       num_im      \-
+   8      prod(Bm_im, c1m_re)       num_im      \+
+   9      prod(Cm, c1m_re)          den_re      \+
+   10     prod(Bm_re, c2m_re)       den_re      \-
+   11     prod(Bm_im, c2m_im)       den_re      \+
+   12     prod(Cm, c1m_im)          den_im      \+
+   13     prod(Bm_re, c2m_im)       den_im      \-
+   14     prod(Bm_im, c2m_re)       den_im      \-
+   15     prod(c1m_re, c1m_re)      n1          \+
+   16     prod(c1m_im, c1m_im)      n1          \+
+   17     prod(Am, Pm)              apy         \+
+   18     prod(128*det_tau, ac)     tac         \+
+   =====  ========================  ==========  =====
 
 Product 0 is stored both in ac and as the first term of det. The pass gives
 det = det(G), num = A*c2 - conj(B)*c1 and den = C*c1 - B*c2 in mantissa
@@ -244,8 +244,8 @@ Table 4 lists the products of the second pass.
 
 Product 0 is stored in dp and as the first term of lm, so
 lm = dp - prod(128*resid_max, dp), which is (1 - lambda)*dp.
-p = num*conj(den) and dd = |den|^2, so num/den = p/dd. The value q is
-Q = C*|c1|^2 + A*|c2|^2 - 2*Re(conj(c1)*B*c2), written as
+p = num*conj(den) and dd = \|den\|^2, so num/den = p/dd. The value q is
+Q = C*\|c1\|^2 + A*\|c2\|^2 - 2*Re(conj(c1)*B*c2), written as
 Re(conj(c1)*den) + Re(conj(c2)*num) so that no triple product is needed. The
 explained fraction Q/(det(G)*Py) equals (q/dp) * 2^-d with
 
@@ -355,7 +355,7 @@ its job runs, the controller discards the returned K.
    jt   = prod(128*jac_tau, fro)
 
 The job is rejected as RES_JAC_ILL when J is all zero, detj = 0 or
-|detj| < jt, which is |det J| < jac_tau * 2^-16 * ||J||_F^2. Otherwise:
+\|detj\| < jt, which is \|det J\| < jac_tau * 2^-16 * \|\|J\|\|_F^2. Otherwise:
 
 .. code-block:: text
 
@@ -366,7 +366,7 @@ The job is rejected as RES_JAC_ILL when J is all zero, detj = 0 or
    sk  = L(k00', k01', k10', k11') - 17  k = norm(k', sk)
    k_exp = sk - 23 - edj - ej
 
-sd is the sign of detj (+1 or -1). The largest |k| lies in [2^16, 2^17] and
+sd is the sign of detj (+1 or -1). The largest \|k\| lies in [2^16, 2^17] and
 K = adj(J)/det(J) in codes per r3 LSB (2^-20) equals k * 2^(k_exp - 17). A
 k_exp outside -32 to 31 rejects the job as RES_JAC_ILL.
 
