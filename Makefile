@@ -14,7 +14,7 @@ TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang elab test formal mutants synth clean
+.PHONY: all lint lint-verilator lint-slang docs elab test formal mutants synth clean
 
 all: lint elab test
 
@@ -47,6 +47,17 @@ $(BUILD):
 	@mkdir -p $(BUILD)
 
 lint-slang: | $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Documents: every reStructuredText file parses without a warning
+# -----------------------------------------------------------------------------
+RST_FILES := $(shell git ls-files '*.rst' 2>/dev/null)
+
+docs:
+	@test -n "$(RST_FILES)" || { echo "no documents found"; exit 1; }
+	@for f in $(RST_FILES); do \
+	  $(PYTHON) -m docutils --halt=warning $$f /dev/null > /dev/null || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Synthesis lint

@@ -68,15 +68,16 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 The continuous-integration run and the test command are
 
 ```
-make lint elab test
+make lint docs elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
-the synthesis lint (no latch, loop, undriven or multiply driven net) and
-`make test` runs the self-checking tests of `dv/tests/tests.list` on fixed
-seeds. `make formal` runs the proofs, `make mutants` the mutant table and
-`make synth` synthesis at the slow corner; none of these is part of the
-per-landing run yet. The tools behind each target are listed in
+`make lint` runs Verilator `-Wall` and slang on both builds, `make docs`
+parses every document, `make elab` runs the synthesis lint (no latch, loop,
+undriven or multiply driven net), `make test` runs the self-checking unit,
+top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds, and
+`make mutants` runs the mutants of the units whose own tests pass
+(`dv/mutants/README.rst`). `make formal` runs the proofs and `make synth`
+synthesis at the slow corner; neither is part of the per-landing run yet. The tools behind each target are listed in
 `tools/README.rst`.
 
 ## Measured results
