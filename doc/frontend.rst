@@ -495,7 +495,9 @@ fe_seq_busy is high in cycle t when any of the following holds:
 * slot t - 3, t - 4 or t - 5 carries a pair, an abort or a tail event.
 
 Once seq_fe_win_en is low from cycle c on, fe_seq_busy is low by cycle
-c + d + 6, and the last front-end event has been on fe_bus by then. The
+c + d + 6, with d the delay in use in cycle c, and the last front-end event
+has been on fe_bus by then. A tx_delay write cannot shorten this, because the
+delay in use changes only after the window enable has left the line. The
 sequencer waits for fe_seq_busy low before it switches the element.
 
 fe_regs_open equals fe_bus.first.
@@ -515,6 +517,17 @@ While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 A tx_delay written while windows are enabled is not applied until the window
 enable has been low for 64 cycles, so the delay of a burst stays the one in
 use at its start. The DC estimates can only be cleared by reset.
+
 A window of fewer than guard_off pairs, possible only in the reduced build,
 ends the previous tail guard at its own close, so a burst end inside it is
 charged to the later window alone.
+
+When the delay in use changes, the tap moves at once. A longer delay presents
+the tx_en and settle entries between the two taps a second time, and a shorter
+one skips them. No window enable is in the line then, but the on-guard and
+blank counters carry over into the next burst. A skipped settle event loses
+the part of its blank that falls after the change, and a replayed or skipped
+tx_en entry can shorten the on-guard of a burst that starts within 64 cycles.
+A change is clean when tx_en has been low, and no settle event has occurred,
+in the 64 cycles before it. The host should therefore write tx_delay in HOLD
+with tx_en low, at least 64 cycles after the last DAC load or switch.

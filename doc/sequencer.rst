@@ -205,10 +205,11 @@ three cycles between two units does not end the drain early.
 
 Let t0 be the first cycle of a hold request made in RUN (the first cycle with
 tx_en low, or the first cycle with cfg.freeze high). HOLD is reached no later
-than cycle t0 + tx_delay + 768, with tx_delay the value of cfg.tx_delay in
-cycle t0. A write to cfg.tx_delay during the drain voids the bound for that
-drain. At the largest tx_delay of 63 this is 831 cycles (10.4 us). Table
-3 gives the terms of the bound.
+than cycle t0 + d + 768, with d the front end's delay in use in cycle t0
+(Front End Specification, section 3). d equals cfg.tx_delay except after a
+tx_delay write that the front end has not yet taken up, and a write during the
+drain does not change it. At the largest d of 63 this is 831 cycles (10.4 us). Table 3 gives
+the terms of the bound.
 
 .. list-table:: Table 3. Hold bound
    :header-rows: 1
@@ -219,7 +220,7 @@ drain. At the largest tx_delay of 63 this is 831 cycles (10.4 us). Table
    * - Request sampled, DRAIN entered, framer enable low
      - 2
    * - Front end, qualifier and correlation engine idle, last verdict issued
-     - tx_delay + 32
+     - d + 32
    * - One window solve
      - 400
    * - One controller update
@@ -231,7 +232,7 @@ drain. At the largest tx_delay of 63 this is 831 cycles (10.4 us). Table
    * - Idle confirmation and state update
      - 6
    * - Total
-     - tx_delay + 768
+     - d + 768
 
 guard_off does not enter the bound, because the halt ends a tail guard at once.
 The bound rests on the following conditions on the other units, counted from
@@ -240,9 +241,9 @@ the DRAIN entry cycle D. They hold for every build with a minimum window of
 verdict, which is longer than one solve, its update, one job and the K write.
 
 * fe_seq_busy, qual_seq_busy, corr_seq_busy and qual_verdict.valid are low
-  from D + tx_delay + 32 on.
+  from D + d + 32 on.
 * At most one window solve is running at D or starts after D, and it starts
-  no later than D + tx_delay + 32. An accept verdict that waits for the solver
+  no later than D + d + 32. An accept verdict that waits for the solver
   (solver_busy high before the start) also ends by then.
 * At most one Jacobian job starts after D, and it starts within 464 cycles of
   the last solve start.
@@ -252,8 +253,8 @@ verdict, which is longer than one solve, its update, one job and the K write.
 * ctrl_seq_busy and ctrl_seq_jac_pending are high only within 464 cycles of a
   solve start or 264 cycles of a job start.
 
-Under these conditions the last active cycle is at most D + tx_delay + 758,
-and HOLD is entered five cycles later, no later than t0 + tx_delay + 765, so
+Under these conditions the last active cycle is at most D + d + 758,
+and HOLD is entered five cycles later, no later than t0 + d + 765, so
 Table 3 keeps three cycles of margin. A reduced build with a minimum window of 16 pairs can have a second accepted
 window waiting behind a running solve, so the bound does not apply there and
 its checker does not test it.
@@ -615,7 +616,7 @@ latencies in place of the full ones. Table 7 gives the parameters of the run.
 
    * - Term
      - Cycles
-   * - Front end, qualifier and correlation engine (tx_delay + 32)
+   * - Front end, qualifier and correlation engine (d + 32)
      - 5
    * - Window solve (400)
      - 8

@@ -3,7 +3,11 @@
 # gen_log2_table.py
 # Generates the qualifier's log2 mantissa table
 # =============================================================================
-"""Write rtl/nsd_qual_log2_table.sv, T[m] = round(64 log2(1 + (2m + 1) / 128))."""
+"""Write rtl/nsd_qual_log2_table.sv, T[m] = round(64 log2(1 + (2m + 1) / 128)).
+
+The last entry is the case default, so the case is full without a unique
+qualifier and an unknown input draws no warning in simulation.
+"""
 
 import math
 import sys
@@ -39,10 +43,12 @@ def main():
     lines.append(");")
     lines.append("")
     lines.append("  always_comb begin")
-    lines.append("    unique case (mantissa)")
-    for m, value in enumerate(table()):
+    lines.append("    case (mantissa)")
+    values = table()
+    for m, value in enumerate(values[:-1]):
         label = f"6'd{m}:"
-        lines.append(f"      {label:<7}log2_frac = 7'd{value};")
+        lines.append(f"      {label:<9}log2_frac = 7'd{value};")
+    lines.append(f"      default: log2_frac = 7'd{values[-1]};")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")

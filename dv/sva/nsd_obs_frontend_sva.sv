@@ -26,6 +26,7 @@ module nsd_obs_frontend_sva
 );
 
   localparam int LATENCY = 5;
+  localparam int DELAY_W = $bits(tx_delay);
   localparam int HISTORY = 64 + LATENCY + 1;
   localparam int BUSY_DRAIN = LATENCY + 1;
 
@@ -40,13 +41,16 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Port history
   // ---------------------------------------------------------------------------
-  // Entry i holds the port value of i cycles ago, so the control of the pair
-  // now on fe_bus sits at tx_delay + LATENCY.
-  logic [HISTORY-1:0]             valid_history;
-  logic [HISTORY-1:0]             tx_history;
-  logic [HISTORY-1:0]             win_history;
-  logic [HISTORY-1:0][ELEM_W-1:0] elem_history;
-  int                             slot_delay;
+  // Entry i holds the port value of i + 1 cycles ago. The pair now on fe_bus
+  // took its control LATENCY - 1 cycles ago, with the delay in use then, so
+  // that delay is kept as well. It can change while the last pairs of a burst
+  // are still in the pipeline.
+  logic [HISTORY-1:0]              valid_history;
+  logic [HISTORY-1:0]              tx_history;
+  logic [HISTORY-1:0]              win_history;
+  logic [HISTORY-1:0][ ELEM_W-1:0] elem_history;
+  logic [LATENCY-2:0][DELAY_W-1:0] delay_history;
+  int                              slot_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,16 +58,18 @@ module nsd_obs_frontend_sva
       tx_history    <= '0;
       win_history   <= '0;
       elem_history  <= '0;
+      delay_history <= '0;
     end else begin
       valid_history <= {valid_history[HISTORY-2:0], adc_valid};
       tx_history    <= {tx_history[HISTORY-2:0], tx_en};
       win_history   <= {win_history[HISTORY-2:0], seq_fe_win_en};
       elem_history[HISTORY-1:1] <= elem_history[HISTORY-2:0];
       elem_history[0] <= seq_fe_elem;
+      delay_history <= {delay_history[LATENCY-3:0], tx_delay};
     end
   end
 
-  assign slot_delay = int'(tx_delay) + LATENCY - 1;
+  assign slot_delay = int'(delay_history[LATENCY-2]) + LATENCY - 1;
 
   // ---------------------------------------------------------------------------
   // Window model at the output
@@ -215,13 +221,18 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Busy
   // ---------------------------------------------------------------------------
-  logic [7:0] win_low_cycles;
+  // The drain takes the delay in use when the enable fell, because a new
+  // delay is taken up only once the enable has left the line.
+  logic [        7:0] win_low_cycles;
+  logic [DELAY_W-1:0] drain_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_low_cycles <= '0;
+      drain_delay    <= '0;
     end else if (seq_fe_win_en) begin
       win_low_cycles <= '0;
+      drain_delay    <= tx_delay;
     end else if (win_low_cycles != '1) begin
       win_low_cycles <= win_low_cycles + 1'b1;
     end
@@ -235,22 +246,23 @@ module nsd_obs_frontend_sva
   assert property (fe_window_open || fe_tail_pending |-> fe_seq_busy);
 
   a_busy_drains :
-  assert property (!seq_fe_win_en && int'(win_low_cycles) >= int'(tx_delay) + BUSY_DRAIN
+  assert property (!seq_fe_win_en && int'(win_low_cycles) >= int'(drain_delay) + BUSY_DRAIN
                    |-> !fe_seq_busy);
 
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  // The flag is not reset on purpose, so it says whether the previous clock
-  // edge also saw reset. The outputs may be unknown before the first edge.
-  logic reset_clocked;
+  // The check waits for the first clock edge of the run. A reset that is low
+  // from time zero has no falling edge, so the flops clear only at that edge.
+  // The flag is a testbench variable with a start value and is never reset.
+  logic edge_seen = 1'b0;
 
-  always_ff @(posedge clk) begin
-    reset_clocked <= !rst_n;
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
   end
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n && reset_clocked
+  assert property (disable iff (1'b0) !rst_n && edge_seen
                    |-> fe_bus == '0 && fe_tail == '0 && !fe_seq_busy && !fe_regs_open);
 
   // ---------------------------------------------------------------------------

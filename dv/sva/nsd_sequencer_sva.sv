@@ -21,8 +21,9 @@ module nsd_sequencer_sva
     input logic rst_n,
     input cfg_t cfg,
 
-    input logic tx_en,
-    input logic load_strobe,
+    input logic       tx_en,
+    input logic       load_strobe,
+    input logic [5:0] fe_delay,
 
     input logic     fe_seq_busy,
     input logic     qual_seq_busy,
@@ -173,31 +174,33 @@ module nsd_sequencer_sva
   // ---------------------------------------------------------------------------
   logic             bound_active_q;
   logic [AGE_W-1:0] bound_age_q;
-  logic [      5:0] bound_tx_delay_q;
+  logic [      5:0] bound_delay_q;
   logic             bound_start;
 
   assign bound_start = (state == RUN_RUN) && !bound_active_q && (!tx_en || cfg.freeze);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_active_q   <= 1'b0;
-      bound_age_q      <= '0;
-      bound_tx_delay_q <= '0;
+      bound_active_q <= 1'b0;
+      bound_age_q    <= '0;
+      bound_delay_q  <= '0;
     end else if (bound_start) begin
-      bound_active_q   <= 1'b1;
-      bound_age_q      <= AGE_W'(1);
-      bound_tx_delay_q <= cfg.tx_delay;
+      bound_active_q <= 1'b1;
+      bound_age_q    <= AGE_W'(1);
+      bound_delay_q  <= fe_delay;
     end else if (bound_active_q) begin
       bound_active_q <= !in_hold;
       bound_age_q    <= (bound_age_q == AGE_W'(AGE_MAX)) ? bound_age_q : bound_age_q + 1'b1;
     end
   end
 
-  // HOLD is reached no later than tx_delay + HOLD_FIXED cycles after the
-  // first cycle of the request.
+  // HOLD is reached no later than HOLD_FIXED cycles plus the front end's delay
+  // in use after the first cycle of the request. That delay, not cfg.tx_delay,
+  // sets the drain, because a tx_delay write waits until the window enable
+  // has left the front end's delay line.
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !HOLD_BOUND_EN)
-      bound_active_q && !in_hold |-> (32'(bound_age_q) < 32'(bound_tx_delay_q) + HOLD_FIXED));
+      bound_active_q && !in_hold |-> (32'(bound_age_q) < 32'(bound_delay_q) + HOLD_FIXED));
 
   // ---------------------------------------------------------------------------
   // Conditions on the other units during a drain
@@ -205,7 +208,7 @@ module nsd_sequencer_sva
   logic [AGE_W-1:0] solve_age_q;
   logic [AGE_W-1:0] job_age_q;
   logic [AGE_W-1:0] drain_age_q;
-  logic [      5:0] drain_tx_delay_q;
+  logic [      5:0] drain_delay_q;
   logic [      1:0] drain_solves_q;
   logic [      1:0] drain_jobs_q;
   logic             drain_entry;
@@ -248,16 +251,16 @@ module nsd_sequencer_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_age_q      <= '0;
-      drain_tx_delay_q <= '0;
-      drain_solves_q   <= '0;
-      drain_jobs_q     <= '0;
+      drain_age_q    <= '0;
+      drain_delay_q  <= '0;
+      drain_solves_q <= '0;
+      drain_jobs_q   <= '0;
     end else if (in_drain) begin
       if (drain_entry) begin
-        drain_age_q      <= AGE_W'(1);
-        drain_tx_delay_q <= cfg.tx_delay;
-        drain_solves_q   <= 2'((!solver_seq_solve_start && solve_live) + solver_seq_solve_start);
-        drain_jobs_q     <= 2'(solver_seq_job_start);
+        drain_age_q    <= AGE_W'(1);
+        drain_delay_q  <= fe_delay;
+        drain_solves_q <= 2'((!solver_seq_solve_start && solve_live) + solver_seq_solve_start);
+        drain_jobs_q   <= 2'(solver_seq_job_start);
       end else begin
         drain_age_q <= (drain_age_q == AGE_W'(AGE_MAX)) ? drain_age_q : drain_age_q + 1'b1;
         drain_solves_q <= (drain_solves_q == 2'd3) ? drain_solves_q : drain_solves_q + 2'(solver_seq_solve_start);
@@ -272,7 +275,7 @@ module nsd_sequencer_sva
   logic [      1:0] drain_jobs_before;
 
   assign drain_age_now = drain_entry ? '0 : drain_age_q;
-  assign drain_delay_now = drain_entry ? cfg.tx_delay : drain_tx_delay_q;
+  assign drain_delay_now = drain_entry ? fe_delay : drain_delay_q;
   assign drain_solves_before = drain_entry ? 2'(solve_live && !solver_seq_solve_start) : drain_solves_q;
   assign drain_jobs_before = drain_entry ? 2'd0 : drain_jobs_q;
 
@@ -575,8 +578,17 @@ module nsd_sequencer_sva
       (32'(obs_sel) < NUM_ELEMENTS) && (seq_fe_elem == obs_sel) && (seq_ctrl_obs_elem == obs_sel)
       && (seq_status.obs_elem == obs_sel) && (seq_status.obs_settled == seq_ctrl_obs_settled));
 
+  // The check waits for the first clock edge of the run. A reset that is low
+  // from time zero has no falling edge, so the flops clear only at that edge.
+  // The flag is a testbench variable with a start value and is never reset.
+  logic edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    edge_seen <= 1'b1;
+  end
+
   a_obs_skew_reset :
-  assert property (@(posedge clk) !rst_n |-> (obs_skew == SKEW_W'(RESET_SKEW_START)));
+  assert property (@(posedge clk) !rst_n && edge_seen |-> (obs_skew == SKEW_W'(RESET_SKEW_START)));
 
   a_obs_skew_code :
   assert property (@(posedge clk) disable iff (!rst_n) !first_cycle_q |-> obs_skew == obs_code);
@@ -617,6 +629,7 @@ bind nsd_core nsd_sequencer_sva #(
     .cfg                     (regs_cfg),
     .tx_en                   (tx_en),
     .load_strobe             (load_strobe),
+    .fe_delay                (u_obs_frontend.delay_used),
     .fe_seq_busy             (fe_seq_busy),
     .qual_seq_busy           (qual_seq_busy),
     .corr_seq_busy           (corr_seq_busy),
