@@ -178,6 +178,7 @@ module nsd_loop_checker
   input logic                                    clk,
   input logic                                    rst_n,
   input cfg_t                                    cfg,
+  input logic [5:0]                              fe_delay,
   input logic                                    tx_en,
   input logic                                    load_strobe,
   input sample_bus_t                             fe_bus,
@@ -696,7 +697,7 @@ module nsd_loop_checker
       if (seq_status.run_state == RUN_RUN && !hold_pending && (!tx_en || cfg.freeze)) begin
         hold_pending       <= 1'b1;
         hold_request_cycle <= cycle;
-        loop_hold_bound    = int'(cfg.tx_delay) + HOLD_MARGIN;
+        loop_hold_bound    = int'(fe_delay) + HOLD_MARGIN;
       end
       if (hold_pending && seq_status.run_state == RUN_HOLD) begin
         int latency;
@@ -740,6 +741,7 @@ bind nsd_core nsd_loop_checker #(
   .clk                      (clk),
   .rst_n                    (rst_n_sync),
   .cfg                      (regs_cfg),
+  .fe_delay                 (u_obs_frontend.delay_used),
   .tx_en                    (tx_en),
   .load_strobe              (load_strobe),
   .fe_bus                   (fe_bus),
