@@ -323,6 +323,7 @@ module nsd_sequencer_sva
     mode_e mode_q;
     logic  grant_ok_q;
     logic  enable_good_q;
+    logic  enable_skew_q;
     logic  enable_bad_q;
     logic  rollback_ok_q;
     logic  done_ok_q;
@@ -359,6 +360,7 @@ module nsd_sequencer_sva
         mode_q          <= MODE_DISABLED;
         grant_ok_q      <= 1'b0;
         enable_good_q   <= 1'b0;
+        enable_skew_q   <= 1'b0;
         enable_bad_q    <= 1'b0;
         rollback_ok_q   <= 1'b0;
         done_ok_q       <= 1'b0;
@@ -375,6 +377,7 @@ module nsd_sequencer_sva
         mode_q <= mode;
         grant_ok_q <= opportunity && ctrl_seq_load_pending[e] && may_load;
         enable_good_q <= enable_good;
+        enable_skew_q <= cfg.skew_en;
         enable_bad_q <= enable_bad;
         rollback_ok_q <= ctrl_seq_rollback[e] && (mode inside {MODE_ADAPT, MODE_TRACK});
         done_ok_q <= ctrl_seq_ident_done[e] && (mode == MODE_IDENTIFY);
@@ -429,7 +432,8 @@ module nsd_sequencer_sva
 
     a_enable_accepted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        enable_good_q |-> seq_ctrl_enable[e] && (mode == MODE_IDENTIFY));
+        enable_good_q |-> seq_ctrl_enable[e]
+                          && (mode == (enable_skew_q ? MODE_SKEW : MODE_IDENTIFY)));
 
     a_refused_needs_enable :
     assert property (@(posedge clk) disable iff (!rst_n)

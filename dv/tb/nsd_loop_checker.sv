@@ -179,6 +179,7 @@ module nsd_loop_checker
   input logic                                    rst_n,
   input cfg_t                                    cfg,
   input logic [5:0]                              fe_delay,
+  input logic                                    seq_switch_pending,
   input logic                                    tx_en,
   input logic                                    load_strobe,
   input sample_bus_t                             fe_bus,
@@ -648,7 +649,8 @@ module nsd_loop_checker
                solver_result.valid || ctrl_seq_busy || ctrl_seq_jac_pending);
       observed = 0;
       for (int e = 0; e < NUM_ELEMENTS; e++)
-        if (int'(seq_ctrl_obs_elem) == e && seq_ctrl_obs_settled) observed[e] = 1'b1;
+        if (int'(seq_ctrl_obs_elem) == e && seq_ctrl_obs_settled && !seq_switch_pending)
+          observed[e] = 1'b1;
       nsd_loop_seq_step(int'(tx_en), int'(load_strobe), idle, observed,
                         bits_of(ctrl_seq_ident_done), bits_of(ctrl_seq_ident_fail),
                         bits_of(ctrl_seq_converge), bits_of(ctrl_seq_rollback),
@@ -742,6 +744,7 @@ bind nsd_core nsd_loop_checker #(
   .rst_n                    (rst_n_sync),
   .cfg                      (regs_cfg),
   .fe_delay                 (u_obs_frontend.delay_used),
+  .seq_switch_pending       (u_sequencer.switch_pending_q),
   .tx_en                    (tx_en),
   .load_strobe              (load_strobe),
   .fe_bus                   (fe_bus),

@@ -452,6 +452,7 @@ module nsd_tb;
     cfg.wd_gain_log2     = 4'(RESET_WD_GAIN_LOG2);
     cfg.wd_count         = 8'(RESET_WD_COUNT);
     cfg.adapt_limit      = 8'(RESET_ADAPT_LIMIT);
+    cfg.trip_limit       = 4'(RESET_TRIP_LIMIT);
     cfg.enable           = '0;
     cfg.load_guard       = 8'(RESET_LOAD_GUARD);
     cfg.dwell_results    = 8'(RESET_DWELL_RESULTS);
@@ -525,6 +526,7 @@ module nsd_tb;
     config_put(REG_WD_GAIN_LOG2, cfg.wd_gain_log2);
     config_put(REG_WD_COUNT, cfg.wd_count);
     config_put(REG_ADAPT_LIMIT, cfg.adapt_limit);
+    config_put(REG_TRIP_LIMIT, cfg.trip_limit);
     config_put(REG_WD_FLOOR, cfg.wd_floor);
     for (int element = 0; element < ELEMENTS; element++) begin
       config_put(REG_START_BASE + reg_addr_t'(element) * REG_START_STRIDE + START_I_OFFSET,

@@ -79,17 +79,50 @@ endfunction
 // ---------------------------------------------------------------------------
 // Clean windows back to back
 // ---------------------------------------------------------------------------
+task automatic wait_accepts(input int count, input longint limit);
+  int unsigned target = obs_accepts + count;
+  longint      stop = cycle + limit;
+  while (obs_accepts < target && cycle < stop) @(posedge clk);
+  if (obs_accepts < target)
+    fail($sformatf("only %0d of %0d accepted windows within %0d cycles",
+                   count - (target - obs_accepts), count, limit));
+endtask
+
+// A switch halts the window open or in its tail guard when the framer stops,
+// and the settle blank aborts a window opened within the tx_en delay after it.
+// Every other clean window must pass.
+function automatic void expect_switch_outcomes(input bit expect_switch);
+  int served = 0;
+
+  for (int seq = 0; seq < 256; seq++) begin
+    int cause = obs_cause_by_seq[seq];
+    int mark = nsd_elem_pkg::elem_switch_mark[seq];
+    if (cause < 0 || cause == int'(CAUSE_NONE)) continue;
+    expect_true((mark == 1 && cause == int'(CAUSE_HALT)) ||
+                (mark == 2 && cause == int'(CAUSE_ABORT)), $sformatf(
+                "window %0d rejected with %s away from a switch", seq, cause_name(cause)));
+  end
+  if (expect_switch) begin
+    for (int e = 0; e < ELEMENTS; e++) if (nsd_elem_pkg::elem_accepts[e] != 0) served++;
+    expect_true(nsd_elem_pkg::elem_switches != 0, "no switch in the round robin");
+    expect_true(served > 1, $sformatf("accepted windows of only %0d element", served));
+  end
+endfunction
+
 task automatic test_clean(input int log2n, input int windows);
   cfg.win_log2 = 5'(log2n);
   start_engine();
-  wait_verdicts(windows, (windows + 2) * window_cycles() + 20_000);
-  expect_true(obs_accepts == obs_verdicts, $sformatf(
-              "%0d of %0d clean windows rejected", obs_verdicts - obs_accepts, obs_verdicts));
-  expect_true(obs_seq_breaks == 0, "window sequence numbers not consecutive");
   if (ELEMENTS == 1) begin
+    wait_verdicts(windows, (windows + 2) * window_cycles() + 20_000);
+    expect_true(obs_accepts == obs_verdicts, $sformatf(
+                "%0d of %0d clean windows rejected", obs_verdicts - obs_accepts, obs_verdicts));
     expect_true(obs_back_to_back + 1 >= obs_verdicts, $sformatf(
                 "only %0d of %0d windows back to back", obs_back_to_back, obs_verdicts - 1));
+  end else begin
+    wait_accepts(windows, (2 * windows + 4) * window_cycles() + 40_000);
+    expect_switch_outcomes(windows > int'(cfg.dwell_results));
   end
+  expect_true(obs_seq_breaks == 0, "window sequence numbers not consecutive");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -281,7 +314,11 @@ task automatic test_dc_steps();
     void'(nsd_plant_fault("dc_jump", rail, now + (rail + 1) * 2500, -1, real'(expected[rail])));
   end
   wait_verdicts(12, 14 * n + 40_000);
+
+  // The last step plus twelve time constants, however many windows a switch cut
+  while (plant_cycle() < now + RAILS * 2500 + 12 * (1 << cfg.dc_shift)) @(posedge clk);
   expect_true(obs_accepts != 0, "no window accepted with DC offsets");
+  if (ELEMENTS > 1) expect_switch_outcomes(1'b0);
 
   for (int rail = 0; rail < RAILS; rail++) begin
     address = REG_DC_EST_REF_I + reg_addr_t'(rail);
