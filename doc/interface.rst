@@ -154,9 +154,16 @@ and every register at its reset value.
 
 Every synchronous input is accepted from the first rising edge of clk after
 the internal reset ends. A pair presented with adc_valid in that cycle is
-seen by the front end, and a window can open on it once an element is
-enabled and the guards have run. Because every element is disabled after
-reset, the first window needs at least one register write (CTRL.ENABLE).
+seen by the front end. Reset enters HOLD, and because CTRL.FREEZE resets to 0
+the engine returns to RUN once tx_en is high, as after any TX-off gap
+(Sequencer Specification, section 3.1). Windows then open once the guards
+have run, whether or not an element is enabled. Their verdicts and solves are
+counted in section 6.13, take part in the starvation test of IRQ_STATUS.STARVE
+and are captured as telemetry, so the statistics, histogram, ρ² and residual
+fraction of a channel can be read before any element adapts. The controller
+takes no result of a disabled element. The event counters, the last verdict
+and the telemetry therefore keep their reset values after reset only while
+tx_en stays low or CTRL.FREEZE is set.
 
 The SPI slave waits for CS_n high before it accepts a frame, so a frame that
 was in progress when reset asserted is ignored to its end. A frame is
