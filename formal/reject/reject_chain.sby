@@ -1,0 +1,51 @@
+# =============================================================================
+# reject_chain.sby
+# Rejected windows never produce a solver result, bounded from reset
+# =============================================================================
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 48
+cover: mode cover
+cover: depth 39
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_slang --blackboxed-module nsd_qual_hist --blackboxed-module nsd_qual_segment --blackboxed-module nsd_mul24 --blackboxed-module nsd_solver_divide --blackboxed-module nsd_solver_norm --blackboxed-module nsd_solver_group --blackboxed-module nsd_solver_fit -G LOG2N_LOW=4 --top nsd_reject_chain_harness nsd_pkg.sv nsd_solver_pkg.sv nsd_qual_log2_table.sv nsd_qual_log2.sv nsd_qual_segment.sv nsd_qual_hist.sv nsd_qualifier.sv nsd_corr.sv nsd_mul24.sv nsd_div_radix4.sv nsd_solver_divide.sv nsd_solver_fit.sv nsd_solver_group.sv nsd_solver_norm.sv nsd_solver_program.sv nsd_solver_join.sv nsd_solver.sv nsd_reject_chain_harness.sv
+# The arithmetic units are read as black boxes and their outputs become free
+# values in every cycle. The histogram and the segment tests only add reasons
+# to reject, and the solver's arithmetic only picks the status and the time a
+# result takes, so the free values cover every real outcome.
+cutpoint -blackbox
+# The window sums of the engine and the qualifier, and the qualifier's limit
+# results, only feed data and the accept flag, so they are cut as well.
+cutpoint w:u_corr.sums w:u_corr.*_term_s5 w:u_qualifier.sums w:u_qualifier.fail_*
+setundef -anyseq
+prep -top nsd_reject_chain_harness
+
+[files]
+../../rtl/nsd_pkg.sv
+../../rtl/nsd_solver_pkg.sv
+../../rtl/nsd_qual_log2_table.sv
+../../rtl/nsd_qual_log2.sv
+../../rtl/nsd_qual_segment.sv
+../../rtl/nsd_qual_hist.sv
+../../rtl/nsd_qualifier.sv
+../../rtl/nsd_corr.sv
+../../rtl/nsd_mul24.sv
+../../rtl/nsd_div_radix4.sv
+../../rtl/nsd_solver_divide.sv
+../../rtl/nsd_solver_fit.sv
+../../rtl/nsd_solver_group.sv
+../../rtl/nsd_solver_norm.sv
+../../rtl/nsd_solver_program.sv
+../../rtl/nsd_solver_join.sv
+../../rtl/nsd_solver.sv
+nsd_reject_chain_harness.sv
