@@ -14,7 +14,7 @@ TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang docs elab test formal mutants synth clean
+.PHONY: all lint lint-verilator lint-slang docs elab test formal mutants mutant-proofs synth clean
 
 all: lint elab test
 
@@ -94,10 +94,20 @@ formal: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= qualifier,correlation,solver,controller
+MUTANT_UNITS ?= frontend,qualifier,correlation,solver,controller,registers,skew_search
 
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
+
+# Equivalence proofs of the mutants that no test can kill, outside the
+# per-landing run because each takes minutes
+mutant-proofs: | $(BUILD)
+	@$(PYTHON) -c 'import csv; [print(r["id"], r["proof"]) for r in csv.DictReader(open("dv/mutants/mutants.tsv"), delimiter="\t") if r["proof"]]' \
+	  > $(BUILD)/mutant_proofs.txt
+	@test -s $(BUILD)/mutant_proofs.txt || { echo "no mutant proofs listed"; exit 1; }
+	@while read id args; do \
+	  $(PYTHON) dv/mutants/prove.py --id $$id $$args --out $(BUILD)/mutant_proofs || exit 1; \
+	done < $(BUILD)/mutant_proofs.txt
 
 # -----------------------------------------------------------------------------
 # Synthesis at the slow corner

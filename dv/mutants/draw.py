@@ -35,13 +35,14 @@ UNITS = {
     "solver": ["rtl/nsd_solver.sv", "rtl/nsd_solver_*.sv", "rtl/nsd_mul24.sv", "rtl/nsd_div_radix4.sv"],
     "controller": ["rtl/nsd_coef_ctrl.sv", "rtl/nsd_coef_update.sv", "rtl/nsd_ctrl_*.sv"],
     "sequencer": ["rtl/nsd_sequencer.sv", "rtl/nsd_seq_*.sv"],
+    "skew_search": ["rtl/nsd_skew_search.sv"],
     "registers": ["rtl/nsd_regs.sv", "rtl/nsd_regs_*.sv", "rtl/nsd_spi_slave.sv"],
 }
 
 CONTROL = re.compile(r"(state|valid|_en\b|enable|busy|pending|count|cnt|ptr|open|abort|first|last|"
                      r"grant|mode|load|hold|accept|start|done|ready|flag)", re.IGNORECASE)
 STATEMENT = re.compile(r"(<=|=|\?|\bif\b|\bcase\b)")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "proof", "waiver"]
 
 
 def candidates(files):
@@ -128,7 +129,7 @@ def main():
         for path, number, text, mutated, kind in drawn:
             rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
                          "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
-                         "waiver": ""})
+                         "proof": "", "waiver": ""})
 
     with table.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")

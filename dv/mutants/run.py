@@ -47,12 +47,16 @@ def main():
     args = parser.parse_args()
 
     tests = {t["name"]: t for path in args.list for t in run_tests.read_list(path)}
+    baseline = {}
     rows = [r for r in csv.DictReader(open(args.table), delimiter="\t") if r["unit"] in args.units.split(",")]
-    unassigned = [r["id"] for r in rows if not r["test"]]
+    unassigned = [r["id"] for r in rows if not r["test"] and not r.get("proof")]
     if unassigned:
         sys.exit("mutants without a test: " + " ".join(unassigned))
     survivors = []
     for row in rows:
+        if row.get("proof"):
+            print(f"{row['id']}  proved    equivalent by the check of make mutant-proofs")
+            continue
         copy = Path(args.out).resolve() / row["id"]
         shutil.rmtree(copy, ignore_errors=True)
         copy.mkdir(parents=True)
@@ -65,6 +69,19 @@ def main():
             survivors.append(row["id"])
             continue
         test = dict(tests[row["test"]])
+
+        # The test must pass on the same sources without the fault
+        if row["test"] not in baseline:
+            clean = Path(args.out).resolve() / ("baseline_" + row["test"])
+            shutil.rmtree(clean, ignore_errors=True)
+            clean.mkdir(parents=True)
+            subprocess.run(["tar", "-x", "-C", str(clean)], input=archive.stdout, check=True)
+            clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python)
+            baseline[row["test"]] = run_tests.run_one(test, clean_args, root=clean)[1]
+        if not baseline[row["test"]]:
+            print(f"{row['id']}  NO BASELINE {row['test']:28s} the test fails without the fault")
+            survivors.append(row["id"])
+            continue
         run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python)
         _, ok, why, _ = run_tests.run_one(test, run_args, root=copy)
         log = (copy / "run" / test["name"] / "sim.log").read_text(errors="replace")
@@ -75,7 +92,8 @@ def main():
         if not killed and not row.get("waiver"):
             survivors.append(row["id"])
     waived = sum(1 for r in rows if r.get("waiver"))
-    print(f"{len(rows)} mutants, {len(survivors)} surviving, {waived} waived as equivalent")
+    proved = sum(1 for r in rows if r.get("proof"))
+    print(f"{len(rows)} mutants, {len(survivors)} surviving, {proved} proved equivalent, {waived} waived as equivalent")
     sys.exit(1 if survivors else 0)
 
 
