@@ -251,14 +251,333 @@ written, the testbench asserts in every cycle that the configuration seen by
 the units holds either the old or the new value, and afterwards the new
 value.
 
-4. Cover Points
-===============
+4. Unit Tests
+=============
 
-The checker holds the covergroups and cover properties of Table 4. Their
+Only the solver and the coefficient controller have testbenches of their
+own. Both drive the unit directly and compare every result with the loop
+model (nsd_model_loop) over DPI. Table 4 lists the tests of dv/tests/unit.list.
+
+.. list-table:: Table 4. Unit tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - solver_random
+     - 300 random windows (N from 2^10 to 2^16, aborts and rejects), every
+       result against the model
+     - 29,736
+   * - solver_singular
+     - Constant envelope gives RES_SINGULAR, a two-level envelope swept over
+       det_tau
+     - 4,967
+   * - solver_range
+     - r3 of ±8 and beyond gives RES_RANGE
+     - 2,246
+   * - solver_poor_fit
+     - resid_max sweep, a 6 dB step 20 pairs before the close is RES_RESIDUAL
+     - 4,751
+   * - solver_extremes
+     - Full-scale corners and 16-pair windows
+     - 5,762
+   * - solver_jacobian
+     - Rotated, swapped, ill-conditioned, zero and exponent-reject Jacobians
+     - 4,451
+   * - solver_latency
+     - Jobs and windows meeting, latency limits of the Solver Specification
+     - 6,627
+   * - solver_reset
+     - Reset mid-solve and mid-job, a verdict in the first cycle after reset
+     - 1,128
+   * - solver_directed
+     - Window sums with the phase of g1 near zero
+     - 4,874
+   * - ctrl_ident
+     - Identification and NLMS at 0, 35, 88 and −91 degrees and swapped axes
+     - 7,110
+   * - ctrl_rails
+     - Optimum beyond each rail and at a bound, a held axis reaches TRACK
+     - 15,989
+   * - ctrl_steps
+     - Random bounds, step limit and hysteresis, residual invariant
+     - 18,050
+   * - ctrl_stale
+     - Pending-load and older-window stale rule, sequence wrap
+     - 1,468
+   * - ctrl_schedule
+     - Step halving and the track exponent
+     - about 9,000
+   * - ctrl_ident_cases
+     - Ignored results, rejected Jacobian with hold-off, unsettled K, abandon
+       at identification steps 1 to 6
+     - 7,598
+   * - ctrl_elements
+     - Four banks with the switch moving
+     - 11,281
+   * - ctrl_reset
+     - Reset mid-update, a result in the first cycle after reset
+     - 1,320
+   * - ctrl_wd_start
+     - Four large start errors, one beyond a bound: no trip, TRACK, a save
+     - 22,977
+   * - ctrl_wd_restore
+     - Save in TRACK, a 40-code plant step, one trip restoring the saved
+       codes exactly, re-identification and a new save
+     - 9,467
+   * - ctrl_wd_adapt
+     - The ADAPT limit trips after exactly 12 updates, a wrong-sign Jacobian
+       trips the ADAPT metric test first
+     - 1,745
+   * - ctrl_wd_park
+     - trip_limit 3: two rollbacks, then parking at the last good with the
+       alarm
+     - 2,676
+   * - ctrl_wd_no_park
+     - trip_limit 0: six rollbacks, never parked
+     - 4,231
+
+5. Closed-Loop Tests
+====================
+
+The closed-loop tests of dv/tests/loop.list run Nisida-DPD-1 against the
+plant with the loop checker comparing every result, code, mode and load with
+the loop model. Convergence is judged against the optimum of the fit
+computed in double precision from the window sums, because the plant's own
+cubic optimum ignores its fifth-order terms. Most run at −9 dBFS (see the
+known issues of the README). Table 5 lists them.
+
+.. list-table:: Table 5. Closed-loop tests
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - loop_converge_16k, loop_converge_16k_s2
+     - Accepted updates to the half-LSB floor from mid-scale, N = 16,384,
+       35 dB, target at most 10
+     - 935,006 each
+   * - loop_accuracy_4k, loop_accuracy_16k
+     - r3 against the NumPy double-precision least squares, target 1/8
+       LSB-equivalent
+     - 113,910 and 212,209
+   * - loop_rotated_88, loop_rotated_m92, loop_swapped
+     - Convergence with DAC axes rotated by 88 and −92 degrees and swapped
+     - about 935,000 each
+   * - loop_rail_bounds, loop_rail_beyond
+     - Optimum beyond the bounds and beyond the rails, TRACK at the bound,
+       no trip
+     - 143,393 and 203,839
+   * - loop_optimum_c03, loop_optimum_c05
+     - Optimum at c + 0.3 and c + 0.5, at most one code change per 64
+       accepted windows per axis
+     - 2,195,355 and 2,424,956
+   * - loop_freeze_ident
+     - Freeze at identification steps 1 to 6, the centre held on the DAC
+     - 74,126
+   * - loop_refused_enable
+     - Start outside the bounds and bounds closer than 2 delta refused,
+       exactly 2 delta accepted
+     - 42,290
+   * - loop_txoff_ident
+     - TX-off during the last identification solve, hold bound, K written
+     - 35,032
+   * - loop_adapt_step
+     - Plant step in ADAPT: one rollback, re-identification, convergence
+     - 1,723,716
+   * - loop_steps_no_park, loop_steps_park
+     - Plant step between the plus and minus measurements of one axis,
+       repeated: trip_limit 0 never parks, trip_limit 2 parks at the last
+       good with the alarm
+     - 2,024,873 and 872,017
+   * - loop_freeze_ident_drain, loop_freeze_trip_drain
+     - Freeze in the drain after the last identification solve and after a
+       watchdog trip, the DAC holds the centre or the last good
+     - 152,833 and 174,408
+
+6. Bad-Data Defence Tests
+=========================
+
+The tests of dv/tests/defence.list inject faults through the plant and mark
+each window that carries one. The checker nsd_defence_checker asserts that
+every update comes from a solved window, that every window has one outcome
+and one count of its cause, and that no marked window moves a code or a
+residual. Table 6 lists them.
+
+.. list-table:: Table 6. Bad-data defence tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - defence_reject_2k
+     - 2,000 windows of 1,024 pairs, about a quarter faulty (clipping on one
+       and both ADCs, receiver steps of 3 and 6 dB inside the window and at
+       1, 20 and 100 pairs before the close, TX gap, idle, constant
+       envelope, DC jump, a burst ending one pair before the close). No
+       faulty window moves a code or residual, final code within 1 LSB
+     - 2,038,248
+   * - defence_gain_step_16k
+     - In TRACK, steps of −3 and −6 dB at 1, 20 and 100 pairs before the
+       close, each rejected, bank unchanged
+     - 2,314,721
+   * - defence_const_env
+     - A tone for six windows, every whole window RES_SINGULAR, no update
+     - 40,935
+   * - defence_one_rail
+     - Observation I rail held at full scale for five windows, all rejected
+     - 40,714
+   * - defence_gain_converge
+     - −6 dB step in ADAPT, undone two windows later, both step windows
+       rejected, TRACK within 1 LSB, no trip
+     - 1,229,950
+   * - defence_burst_end
+     - Three bursts ending one pair before the close in ADAPT, ABORT, bank
+       unchanged
+     - 39,555
+   * - defence_wd_far_start
+     - Start codes (60, 200), TRACK within 1 LSB, no rollback or parking
+     - 1,267,601
+   * - defence_wd_track_step
+     - PA step in TRACK after a save, one rollback to the last good read
+       over SPI, identification, a new save near the new optimum
+     - 1,675,369
+
+7. Four-Element and Skew Search Tests
+=====================================
+
+Table 7 lists the tests of the round robin, the switch and the skew search
+in dv/tests/tests.list. The checker nsd_elem_checker asserts that the
+element tag, the observed element and obs_sel agree, that a blank starts at
+every switch and skew change, and that a bank is written only while the
+switch has settled on its element.
+
+.. list-table:: Table 7. Four-element and skew search tests
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - elem_switch_delay
+     - 16 switches at tx_delay 63 with r3 very different per element, every
+       pair, outcome and snapshot against the observation model
+     - 60,954
+   * - elem_starve
+     - Element 1 always clipped, element 2 in lasting Jacobian alarm, the
+       others still reach 8 updates, dwell ends and picks bounded
+     - 229,587
+   * - elem_bank_settle
+     - Loads of unobserved elements in TX-off gaps and at boundary strobes,
+       no bank written away from its settled element
+     - 87,673
+   * - elem_converge_16k
+     - Accepted updates per element to the half-LSB floor, target at most 10
+     - 4,426,255
+   * - skew_starts
+     - Search from codes 22, 43 and 31 ends within one code of the best
+       code 32, no DAC change during the search
+     - 135,829
+   * - skew_elements
+     - Four elements search through the round robin from 22, 27, 38 and 42
+     - 184,155
+   * - skew_poor_fit
+     - resid_max at 3 times the aligned residual, a search from 22 converges
+       through 36 poor fits with no DAC change
+     - 81,524
+
+8. Register Tests
+=================
+
+Table 8 lists the tests of dv/tests/regs.list. They type the register map
+from the Interface Specification, drive SPI with a master whose edges can be
+placed to a fraction of the clk period, and check MISO timing at every edge.
+
+.. list-table:: Table 8. Register tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - regs_header
+     - Every constant of the C register header against the SystemVerilog
+       register package (300 values)
+     - 6,901
+   * - regs_spi_timing
+     - SCLK at 20 MHz at 12 phases against clk, uneven and slow shapes down
+       to 1 MHz, MISO within its window, cut words discarded, burst wrap,
+       read-only words unchanged
+     - 69,100
+   * - regs_map
+     - All 16,384 addresses read against the map, every read-only or
+       unmapped word written and the map read again unchanged
+     - 3,153,201
+   * - regs_wide_atomic
+     - PWR_MAX written 40 times during windows between values that differ in
+       both words, no torn value judged, read latch of a two-word result
+     - 58,079
+   * - regs_hist_tlm
+     - Histogram and telemetry read during windows without and with the
+       hold, missed-update count and its clear
+     - 49,718
+   * - regs_irq
+     - Every interrupt cause, status and enable, write-one-to-clear
+     - 142,204
+   * - regs_reset
+     - Reset mid-window, mid-frame, mid-solve, mid-identification and with a
+       load pending, pins held during reset, an SPI access and a pair in the
+       first cycle after reset
+     - 74,930
+
+9. Proofs
+=========
+
+make formal runs the SymbiYosys proofs of Table 9 at the reduced size
+N = 16, with arithmetic left free. Each property is also a concurrent
+assertion of a bound checker and runs in every top-level test.
+
+.. list-table:: Table 9. Proofs
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Proof
+     - Property
+     - Method and result
+   * - formal/hold
+     - HOLD is reached within the stated bound after TX-off, with at most
+       one solve and then one job after hold entry
+     - PDR, proved
+   * - formal/steps
+     - Code steps within the step limit and the bounds from any register
+       sequence, residual within 0.5 + h
+     - k-induction depth 6, proved for one and four elements
+   * - formal/rollback
+     - A rollback restores the last-good codes exactly
+     - k-induction depth 4, proved for one and four elements
+   * - formal/reject
+     - A window result needs an accept verdict of its window (chain of
+       qualifier, correlation engine and solver); only solved results move
+       the controller
+     - Chain bounded at 48 cycles from reset; controller link by
+       k-induction depth 6
+   * - formal/bank
+     - A bank is written from a result only while the switch has settled on
+       its element
+     - k-induction depth 8 with the centre-load write exempted; without the
+       exemption a counterexample at depth 16 (known issue)
+
+10. Cover Points
+================
+
+The checker holds the covergroups and cover properties of Table 10. Their
 counts are read from the coverage data of a Verilator run
 (VSIM_COVERAGE=1), with one count per bin.
 
-.. list-table:: Table 4. Cover points of the observation path
+.. list-table:: Table 10. Cover points of the observation path
    :header-rows: 1
    :widths: 35 65
 
@@ -297,8 +616,8 @@ counts are read from the coverage data of a Verilator run
    * - dc_estimate_moved
      - A change of a DC estimate
 
-5. Results
-==========
+11. Results
+===========
 
 The tests of Table 3 were run on their fixed seeds under the simulator
 (dv/run_tests.py with the command of make test) and under Verilator
@@ -330,7 +649,7 @@ synchronized reset can start low, so it has no falling edge, and the flops
 are cleared only by that first edge. reg_reset_values on dpd4 and
 reg_readback on dpd1 fail for this reason alone.
 
-The Verilator run covered every bin of Table 4. The observation path reached
+The Verilator run covered every bin of Table 10. The observation path reached
 full line and branch coverage in nsd_obs_frontend, nsd_fe_dc_rail,
 nsd_qualifier, nsd_qual_segment, nsd_qual_hist, nsd_qual_log2 and nsd_corr,
 and 25 of 28 branches in nsd_fe_framer, as counted by Verilator over all the
