@@ -15,9 +15,8 @@ with no part in it, who worked concrete cases through the plan and kept only
 faults they could show. A second reading covered the fixes of the first, and a
 third the fixes of the second. Each row below names the failing case, its
 severity, the fix now in the specification and the test or run that covers it.
-A covering entry of "not run yet" means that the fix is specified but no test
-exercises it in the current release. The known-issues list of the README
-carries every such row.
+Where a covering test still fails or a proof finds a counterexample, the row
+says so, and the known issues of the README carry it.
 
 2. First review
 ===============
@@ -57,7 +56,7 @@ Table 1 lists the findings of the first reading.
      - Hang
      - Armed in TRACK only after a save since the last identification, and
        disarmed after a trip until the next save.
-     - Controller unit tests ctrl_wd_start and ctrl_wd_restore; the top-level watchdog tests are not run yet
+     - Controller unit tests ctrl_wd_start and ctrl_wd_restore; defence_wd_far_start_dpd1 (no trip from a far start) and defence_wd_track_step_dpd1 (one rollback, re-identification, a new last good)
    * - 4
      - At N = 16 an overrun close is dropped by the correlation engine while
        the qualifier still accepts it, so the solver waits for a snapshot
@@ -65,28 +64,28 @@ Table 1 lists the findings of the first reading.
      - Hang, wrong counters
      - The correlation engine reports the overrun and the qualifier's verdict
        becomes the single overrun outcome.
-     - overrun_n16_dpd1r and overrun_n16_dpd4r (one outcome per window, checked against the model); the proof is not run yet
+     - overrun_n16_dpd1r and overrun_n16_dpd4r (one outcome per window, checked against the model); the proof formal/reject, bounded at 48 cycles with an overrun reached
    * - 5
      - A settle blank starting at the switch, skew or load event covers the
        wrong pairs, because the pairs arriving then were sampled up to 63
        cycles earlier.
      - Wrong result
      - Blank start events pass through the tx_en alignment delay.
-     - Not run yet
+     - elem_switch_delay_dpd4 (switches at tx_delay 63 with different r3 per element, every window against the observation model); boundary loads at tx_delay 4 in elem_bank_settle_dpd4
    * - 6
      - In the four-element build an element whose windows all fail never ends
        its dwell, and an element in lasting alarm wins every pick.
      - Hang
      - A dwell also ends after a count of closed or aborted windows, and each
        alarm event earns one priority pick only.
-     - Not run yet
+     - elem_starve_dpd4 (one element always rejected, one in lasting alarm, the others keep being served)
    * - 7
      - A multi-word limit written one word at a time is briefly a value the
        host never set, and long histogram or telemetry reads mix windows.
      - Data corruption
      - Wide registers are read and written atomically, and a telemetry hold
        freezes the snapshot and histogram copy with a missed-update count.
-     - Not run yet
+     - regs_wide_atomic_dpd1 (two-word limit written during windows) and regs_hist_tlm_dpd1 (histogram and telemetry reads with and without the hold)
    * - 8
      - A freeze during identification leaves a3 perturbed by delta for the
        whole freeze, and the perturbed code can still load later.
@@ -114,7 +113,7 @@ Table 1 lists the findings of the first reading.
        settled on its element.
      - Proof fails
      - Load counts and DAC registers sit in the controller's output stage.
-     - Not run yet
+     - elem_bank_settle_dpd4 and the proof formal/bank; the proof finds the identification-centre load writing an unobserved bank (known issue)
    * - 12
      - The rejection target at N = 16,384 needs 33 M cycles per build, too
        long for the per-landing run.
@@ -162,17 +161,7 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Target missed
      - The solver rejects a poor fit, when the least-squares residual exceeds
        a programmable fraction of Py, computed without division.
-     - Solver unit test solver_poor_fit (6 dB step 20 pairs before the close is a poor fit); the top-level gain-step tests are not run yet
-
-4. Third review
-===============
-
-Table 3 lists the findings on the fixes of the second reading.
-
-.. list-table:: Table 3. Third review
-   :header-rows: 1
-   :widths: 4 36 12 28 20
-
+     - Solver unit test solver_poor_fit; defence_reject_2k_dpd1 and defence_gain_step_16k_dpd1, where steps lasting 1 pair and some 20-pair steps are still accepted (known issue)
    * - No.
      - Failing case
      - Severity
@@ -208,7 +197,7 @@ Table 3 lists the findings on the fixes of the second reading.
      - Hang
      - The skew search also averages poor-fit windows, the controller never
        uses them, and the residual fraction is reported.
-     - Not run yet
+     - skew_poor_fit_dpd1 (search 10 codes from its best code with the poor-fit limit set for the aligned residual converges with no DAC change)
    * - 20
      - The hold proof with busy as a free input lets busy rise again after
        every clear, so HOLD is never reached.
