@@ -23,8 +23,9 @@ update with a reference metric and, when r3 grows, restores the last-good
 codes and has the element identified again or parked.
 
 The DAC output stage sits outside the banks. It holds the DAC registers, the
-load pulses, the load counts and the load sequence numbers of every element,
-because one load grant can update every element at once.
+load pulses, the load counts, the load sequence numbers and the wait for an
+identification centre of every element, because one load grant can update
+every element at once.
 
 The update arithmetic (products, e and the accumulator) is a separate module,
 nsd_coef_update, so that proofs can leave it free. The step limit, the bounds,
@@ -172,7 +173,8 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - ident_step
      - 3
      - IDLE
-     - Identification step (Table 4)
+     - Identification step (Table 4). CENTRE is held in the output stage
+       and never stored here.
    * - centre_i, centre_q
      - 8 each
      - 128
@@ -210,7 +212,7 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 1
      - 0
      - Set by a rejected Jacobian or a watchdog trip, cleared by enable and
-       identification done
+       by a RES_JAC_OK result
    * - good_i, good_q, good_metric
      - 8, 8, 32
      - 128, 128, 0
@@ -268,9 +270,23 @@ The output stage holds, per element, the fields of Table 3.
      - 32
      - 0
      - Loads of this element, wrapping
+   * - centre_wait
+     - 1
+     - 0
+     - K is written and the identification centre waits for its load
+       (section 6.3)
 
 A load is pending for an element when force_load is set or its committed
 codes differ from its DAC codes.
+
+A bank is written only by seq_ctrl_enable, by seq_ctrl_abandon, or in a cycle
+in which seq_ctrl_obs_settled is high and seq_ctrl_obs_elem names the
+element. Writes of the last kind are made from a result (section 4), by
+seq_ctrl_ident_start, which the sequencer issues only for the observed
+element, and by the restart at the end of a hold-off. The restart comes at
+most two cycles after the result that ends the hold-off, before the switch
+can move, because the sequencer waits for four idle cycles. A grant changes only the
+output stage, whichever element is observed.
 
 4. Result intake
 ================
@@ -479,10 +495,16 @@ element and J until solver_jac_ready, and the job is then outstanding until
 its result (jacobian = 1) arrives. ctrl_seq_jac_pending is high while any
 element is in JOB or a job is outstanding.
 
-A RES_JAC_OK result writes K and moves the element to CENTRE, or straight to
-IDLE when the centre has already loaded. Leaving CENTRE or JOB to IDLE pulses
-ctrl_seq_ident_done, sets mu_log2 and halve_count as in section 5.3 and
-clears the alarm. A RES_JAC_ILL result keeps the old K, pulses
+A RES_JAC_OK result writes K, returns ident_step to IDLE, sets mu_log2 and
+halve_count as in section 5.3, and clears good_run and the alarm. When the
+centre has already loaded, ctrl_seq_ident_done pulses in the next cycle.
+Otherwise centre_wait is set and the element is in CENTRE until the grant
+that loads the centre. That load clears centre_wait and pulses
+ctrl_seq_ident_done in the cycle after dac_load, and no bank is written,
+because the element need not be observed at its load. An enable, abandon or
+identification start of the element in the grant cycle or the cycle after
+clears centre_wait without the pulse. ctrl_bank_status reports ident_step
+CENTRE while centre_wait is set. A RES_JAC_ILL result keeps the old K, pulses
 ctrl_seq_ident_fail with ctrl_event.alarm, sets the alarm and enters
 HOLDOFF with ident_count = cfg.ident_holdoff. Every window result of the
 element that passes the bank-write rule, of any status, counts one down.
@@ -493,13 +515,13 @@ dropped and the element requests the job again.
 6.4 Abandon
 -----------
 
-seq_ctrl_abandon during a running identification commits the centre, marks
-the pending change as a restoring load and returns the element to IDLE
-without ctrl_seq_ident_done. An outstanding job for the element is cancelled,
-and so is one of an element that is enabled or starts a new identification.
-A request not yet accepted stays up until the solver accepts it, so the
-handshake is kept, and the result of a cancelled job is discarded. An
-abandon with ident_step IDLE changes nothing.
+seq_ctrl_abandon during a running identification, CENTRE included, commits
+the centre, marks the pending change as a restoring load, clears centre_wait
+and returns the element to IDLE without ctrl_seq_ident_done. An outstanding
+job for the element is cancelled, and so is one of an element that is enabled
+or starts a new identification. A request not yet accepted stays up until the
+solver accepts it, so the handshake is kept, and the result of a cancelled
+job is discarded. An abandon in IDLE without centre_wait changes nothing.
 
 7. DAC output stage
 ===================
@@ -513,8 +535,8 @@ commit in the grant cycle lands after the load and leaves a new load pending.
 ctrl_seq_load_pending[e] is the pending condition of section 3, and
 ctrl_seq_restore_pending[e] is that condition with restore set. restore is set
 by an abandon and by a watchdog trip, and cleared by a load or by any other
-commit. An element in CENTRE whose centre loads pulses ctrl_seq_ident_done in
-the cycle after the load.
+commit. A load of an element in CENTRE ends its identification as section 6.3
+describes.
 
 8. Commands
 ===========
@@ -709,12 +731,14 @@ The bound checker nsd_coef_ctrl_sva asserts the residual bounds of section
 of the last-good codes, that a result other than RES_OK never reaches an
 update or an identification sum, that last good changes only at an enable or
 a save, that a trip restores the last-good codes with zero residuals as a
-restoring load, and the load rules of section 7.
+restoring load, the load rules of section 7, and that an element in CENTRE
+has a load pending.
 
-Two proofs (make formal) run the controller with the update arithmetic left
+Three proofs (make formal) run the controller with the update arithmetic left
 free, so the error, the accumulator and the metric take any value in every
 cycle. The sequencer commands, the grants and the results are free inputs.
-Both run by k-induction for one and for four elements. Table 9 lists them.
+The steps and rollback proofs run by k-induction for one and for four
+elements, and the bank proof for four. Table 9 lists them.
 
 .. list-table:: Table 9. Controller proofs
    :header-rows: 1
@@ -736,3 +760,11 @@ Both run by k-induction for one and for four elements. Table 9 lists them.
        and the next load of the element puts exactly those codes on the DAC
        unless another commit came first. No assumptions.
      - 4
+   * - bank
+     - Every bank write other than an enable or an abandon is made while
+       seq_ctrl_obs_settled is high and seq_ctrl_obs_elem names the
+       element (section 3). Assumes that the switch moves only after four
+       cycles with the controller and the job slot idle and unsettles as
+       it moves, that no result arrives while it settles, and that an
+       identification starts only on the observed element.
+     - 8, and a bounded run to depth 24

@@ -113,7 +113,7 @@ Table 1 lists the findings of the first reading.
        settled on its element.
      - Proof fails
      - Load counts and DAC registers sit in the controller's output stage.
-     - elem_bank_settle_dpd4 and the proof formal/bank; the proof finds the identification-centre load writing an unobserved bank (known issue)
+     - elem_bank_settle_dpd4 and the proof formal/bank. The proof first found the identification-centre load writing an unobserved bank, and the centre wait was then moved into the output stage
    * - 12
      - The rejection target at N = 16,384 needs 33 M cycles per build, too
        long for the per-landing run.

@@ -601,8 +601,7 @@ with the framer stopped, that no result arrives while the switch settles, and
 round-robin fairness (a ready element is passed over by at most 2·E
 switches). It also probes the controller's bank write enables and asserts
 that a bank is written only while the switch has settled on its element,
-except by an enable, an abandon, or the centre write in the cycle of the
-element's dac_load. The dwell counts and the choice of the target are left
+except by an enable or an abandon. The dwell counts and the choice of the target are left
 to the transaction model.
 
 The proof of the hold bound (make formal) runs the sequencer alone with one

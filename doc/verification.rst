@@ -567,8 +567,8 @@ assertion of a bound checker and runs in every top-level test.
    * - formal/bank
      - A bank is written from a result only while the switch has settled on
        its element
-     - k-induction depth 8 with the centre-load write exempted; without the
-       exemption a counterexample at depth 16 (known issue)
+     - k-induction depth 8 for results, and a bounded run to depth 24 for
+       the identification centre load
 
 10. Cover Points
 ================

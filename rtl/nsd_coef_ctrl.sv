@@ -184,6 +184,10 @@ module nsd_coef_ctrl
   logic  [NUM_ELEMENTS-1:0]             dac_restore;
   logic  [NUM_ELEMENTS-1:0]             dac_fire;
   logic  [NUM_ELEMENTS-1:0]             dac_stale;
+  logic  [NUM_ELEMENTS-1:0]             bank_centre_set;
+  logic  [NUM_ELEMENTS-1:0]             centre_wait;
+  logic  [NUM_ELEMENTS-1:0]             centre_done;
+  logic  [NUM_ELEMENTS-1:0]             elem_kill;
 
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_bank_codes
     assign bank_code_i[e] = bank_q[e].code_i;
@@ -200,6 +204,8 @@ module nsd_coef_ctrl
       .bank_dac_force        (bank_force),
       .bank_dac_restore_set  (bank_restore_set),
       .bank_dac_restore_clear(bank_restore_clear),
+      .bank_dac_centre_set   (bank_centre_set),
+      .bank_dac_centre_clear (elem_kill),
       .seq_ctrl_grant        (seq_ctrl_grant),
       .fe_next_seq           (fe_next_seq),
       .result_dac_seq        (solver_result.tag.seq),
@@ -210,7 +216,9 @@ module nsd_coef_ctrl
       .dac_bank_pending      (dac_pending),
       .dac_bank_restore      (dac_restore),
       .dac_bank_load         (dac_fire),
-      .dac_bank_stale        (dac_stale)
+      .dac_bank_stale        (dac_stale),
+      .dac_bank_centre_wait  (centre_wait),
+      .dac_bank_centre_done  (centre_done)
   );
 
   assign ctrl_seq_load_pending    = dac_pending;
@@ -355,20 +363,19 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   // Update arithmetic
   // ---------------------------------------------------------------------------
-  logic        [      ELEM_W-1:0] upd_elem_q;
-  logic                           upd_track_q;
-  logic                           upd_kill_q;
-  logic                           upd_done;
-  logic signed [       ERR_W-1:0] upd_err_i;
-  logic signed [       ERR_W-1:0] upd_err_q;
-  logic signed [  CODE_ACC_W-1:0] upd_acc_i;
-  logic signed [  CODE_ACC_W-1:0] upd_acc_q;
-  logic        [    METRIC_W-1:0] upd_metric;
-  logic                           move_valid_m1;
-  logic        [NUM_ELEMENTS-1:0] elem_kill;
+  logic        [    ELEM_W-1:0] upd_elem_q;
+  logic                         upd_track_q;
+  logic                         upd_kill_q;
+  logic                         upd_done;
+  logic signed [     ERR_W-1:0] upd_err_i;
+  logic signed [     ERR_W-1:0] upd_err_q;
+  logic signed [CODE_ACC_W-1:0] upd_acc_i;
+  logic signed [CODE_ACC_W-1:0] upd_acc_q;
+  logic        [  METRIC_W-1:0] upd_metric;
+  logic                         move_valid_m1;
 
-  logic                           kill_in;
-  logic                           kill_upd;
+  logic                         kill_in;
+  logic                         kill_upd;
 
   assign elem_kill = seq_ctrl_enable | seq_ctrl_abandon | seq_ctrl_ident_start;
 
@@ -597,6 +604,7 @@ module nsd_coef_ctrl
       bank_force[e]         = 1'b0;
       bank_restore_set[e]   = 1'b0;
       bank_restore_clear[e] = 1'b0;
+      bank_centre_set[e]    = 1'b0;
       done_d[e]             = 1'b0;
       fail_d[e]             = 1'b0;
       bank_update[e]        = 1'b0;
@@ -644,7 +652,7 @@ module nsd_coef_ctrl
 
       end else if (seq_ctrl_abandon[e]) begin
         // Abandon: restore the centre
-        if (bank.ident_step != IDENT_IDLE) begin
+        if (bank.ident_step != IDENT_IDLE || centre_wait[e]) begin
           bank.code_i         = clamp_code(widen(bank.centre_i), cfg.code_min_i, cfg.code_max_i);
           bank.code_q         = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
           bank.ident_step     = IDENT_IDLE;
@@ -714,10 +722,10 @@ module nsd_coef_ctrl
         // Jacobian result
         if (job_ok) begin
           bank.kinv = solver_result.kinv;
+          bank      = adapt_entry(bank, mu_adapt);
           if (dac_pending[e]) begin
-            bank.ident_step = IDENT_CENTRE;
+            bank_centre_set[e] = 1'b1;
           end else begin
-            bank      = adapt_entry(bank, mu_adapt);
             done_d[e] = 1'b1;
           end
         end else begin
@@ -728,11 +736,9 @@ module nsd_coef_ctrl
         end
         bank_we[e] = 1'b1;
 
-      end else if (bank.ident_step == IDENT_CENTRE && !dac_pending[e]) begin
+      end else if (centre_done[e]) begin
         // Centre loaded
-        bank       = adapt_entry(bank, mu_adapt);
-        done_d[e]  = 1'b1;
-        bank_we[e] = 1'b1;
+        done_d[e] = 1'b1;
 
       end else if (bank.ident_step == IDENT_HOLDOFF) begin
         // Hold-off after a rejected Jacobian
@@ -909,7 +915,7 @@ module nsd_coef_ctrl
       ctrl_bank_status[e].err_q        = bank_q[e].err_q;
       ctrl_bank_status[e].jac          = bank_q[e].jac;
       ctrl_bank_status[e].kinv         = bank_q[e].kinv;
-      ctrl_bank_status[e].ident_step   = bank_q[e].ident_step;
+      ctrl_bank_status[e].ident_step   = centre_wait[e] ? IDENT_CENTRE : bank_q[e].ident_step;
       ctrl_bank_status[e].mu_log2      = bank_q[e].mu_log2;
       ctrl_bank_status[e].load_pending = dac_pending[e];
       ctrl_bank_status[e].alarm        = bank_q[e].alarm;

@@ -16,6 +16,8 @@ module nsd_ctrl_dac
     input logic [NUM_ELEMENTS-1:0]             bank_dac_force,
     input logic [NUM_ELEMENTS-1:0]             bank_dac_restore_set,
     input logic [NUM_ELEMENTS-1:0]             bank_dac_restore_clear,
+    input logic [NUM_ELEMENTS-1:0]             bank_dac_centre_set,
+    input logic [NUM_ELEMENTS-1:0]             bank_dac_centre_clear,
     input logic [NUM_ELEMENTS-1:0]             seq_ctrl_grant,
     input logic [       SEQ_W-1:0]             fe_next_seq,
     input logic [       SEQ_W-1:0]             result_dac_seq,
@@ -27,7 +29,9 @@ module nsd_ctrl_dac
     output logic [NUM_ELEMENTS-1:0]                  dac_bank_pending,
     output logic [NUM_ELEMENTS-1:0]                  dac_bank_restore,
     output logic [NUM_ELEMENTS-1:0]                  dac_bank_load,
-    output logic [NUM_ELEMENTS-1:0]                  dac_bank_stale
+    output logic [NUM_ELEMENTS-1:0]                  dac_bank_stale,
+    output logic [NUM_ELEMENTS-1:0]                  dac_bank_centre_wait,
+    output logic [NUM_ELEMENTS-1:0]                  dac_bank_centre_done
 );
 
   localparam logic [CODE_W-1:0] CODE_MID = CODE_W'(2 ** (CODE_W - 1));
@@ -68,6 +72,36 @@ module nsd_ctrl_dac
         restore_q <= 1'b0;
       end
     end
+
+    // -------------------------------------------------------------------------
+    // Identification centre awaiting its load
+    // -------------------------------------------------------------------------
+    // The wait ends at the load whichever element is observed, so it is kept
+    // here and not in the bank.
+    logic centre_wait_q;
+    logic centre_done_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        centre_wait_q <= 1'b0;
+      end else if (bank_dac_centre_clear[e] || load_fire) begin
+        centre_wait_q <= 1'b0;
+      end else if (bank_dac_centre_set[e]) begin
+        centre_wait_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        centre_done_q <= 1'b0;
+      end else begin
+        centre_done_q <= (centre_wait_q || bank_dac_centre_set[e]) && load_fire
+                      && !bank_dac_centre_clear[e];
+      end
+    end
+
+    assign dac_bank_centre_wait[e] = centre_wait_q;
+    assign dac_bank_centre_done[e] = centre_done_q;
 
     // -------------------------------------------------------------------------
     // DAC registers and load count

@@ -932,11 +932,11 @@ int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
       b->kinv[2] = k10;
       b->kinv[3] = k11;
       b->k_exp = k_exp;
+      ident_finish(b);
       if (load_pending(b)) {
         b->step = NSD_STEP_CENTRE;
         return 0;
       }
-      ident_finish(b);
       return NSD_EV_IDENT_DONE;
     }
     b->alarm = 1;
@@ -1006,7 +1006,7 @@ int nsd_loop_ctrl_tick(int fe_next_seq)
     if (b->done_next) {
       b->done_next = 0;
       if (b->step == NSD_STEP_CENTRE) {
-        ident_finish(b);
+        b->step = NSD_STEP_IDLE;
         done |= 1 << e;
       }
     }

@@ -226,6 +226,11 @@ module nsd_coef_ctrl_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         ctrl_seq_ident_done[e] |-> !ctrl_seq_load_pending[e])
     else $error("element %0d left IDENTIFY with its centre not loaded", e);
+
+    a_centre_wait_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_bank_status[e].ident_step == IDENT_CENTRE |-> ctrl_seq_load_pending[e])
+    else $error("element %0d waits in CENTRE with nothing to load", e);
   end
 
 endmodule

@@ -94,21 +94,18 @@ module nsd_formal_props_sva
   // ---------------------------------------------------------------------------
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_elem
     logic host_write;
-    logic centre_load;
     logic observed;
 
     assign host_write = seq_ctrl_enable[e] || seq_ctrl_abandon[e];
-    assign centre_load = ctrl_bank_status[e].ident_step == 3'(IDENT_CENTRE) && !dac_pending[e] && !seq_ctrl_ident_start[e];
     assign observed = seq_ctrl_obs_settled && seq_ctrl_obs_elem == ELEM_W'(unsigned'(e));
 
-    // The centre write at the element's own load is a known exception and is
-    // counted by the cover point below rather than failed.
     a_bank_write_observed :
-    assert property (bank_we[e] && !host_write && !centre_load |-> observed)
+    assert property (bank_we[e] && !host_write |-> observed)
     else $error("element %0d bank written while the switch is not settled on it", e);
 
-    c_centre_write_unobserved :
-    cover property (bank_we[e] && centre_load && !observed);
+    c_centre_load_unobserved :
+    cover property (ctrl_bank_status[e].ident_step == 3'(IDENT_CENTRE) && dac_pending[e]
+                    ##1 !dac_pending[e] && !observed);
   end
 
 endmodule

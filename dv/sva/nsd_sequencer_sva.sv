@@ -487,11 +487,10 @@ module nsd_sequencer_sva
         seq_ctrl_ident_start[e] |-> start_allowed_q && observed_q && (mode == MODE_IDENTIFY));
 
     // A bank changes only while the switch has settled on its element. Enable
-    // and abandon come from the host, and a centre that loads is written in
-    // the cycle of its dac_load, whichever element is observed.
+    // and abandon come from the host.
     a_bank_write_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctrl_bank_we[e] && !seq_ctrl_enable[e] && !seq_ctrl_abandon[e] && !dac_load[e]
+        ctrl_bank_we[e] && !seq_ctrl_enable[e] && !seq_ctrl_abandon[e]
         |-> seq_ctrl_obs_settled && (seq_ctrl_obs_elem == ELEM_W'(unsigned'(e))));
 
     // Round robin fairness. A ready element that is not observed gets the

@@ -148,13 +148,13 @@ module nsd_elem_checker
       if (known_q && seq_status.switched !== (obs_sel != obs_sel_q))
         port_fault("seq_status.switched differs from a change of obs_sel");
 
-      // Bank writes only while settled on the element, but for the documented exceptions
+      // Bank writes only while settled on the element, or from the host
       for (int e = 0; e < NUM_ELEMENTS; e++) begin
         if (ctrl_bank_we[e]) begin
           elem_bank_writes[e]++;
           bank_write_settled :
           assert ((obs_sel == e && seq_ctrl_obs_settled) || seq_ctrl_enable[e] ||
-                  seq_ctrl_abandon[e] || dac_load[e])
+                  seq_ctrl_abandon[e])
           else begin
             if (elem_bank_faults < REPORT_LIMIT)
               $error("cycle %0d: bank %0d written with obs_sel %0d, settled %b", cycle, e,

@@ -10,18 +10,18 @@ centre
 [options]
 results: mode prove
 results: depth 8
+# A centre that loads while another element is observed is first reached
+# after 16 cycles, so a bounded run to depth 24 repeats the property beside
+# the induction.
 centre: mode bmc
-centre: depth 40
-# The centre write at the element's load breaks the rule. The task keeps the
-# counterexample and fails once the controller no longer shows it.
-centre: expect fail
+centre: depth 24
 
 [engines]
 smtbmc yices
 
 [script]
-results: read_slang -G NUM_ELEMENTS=4 -G EXEMPT_CENTRE_LOAD=1 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
-centre: read_slang -G NUM_ELEMENTS=4 -G EXEMPT_CENTRE_LOAD=0 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
+results: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
+centre: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
 # Undriven values become free values in every cycle, which leaves the update
 # arithmetic and the results unconstrained.
 setundef -anyseq

@@ -6,8 +6,7 @@
 module nsd_bank_harness
   import nsd_pkg::*;
 #(
-    parameter int NUM_ELEMENTS       = 4,
-    parameter bit EXEMPT_CENTRE_LOAD = 1'b0
+    parameter int NUM_ELEMENTS = 4
 ) (
     input logic clk,
 
@@ -175,17 +174,13 @@ module nsd_bank_harness
 
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_elem
     logic host_write;
-    logic centre_load;
     logic observed;
 
     assign host_write = seq_ctrl_enable[e] || seq_ctrl_abandon[e];
-    assign centre_load = u_coef_ctrl.bank_q[e].ident_step == IDENT_CENTRE
-                      && !u_coef_ctrl.dac_pending[e] && !seq_ctrl_ident_start[e];
     assign observed = seq_ctrl_obs_settled && seq_ctrl_obs_elem == ELEM_W'(unsigned'(e));
 
     always_comb begin
-      if (rst_n && u_coef_ctrl.bank_we[e] && !host_write
-          && !(EXEMPT_CENTRE_LOAD && centre_load)) begin
+      if (rst_n && u_coef_ctrl.bank_we[e] && !host_write) begin
         assert (observed);
       end
     end
