@@ -17,6 +17,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+from run import find_line  # noqa: E402
+
 PACKAGES = ["rtl/nsd_pkg.sv", "rtl/nsd_reg_pkg.sv"]
 
 EQY = """[gold]
@@ -58,9 +61,9 @@ def main():
     if row is None:
         sys.exit(f"no row {args.id}")
     source = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if source[index].strip() != row["old"]:
-        sys.exit(f"{args.id}: line {row['line']} no longer holds the drawn text")
+    index = find_line(source, row)
+    if index is None:
+        sys.exit(f"{args.id}: the drawn line is gone")
     indent = source[index][:len(source[index]) - len(source[index].lstrip())]
     mutated = source[:index] + [indent + row["new"] + "\n"] + source[index + 1:]
 

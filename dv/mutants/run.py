@@ -24,11 +24,20 @@ import run_tests  # noqa: E402
 COPIED = ["rtl", "dv", "sw"]
 
 
+def find_line(lines, row):
+    """Index of the drawn line: at its number, or else its one exact match."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, copy):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
