@@ -9,7 +9,8 @@ PYTHON    ?= python3
 BUILD     := build
 BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
-TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list
+TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
+              dv/tests/targets.list dv/tests/elem_targets.list
 
 VERILATOR ?= verilator
 SLANG     ?= slang

@@ -7,6 +7,8 @@
 nsd_tb_spi_timed.sv
 +define+NSD_TB_DEFENCE_TESTS
 +define+NSD_TB_ELEMENT_TESTS
++define+NSD_TB_TARGET_TESTS
++define+NSD_TB_ELEM_TARGET_TESTS
 ../sva/nsd_obs_frontend_sva.sv
 ../sva/nsd_qualifier_sva.sv
 ../sva/nsd_corr_sva.sv

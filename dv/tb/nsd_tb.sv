@@ -581,6 +581,12 @@ module nsd_tb;
 `ifdef NSD_TB_REGS_TESTS
   `include "nsd_tests_regs.svh"
 `endif
+`ifdef NSD_TB_TARGET_TESTS
+  `include "nsd_tests_targets.svh"
+`endif
+`ifdef NSD_TB_ELEM_TARGET_TESTS
+  `include "nsd_tests_elem_targets.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -634,6 +640,12 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_REGS_TESTS
     if (!known) run_regs_test(test_name, known);
+`endif
+`ifdef NSD_TB_TARGET_TESTS
+    if (!known) run_target_test(test_name, known);
+`endif
+`ifdef NSD_TB_ELEM_TARGET_TESTS
+    if (!known) run_elem_target_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
