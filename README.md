@@ -83,53 +83,97 @@ synthesis at the slow corner; neither is part of the per-landing run yet. The to
 ## Measured results
 
 Each figure names the make target that measured it. Test figures are from the
-fixed seeds of the test lists, under the simulator.
+fixed seeds of the test lists, under the simulator. Targets are those of the
+customer requirements.
 
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
-| Convergence, Nisida-DPD-1, N = 16,384, 35 dB | 7, 7, 8 and 11 accepted updates to the half-LSB floor on four seeds | at most 10 | `make test` (loop_converge_16k_dpd1, loop_converge_16k_s2_dpd1, loop_rotated_88_dpd1, loop_rotated_m92_dpd1) |
-| Accuracy of r3 against the double-precision least-squares reference | 0.029 LSB-equivalent at N = 4,096, 0.015 at N = 16,384 | 1/8 | `make test` (loop_accuracy_4k_dpd1, loop_accuracy_16k_dpd1) |
-| Stability once converged, optimum at c + 0.3 and c + 0.5 | 0 code changes per 64 accepted windows per axis | at most 1 | `make test` (loop_optimum_c03_dpd1, loop_optimum_c05_dpd1) |
+| Convergence, Nisida-DPD-1, reset settings | 7 and 11 accepted updates to the half-LSB floor on two seeds, 7, 8 and 5 with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
+| Convergence, Nisida-DPD-1, step_max 15 and halving every 8 updates | 5, 8, 7 and 5 on four seeds | at most 10 | `make test` (target_converge_16k_s1 to _s4) |
+| Convergence, Nisida-DPD-4, worst element | 16 with reset settings, 11 with step_max 15 and halving every 8, 10 with step_max 15 alone | at most 10 | `make test` (elem_converge_16k, target_converge_16k, target_converge_16k_limit) |
+| Accuracy of r3 against double-precision least squares, Nisida-DPD-1 | 0.029 LSB-equivalent at N = 4,096, 0.015 at N = 16,384 | 1/8 | `make test` (loop_accuracy_4k, loop_accuracy_16k) |
+| Accuracy, Nisida-DPD-4, worst element | 0.023 LSB-equivalent at N = 4,096, 0.018 at N = 16,384 | 1/8 | `make test` (elem_target_accuracy_4k, elem_target_accuracy_16k) |
+| Stability once converged, Nisida-DPD-1, optimum at c + 0.3 and c + 0.5 | 0 code changes per 64 accepted windows per axis | at most 1 | `make test` (loop_optimum_c03, loop_optimum_c05) |
+| Stability, Nisida-DPD-4 | at most 1 code change per 64 accepted windows per axis (one axis of one element), 0 on the others | at most 1 | `make test` (elem_target_stability) |
+| Rejection, 2,000 windows at N = 1,024, 25 % faulty, Nisida-DPD-1 | 17 faulty windows accepted with reset settings and 6 with the poor-fit limit set from the clean residual, all receiver steps lasting 1 to 20 pairs; no faulty window changed a code in the second run; final error 0.79 and 0.17 LSB | no faulty window changes a code, final error within 1 LSB | `make test` (defence_reject_2k, target_reject_2k) |
+| Rejection, Nisida-DPD-4 | 9 faulty windows accepted with the tuned limit, one of them moved a code; element 3 ends 1.47 LSB from its fit optimum | as above | `make test` (defence_reject_2k, target_reject_2k) |
+| Solver latency | 112 cycles for a solved window, 43 for a Jacobian job | at most 400 and 200 | `make test` (solver_latency) |
+| Controller update latency | 16 cycles | at most 64 | `make test` (ctrl_ident) |
+| Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
 | Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.003 ns slack, 96,312 cells | 12.5 ns | `make synth` |
 | Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.03 ns slack, 113,844 cells | 12.5 ns | `make synth` |
-| Solver latency, window solve | 112 cycles (solved) | at most 400 | `make test` (solver_latency) |
-| Solver latency, Jacobian job | 43 cycles | at most 200 | `make test` (solver_latency) |
-| Controller update latency | 16 cycles | at most 64 | `make test` (ctrl_ident) |
-| Mutants of the solver and the controller | 13 of 15 killed, 2 waived as equivalent | no survivor | `make mutants` |
+| Mutants | 28 of 32 killed by their tests, 2 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 
 Synthesis trades spare time for area, so the slack it reports is small by
-design. The timing figures are synthesis estimates. No layout has been run.
+design. The timing figures are synthesis estimates; no layout has been run.
 
 ## Known issues
 
+Failing tests (listed in `dv/tests/known_failures.list`, run by `make test`
+without failing it):
+
 - `loop_converge_16k_s2_dpd1` takes 11 accepted updates to the half-LSB floor
-  on its seed, one more than the target of 10.
-- `clean_1k_dpd4` and `dc_steps_dpd4` were written before the four-element
-  round robin and do not expect its dwell ends and switch halts.
-- `obs_random_dpd1`, `obs_random_dpd4` and `obs_random_dpd1r` write
-  TX_DELAY while windows run, and assertions of the sequencer (pipeline
-  drain) and of the front end (pair alignment in the reduced build) fire.
-- Under Verilator from a random initial state, the reset assertions of the
-  front end and the sequencer can fire at the first clock edge, because the
-  synchronized reset may start low without a falling edge.
-- At the default stimulus level (-12 dBFS) the per-window r3 noise at
-  N = 16,384 is close to the default good threshold of half an LSB, so TRACK
-  entry is rare, the ADAPT limit trips and the element can park. The loop
-  tests run at -9 dBFS.
+  with the reset step settings, one more than the target of 10.
+- `elem_converge_16k_dpd4` takes 13 and 16 updates for elements whose optimum
+  lies 44 to 50 codes from mid-scale, with the reset step limit of 8 codes and
+  halving every 4 updates. The second attempt, `target_converge_16k_dpd4`
+  (step_max 15, halving every 8), takes 11 on one element, because at the
+  default stimulus level the per-window noise moves the code once the step
+  stays at 1. With step_max 15 and the reset halving
+  (`target_converge_16k_limit_dpd4`) the worst element takes 10.
+- `defence_reject_2k_dpd1`, `defence_reject_2k_dpd4`,
+  `defence_gain_step_16k_dpd1`, and the second attempts
+  `target_reject_2k_dpd1`, `target_reject_2k_dpd4` and
+  `target_reject_2k_close_dpd1`: receiver steps lasting one pair (and, with
+  the reset poor-fit limit, -3 dB steps lasting 20 pairs at N = 1,024 and all
+  late steps at N = 16,384) are accepted and move the accumulator residuals.
+  A one-pair step raises the least-squares residual by less than the spread of
+  clean windows and moves r3 by less than one window's own noise, so no test
+  on the fit can reject it; only a per-pair gain detector, which the
+  architecture does not have, could. In the four-element runs element 3 also
+  ends 1.47 to 1.52 LSB from its fit optimum, which has not been explained.
+
+Weaknesses found by tests, proofs or reasoning:
+
+- At the default stimulus level (-12 dBFS) the per-window r3 noise is close to
+  the reset good threshold of half an LSB at N = 16,384, and above it at
+  N = 1,024, so TRACK entry is rare, the ADAPT limit trips and an element can
+  park. Most closed-loop tests run at -9 dBFS, and the rejection tests set
+  their own thresholds.
 - The solver's 24-bit arithmetic misses 1/8 LSB-equivalent at the smallest a3
   per code when x is weak: 0.22 LSB-equivalent at 0.10 of full scale rms and
   0.89 at 0.05, against less than 0.08 from 0.15 of full scale up.
+- The proof that a rejected window never produces a solver result is bounded
+  to 48 cycles from reset. That depth reaches an overrun but no solved
+  result, and sequence-number wrap keeps induction from closing.
+- After a watchdog trip the first identification point can be committed
+  before the restoring load is granted, so the last-good codes are restored
+  in the bank exactly but may never appear on the DAC before identification
+  moves them (Controller Specification, identification).
+- Writing TX_DELAY to a shorter value soon after a DAC load or switch can skip
+  that event's settle blank. The Front End Specification tells the host to
+  write TX_DELAY in HOLD with tx_en low, at least 64 cycles after the last load
+  or switch.
 - The DC estimate freezes on a raw word within the rail margin rather than on
   a corrected word that saturates, so that a stale estimate after a large
   offset step cannot freeze itself (Front End Specification, DC removal).
 - The starvation interrupt counts all elements together, so in
   Nisida-DPD-4 one starving element is not flagged while others solve.
+- The priority pick of an alarm is checked only through turn counts, and the
+  exact dwell targets of the round robin are not modelled.
 - Each controller bank holds about 460 bits per element, against a budget of
   about 300.
 - `nsd_coef_ctrl.sv`, `nsd_solver.sv` and `nsd_regs_cfg.sv` are a little past
   600 lines of logic.
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
-- Not yet part of the per-landing run, by plan: line and branch coverage, the
-  proofs (`make formal`, which passes) and the mutants of the units whose own
-  tests do not pass yet. The layout flow (`make pnr`) is not built.
+
+Not built or not run:
+
+- The tests run under Verilator through `dv/tests/vsim.sh` for line, branch
+  and cover-point coverage, but the per-landing run uses the simulator only,
+  and coverage is not yet collected there.
+- `make formal` and `make mutant-proofs` pass but are not part of the
+  per-landing run yet.
+- The layout flow (`make pnr`), the gate-level simulation and the equivalence
+  check of a netlist are not built.
