@@ -136,6 +136,8 @@ package nsd_loop_pkg;
   int unsigned  loop_rollbacks[4];
   int unsigned  loop_parks[4];
   int unsigned  loop_saves[4];
+  int unsigned  loop_abandons[4];
+  int unsigned  loop_ident_starts[4];
   int unsigned  loop_hold_entries;
   int           loop_hold_worst;
   int           loop_hold_bound;
@@ -160,9 +162,11 @@ package nsd_loop_pkg;
     loop_results.delete();
     foreach (loop_code_changes[e, axis]) loop_code_changes[e][axis] = 0;
     foreach (loop_rollbacks[e]) begin
-      loop_rollbacks[e] = 0;
-      loop_parks[e]     = 0;
-      loop_saves[e]     = 0;
+      loop_rollbacks[e]    = 0;
+      loop_parks[e]        = 0;
+      loop_saves[e]        = 0;
+      loop_abandons[e]     = 0;
+      loop_ident_starts[e] = 0;
     end
   endfunction
 
@@ -606,8 +610,10 @@ module nsd_loop_checker
         end
       end
 
-      // Commands, in their priority order
+      // Grants, then commands in their priority order. A commit in the grant
+      // cycle lands after the load, so the grant takes the codes from before it.
       for (int e = 0; e < NUM_ELEMENTS; e++) begin
+        if (seq_ctrl_grant[e]) void'(nsd_loop_ctrl_grant(e, int'(fe_status.next_seq)));
         if (seq_ctrl_enable[e] || seq_ctrl_abandon[e] || seq_ctrl_ident_start[e]) begin
           epoch[e]++;
           if (trace)
@@ -620,6 +626,8 @@ module nsd_loop_checker
           $display("loop trace %0d: elem %0d rollback %b park %b converge %b done %b load %b dac %0d %0d",
                    cycle, e, ctrl_seq_rollback[e], ctrl_seq_park[e], ctrl_seq_converge[e],
                    ctrl_seq_ident_done[e], dac_load[e], dac_i[e], dac_q[e]);
+        if (seq_ctrl_abandon[e]) loop_abandons[e]++;
+        if (seq_ctrl_ident_start[e]) loop_ident_starts[e]++;
         if (seq_ctrl_enable[e]) nsd_loop_ctrl_enable(e);
         else if (seq_ctrl_abandon[e]) nsd_loop_ctrl_abandon(e);
         else if (seq_ctrl_ident_start[e]) nsd_loop_ctrl_ident_start(e);
@@ -628,7 +636,6 @@ module nsd_loop_checker
         if ((seq_ctrl_enable[e] || seq_ctrl_abandon[e] || seq_ctrl_ident_start[e]) &&
             bank_check_count[e] > 0)
           bank_check_count[e] = BANK_CHECK_DELAY;
-        if (seq_ctrl_grant[e]) void'(nsd_loop_ctrl_grant(e, int'(fe_status.next_seq)));
       end
       foreach (intake[i]) intake[i].due--;
       while (intake.size() != 0 && intake[0].due <= 0) apply_result(intake.pop_front());
@@ -645,7 +652,7 @@ module nsd_loop_checker
 
       // Sequencer step
       idle = !(fe_seq_busy || qual_seq_busy || corr_seq_busy || qual_verdict.valid ||
-               solver_busy || solver_seq_solve_start === 1'b1 || solver_jac_ready ||
+               solver_busy || solver_seq_solve_start || solver_jac_ready ||
                solver_result.valid || ctrl_seq_busy || ctrl_seq_jac_pending);
       observed = 0;
       for (int e = 0; e < NUM_ELEMENTS; e++)
@@ -759,7 +766,7 @@ bind nsd_core nsd_loop_checker #(
   .solver_jac_ready         (solver_jac_ready),
   .solver_result            (solver_result),
   .solver_busy              (solver_busy),
-  .solver_seq_solve_start   (solver_seq_solve_start),
+  .solver_seq_solve_start   (u_sequencer.solver_seq_solve_start),
   .seq_ctrl_mode            (seq_ctrl_mode),
   .seq_ctrl_enable          (seq_ctrl_enable),
   .seq_ctrl_ident_start     (seq_ctrl_ident_start),

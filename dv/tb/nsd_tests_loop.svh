@@ -553,6 +553,126 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Disable during identification and enable again
+  // ---------------------------------------------------------------------------
+  localparam int LOOP_FIRST_START_I  = 140;
+  localparam int LOOP_FIRST_START_Q  = 116;
+  localparam int LOOP_SECOND_START_I = 150;
+  localparam int LOOP_SECOND_START_Q = 108;
+  localparam int LOOP_SETTLE_CYCLES  = 3000;
+
+  task automatic write_start_codes(input int code_i, input int code_q);
+    cfg.start_i[0] = CODE_W'(code_i);
+    cfg.start_q[0] = CODE_W'(code_q);
+    reg_write(REG_START_BASE + START_I_OFFSET, cfg.start_i[0]);
+    reg_write(REG_START_BASE + START_Q_OFFSET, cfg.start_q[0]);
+  endtask
+
+  function automatic void expect_element(input string when, input mode_e mode, input int step,
+                                         input int abandons, input int starts);
+    expect_true(nsd_loop_pkg::loop_mode[0] == int'(mode), $sformatf(
+                "%s: mode %0d, expected %s", when, nsd_loop_pkg::loop_mode[0], mode.name()));
+    expect_true(nsd_loop_pkg::loop_ident_step[0] == step, $sformatf(
+                "%s: identification step %0d, expected %0d", when,
+                nsd_loop_pkg::loop_ident_step[0], step));
+    expect_true(nsd_loop_pkg::loop_abandons[0] == abandons, $sformatf(
+                "%s: %0d abandons, expected %0d", when, nsd_loop_pkg::loop_abandons[0], abandons));
+    expect_true(nsd_loop_pkg::loop_ident_starts[0] == starts, $sformatf(
+                "%s: %0d identification starts, expected %0d", when,
+                nsd_loop_pkg::loop_ident_starts[0], starts));
+  endfunction
+
+  function automatic void expect_codes(input string what, input int actual_i, input int actual_q,
+                                       input int expected_i, input int expected_q);
+    expect_true(actual_i == expected_i && actual_q == expected_q, $sformatf(
+                "%s %0d %0d, expected %0d %0d", what, actual_i, actual_q, expected_i, expected_q));
+  endfunction
+
+  task automatic test_loop_disable_ident();
+    longint n;
+    int     delta;
+    int     abandons;
+    int     starts;
+
+    loop_cfg(10);
+    cfg.start_i[0] = CODE_W'(LOOP_FIRST_START_I);
+    cfg.start_q[0] = CODE_W'(LOOP_FIRST_START_Q);
+    loop_strobe_on = 1'b1;
+    start_engine();
+    n = window_cycles();
+    delta = 1 << cfg.delta_log2;
+
+    // Disable at the minus-I point
+    wait_step(0, int'(IDENT_MINUS_I), 60 * n);
+    abandons = nsd_loop_pkg::loop_abandons[0];
+    starts = nsd_loop_pkg::loop_ident_starts[0];
+    cfg.enable = '0;
+    reg_write(REG_CTRL, ctrl_word());
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("disabled", MODE_DISABLED, int'(IDENT_IDLE), abandons + 1, starts);
+    expect_codes("disabled: DAC", int'(dac_i[0]), int'(dac_q[0]), LOOP_FIRST_START_I,
+                 LOOP_FIRST_START_Q);
+    expect_true(!nsd_loop_pkg::loop_load_pending[0], "disabled: restoring load not granted");
+
+    // A freeze finds no identification to abandon
+    set_freeze(1'b1);
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("frozen while disabled", MODE_DISABLED, int'(IDENT_IDLE), abandons + 1, starts);
+
+    // Enabled again while frozen, from new start codes. The enable's load is
+    // not a restoring one, so the DAC keeps the centre until the freeze ends.
+    write_start_codes(LOOP_SECOND_START_I, LOOP_SECOND_START_Q);
+    cfg.enable = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("enabled while frozen", MODE_IDENTIFY, int'(IDENT_IDLE), abandons + 1, starts);
+    expect_codes("enabled while frozen: committed code", nsd_loop_pkg::loop_code[0][0],
+                 nsd_loop_pkg::loop_code[0][1], LOOP_SECOND_START_I, LOOP_SECOND_START_Q);
+    expect_codes("enabled while frozen: DAC", int'(dac_i[0]), int'(dac_q[0]),
+                 LOOP_FIRST_START_I, LOOP_FIRST_START_Q);
+
+    // Disabled and enabled again before the identification has started
+    cfg.enable = '0;
+    reg_write(REG_CTRL, ctrl_word());
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("disabled while waiting", MODE_DISABLED, int'(IDENT_IDLE), abandons + 1,
+                   starts);
+    cfg.enable = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("enabled again while frozen", MODE_IDENTIFY, int'(IDENT_IDLE), abandons + 1,
+                   starts);
+
+    // Identification restarts from the plus-I point around the new start codes,
+    // in Nisida-DPD-4 once the receiver observes the element
+    set_freeze(1'b0);
+    wait_step(0, int'(IDENT_PLUS_I), 4 * n);
+    expect_element("after the freeze", MODE_IDENTIFY, int'(IDENT_PLUS_I), abandons + 1,
+                   starts + 1);
+    expect_codes("after the freeze: centre",
+                 int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "centre_i")),
+                 int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "centre_q")), LOOP_SECOND_START_I,
+                 LOOP_SECOND_START_Q);
+    expect_codes("after the freeze: committed code", nsd_loop_pkg::loop_code[0][0],
+                 nsd_loop_pkg::loop_code[0][1], LOOP_SECOND_START_I + delta,
+                 LOOP_SECOND_START_Q);
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    expect_true(nsd_loop_pkg::loop_abandons[0] == abandons + 1 &&
+                nsd_loop_pkg::loop_ident_starts[0] == starts + 1, $sformatf(
+                "identification took %0d abandons and %0d starts",
+                nsd_loop_pkg::loop_abandons[0] - abandons,
+                nsd_loop_pkg::loop_ident_starts[0] - starts));
+
+    // A freeze in ADAPT finds no identification to abandon
+    set_freeze(1'b1);
+    cycles(LOOP_SETTLE_CYCLES);
+    expect_element("frozen in ADAPT", MODE_ADAPT, int'(IDENT_IDLE), abandons + 1, starts + 1);
+    set_freeze(1'b0);
+    cycles(LOOP_SETTLE_CYCLES);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   // The repository holds this file as dv/tb/nsd_tests_loop.svh
@@ -589,6 +709,7 @@
       "loop_steps_park":          test_loop_ident_steps(2, 2);
       "loop_freeze_ident_drain":  test_loop_freeze_drain(1'b0);
       "loop_freeze_trip_drain":   test_loop_freeze_drain(1'b1);
+      "loop_disable_ident":       test_loop_disable_ident();
       default:                    known = 1'b0;
     endcase
   endtask
