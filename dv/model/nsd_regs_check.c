@@ -331,6 +331,11 @@ static nsd_regs_entry_t entries[] = {
 /* -----------------------------------------------------------------------------
  * DPI calls
  * ----------------------------------------------------------------------------- */
+/* One simulator builds the C files as C++, so the DPI names keep C linkage. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int nsd_regs_entries(void)
 {
   return ENTRIES;
@@ -359,3 +364,7 @@ int nsd_regs_lookup(const char *name, int *value)
   *value = 0;
   return 0;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1245,6 +1245,13 @@
     end
   end
 
+  // The counters restart at reset, and so does the count of model verdicts
+  function automatic void reset_scoreboard();
+    int unsigned mismatches = obs_mismatches;
+    scoreboard_clear();
+    obs_mismatches = mismatches;
+  endfunction
+
   task automatic reset_and_access(input string what, input bit frame_across);
     reg_data_t   words[$];
     int unsigned value;
@@ -1256,6 +1263,7 @@
     // Reset between edges. A frame that runs across it must be ignored to its end.
     #(CLK_HALF * 0.7);
     rst_n = 1'b0;
+    reset_scoreboard();
     if (frame_across) begin
       fork
         u_spi_timed.write(REG_SCRATCH, '{16'hA5A5, 16'h5A5A, 16'h0F0F});
@@ -1286,11 +1294,13 @@
     set_tx(1'b0);
     expect_true(u_spi_timed.faults() == 0, $sformatf("%s: MISO faults around reset", what));
 
-    // Every state from reset
+    // Every state from reset. The engine ran in RUN while tx_en was high, so
+    // the counters are compared with the windows the model saw since the reset.
+    cycles(DRAIN_CYCLES);
     expect_reg(REG_SCRATCH, 0, {what, ", SCRATCH"});
     expect_reg(REG_CTRL, 0, {what, ", CTRL"});
     expect_reg(REG_IRQ_STATUS, 0, {what, ", IRQ_STATUS"});
-    expect_reg(REG_CNT_WINDOWS, 0, {what, ", CNT_WINDOWS"});
+    check_counters();
     expect_reg(REG_TLM_MISSED, 0, {what, ", TLM_MISSED"});
     for (int element = 0; element < ELEMENTS; element++) begin
       reg_read(elem_addr(element, ELEM_STATE_OFFSET), value);
@@ -1305,7 +1315,6 @@
     end
     expect_true(irq === 1'b0, {what, ": irq after reset"});
 
-    scoreboard_clear();
     cfg_defaults();
   endtask
 
