@@ -45,14 +45,17 @@ obj=$cache/$top-$key
 mkdir -p "$obj"
 (
   flock 9
-  if [ ! -x "$obj/V$top" ] || [ -n "$(find "$root/rtl" "$root/dv" -newer "$obj/V$top" \
-      \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) \
-      -print -quit)" ]; then
+  # The stamp is taken before the build, so a source saved during it forces the next one
+  if [ ! -x "$obj/V$top" ] || [ ! -f "$obj/stamp" ] || [ -n "$(find "$root/rtl" "$root/dv" \
+      -newer "$obj/stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' \
+      -o -name '*.f' \) -print -quit)" ]; then
+    touch "$obj/stamp.next"
     "$verilator" --binary --timing --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --error-limit 20 -O2 --Mdir "$obj" --top-module "$top" \
       -j 4 -CFLAGS "-O1" -LDFLAGS -lm \
       "${coverage[@]+"${coverage[@]}"}" "${defines[@]+"${defines[@]}"}" -F "$list" \
       > "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
+    mv "$obj/stamp.next" "$obj/stamp"
   fi
 ) 9> "$obj.lock"
 
