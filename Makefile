@@ -10,7 +10,7 @@ BUILD     := build
 BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
 TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
-              dv/tests/targets.list dv/tests/elem_targets.list
+              dv/tests/targets.list dv/tests/elem_targets.list dv/tests/upkeep.list
 
 VERILATOR ?= verilator
 SLANG     ?= slang
