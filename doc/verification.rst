@@ -396,6 +396,11 @@ known issues of the README). Table 5 lists them.
      - Freeze in the drain after the last identification solve and after a
        watchdog trip, the DAC holds the centre or the last good
      - 152,833 and 174,408
+   * - loop_disable_ident (dv/tests/upkeep.list, both builds)
+     - Disable during identification and enable again, while frozen and
+       not: one abandon, the restoring centre load, a restart from the new
+       start codes, every command against the loop model
+     - about 600,000
 
 6. Bad-Data Defence Tests
 =========================
@@ -659,6 +664,10 @@ Table 11 gives the outcome of the lists as last run for this release.
    * - elem_targets.list
      - 3
      - 3
+     - none
+   * - upkeep.list
+     - 2
+     - 2
      - none
 
 The figures measured by these tests, with their targets, are in the README.
