@@ -102,7 +102,7 @@ customer requirements.
 | Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
 | Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.003 ns slack, 96,312 cells | 12.5 ns | `make synth` |
 | Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.03 ns slack, 113,844 cells | 12.5 ns | `make synth` |
-| Mutants | 28 of 32 killed by their tests, 2 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 27 of 32 killed by their tests, 2 proved equivalent, 2 waived as equivalent, 1 surviving | no survivor | `make mutants`, `make mutant-proofs` |
 
 Synthesis trades spare time for area, so the slack it reports is small by
 design. The timing figures are synthesis estimates; no layout has been run.
@@ -134,6 +134,11 @@ without failing it):
   ends 1.47 to 1.52 LSB from its fit optimum, which has not been explained.
 
 Weaknesses found by tests, proofs or reasoning:
+
+- Mutant M24 of the sequencer (an identification-active flag left set after a
+  disable) survives every test, including `loop_disable_ident`, and the
+  equivalence check could not match the changed flag, so the sequencer's
+  mutants do not run in the per-landing run yet.
 
 - At the default stimulus level (-12 dBFS) the per-window r3 noise is close to
   the reset good threshold of half an LSB at N = 16,384, and above it at
