@@ -98,7 +98,7 @@ formal: | $(BUILD)
 MUTANT_UNITS ?= frontend,qualifier,correlation,solver,controller,registers,skew_search
 
 mutants: | $(BUILD)
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS)" --out $(BUILD)/mutants
 
 # Equivalence proofs of the mutants that no test can kill, outside the
 # per-landing run because each takes minutes

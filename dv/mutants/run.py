@@ -11,7 +11,9 @@ output folder.
 """
 
 import argparse
+import concurrent.futures
 import csv
+import os
 import shutil
 import subprocess
 import sys
@@ -45,6 +47,12 @@ def apply(row, copy):
     return True
 
 
+def export(archive, folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    subprocess.run(["tar", "-x", "-C", str(folder)], input=archive, check=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
@@ -52,54 +60,55 @@ def main():
     parser.add_argument("--units", required=True, help="comma-separated units whose mutants run")
     parser.add_argument("--sim", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--python", default="python3")
     args = parser.parse_args()
 
     tests = {t["name"]: t for path in args.list for t in run_tests.read_list(path)}
-    baseline = {}
     rows = [r for r in csv.DictReader(open(args.table), delimiter="\t") if r["unit"] in args.units.split(",")]
     unassigned = [r["id"] for r in rows if not r["test"] and not r.get("proof")]
     if unassigned:
         sys.exit("mutants without a test: " + " ".join(unassigned))
-    survivors = []
-    for row in rows:
-        if row.get("proof"):
-            print(f"{row['id']}  proved    equivalent by the check of make mutant-proofs")
-            continue
-        copy = Path(args.out).resolve() / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        copy.mkdir(parents=True)
-        archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"] + COPIED, capture_output=True)
-        if archive.returncode != 0:
-            sys.exit("cannot export the committed sources: " + archive.stderr.decode(errors="replace"))
-        subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
-        if not apply(row, copy):
-            print(f"{row['id']}  line gone      {row['file']}:{row['line']}")
-            survivors.append(row["id"])
-            continue
-        test = dict(tests[row["test"]])
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "HEAD"] + COPIED, capture_output=True)
+    if archive.returncode != 0:
+        sys.exit("cannot export the committed sources: " + archive.stderr.decode(errors="replace"))
+    out = Path(args.out).resolve()
 
-        # The test must pass on the same sources without the fault
-        if row["test"] not in baseline:
-            clean = Path(args.out).resolve() / ("baseline_" + row["test"])
-            shutil.rmtree(clean, ignore_errors=True)
-            clean.mkdir(parents=True)
-            subprocess.run(["tar", "-x", "-C", str(clean)], input=archive.stdout, check=True)
-            clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python)
-            baseline[row["test"]] = run_tests.run_one(test, clean_args, root=clean)[1]
-        if not baseline[row["test"]]:
-            print(f"{row['id']}  NO BASELINE {row['test']:28s} the test fails without the fault")
-            survivors.append(row["id"])
-            continue
+    # Every test must pass on the same sources without a fault
+    def baseline(name):
+        clean = out / ("baseline_" + name)
+        export(archive.stdout, clean)
+        clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python)
+        return name, run_tests.run_one(dict(tests[name]), clean_args, root=clean)[1]
+
+    needed = sorted({r["test"] for r in rows if not r.get("proof")})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        passing = dict(pool.map(baseline, needed))
+
+    def mutant(row):
+        if row.get("proof"):
+            return row, "proved", "equivalent by the check of make mutant-proofs"
+        if not passing[row["test"]]:
+            return row, "NO BASELINE", "the test fails without the fault"
+        copy = out / row["id"]
+        export(archive.stdout, copy)
+        if not apply(row, copy):
+            return row, "LINE GONE", f"{row['file']}:{row['line']}"
         run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python)
-        _, ok, why, _ = run_tests.run_one(test, run_args, root=copy)
-        log = (copy / "run" / test["name"] / "sim.log").read_text(errors="replace")
+        _, ok, why, _ = run_tests.run_one(dict(tests[row["test"]]), run_args, root=copy)
+        log = (copy / "run" / row["test"] / "sim.log").read_text(errors="replace")
         ran = "TEST PASSED" in log or "TEST FAILED" in log or "Assertion" in log or "assertion" in log
-        killed = (not ok) and ran and "time-out" not in why
-        verdict = "killed  " if killed else ("waived  " if row.get("waiver") else "SURVIVED")
-        print(f"{row['id']}  {verdict}  {row['test']:28s} {why[:80]}")
-        if not killed and not row.get("waiver"):
-            survivors.append(row["id"])
+        if (not ok) and ran and "time-out" not in why:
+            return row, "killed", why
+        return row, "waived" if row.get("waiver") else "SURVIVED", why
+
+    survivors = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, why in pool.map(mutant, rows):
+            print(f"{row['id']}  {verdict:11s} {row['test']:28s} {why[:80]}", flush=True)
+            if verdict not in ("killed", "proved", "waived"):
+                survivors.append(row["id"])
+
     waived = sum(1 for r in rows if r.get("waiver"))
     proved = sum(1 for r in rows if r.get("proof"))
     print(f"{len(rows)} mutants, {len(survivors)} surviving, {proved} proved equivalent, {waived} waived as equivalent")
