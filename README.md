@@ -102,7 +102,7 @@ customer requirements.
 | Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
 | Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.003 ns slack, 96,312 cells | 12.5 ns | `make synth` |
 | Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.03 ns slack, 113,844 cells | 12.5 ns | `make synth` |
-| Mutants (deliberate test bugs) | 27 of 32 killed by their tests, 2 proved equivalent, 2 waived as equivalent, 1 surviving | no survivor | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 27 of 32 killed by their tests (the sequencer's three in separate runs of `dv/mutants/run.py`), 2 proved equivalent, 2 waived as equivalent, 1 surviving | no survivor | `make mutants`, `make mutant-proofs` |
 
 Synthesis trades spare time for area, so the slack it reports is small by
 design. The timing figures are synthesis estimates; no layout has been run.
@@ -178,7 +178,9 @@ Not built or not run:
 - The tests run under Verilator through `dv/tests/vsim.sh` for line, branch
   and cover-point coverage, but the per-landing run uses the simulator only,
   and coverage is not yet collected there.
-- `make formal` and `make mutant-proofs` pass but are not part of the
-  per-landing run yet.
+- `make formal` passes and is not part of the per-landing run yet. The two
+  mutant equivalence proofs passed when run through `dv/mutants/prove.py`
+  with the arguments of the table, which is what `make mutant-proofs` does;
+  the target itself has not been run as a whole.
 - The layout flow (`make pnr`), the gate-level simulation and the equivalence
   check of a netlist are not built.
