@@ -17,7 +17,7 @@ SLANG     ?= slang
 
 .PHONY: all lint lint-verilator lint-slang docs elab test formal mutants mutant-proofs synth clean
 
-all: lint elab test
+all: lint docs elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint

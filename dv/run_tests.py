@@ -82,7 +82,6 @@ def run_one(test, args, root=ROOT):
     log_path = work / "sim.log"
     start = time.time()
     try:
-        env = dict(os.environ)
         if test["stim"] is not None:
             stim_cmd = [args.python, str(root / "dv/stim/gen_stim.py"), "--seed", str(test["seed"]),
                         "--out", str(work)] + shlex.split(test["stim"])
@@ -93,7 +92,7 @@ def run_one(test, args, root=ROOT):
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
         cmd = shlex.split(args.sim) + ["-F", str(root / test["filelist"]), "--top", test["top"],
                                        "--seed", str(test["seed"])] + plusargs
-        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=test["timeout"], env=env)
+        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=test["timeout"])
         log = proc.stdout + proc.stderr
         log_path.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + log)
         ok, why = judge(test["name"], proc.returncode, log)
