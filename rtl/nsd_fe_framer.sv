@@ -115,6 +115,7 @@ module nsd_fe_framer
   assign open_tag.seq   = next_seq;
   assign open_tag.elem  = elem_s1;
   assign open_tag.log2n = open_log2n;
+  assign open_tag.phi_shift = '0;
 
   assign open_s1        = !window_open && win_en_s1 && service_s1;
   assign take_s1        = window_open && win_en_s1 && service_s1;

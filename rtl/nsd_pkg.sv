@@ -13,6 +13,7 @@ package nsd_pkg;
   localparam int ADC_W           = 10;
   localparam int POW_W           = 20;
   localparam int PHI_W           = 16;
+  localparam int PHI_SHIFT_W     = 3;
   localparam int ACC_W           = 48;
   localparam int SEQ_W           = 8;
   localparam int LOG2N_W         = 5;
@@ -53,7 +54,8 @@ package nsd_pkg;
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [ELEM_W-1:0]  elem;
-    logic [LOG2N_W-1:0] log2n;
+    logic [LOG2N_W-1:0]     log2n;
+    logic [PHI_SHIFT_W-1:0] phi_shift;
   } win_tag_t;
 
   // Rail order in every per-rail vector
@@ -78,10 +80,11 @@ package nsd_pkg;
     CAUSE_POWER_HIGH = 4'd9,
     CAUSE_PAPR_LOW   = 4'd10,
     CAUSE_PAPR_HIGH  = 4'd11,
-    CAUSE_OCCUPANCY  = 4'd12
+    CAUSE_OCCUPANCY  = 4'd12,
+    CAUSE_PHI_SAT    = 4'd13
   } cause_e;
 
-  localparam int CAUSES = 13;
+  localparam int CAUSES = 14;
 
   typedef logic [CAUSES-1:0] cause_mask_t;
 
@@ -89,8 +92,11 @@ package nsd_pkg;
   // Front end to qualifier and correlation engine
   // ---------------------------------------------------------------------------
   // One entry per cycle. pair marks a pair of the open window. abort marks a
-  // cycle without a pair in which the open window (tag) ends early.
+  // cycle without a pair in which the open window (tag) ends early. service
+  // marks an in-service pair while the engine runs, inside a window or not,
+  // and feeds the qualifier's look-ahead block.
   typedef struct packed {
+    logic             service;
     logic             pair;
     logic             first;
     logic             last;
@@ -130,6 +136,7 @@ package nsd_pkg;
   typedef struct packed {
     logic     valid;
     logic     overrun;
+    logic     phi_sat;
     win_tag_t tag;
   } corr_close_t;
 
@@ -149,9 +156,12 @@ package nsd_pkg;
   // ---------------------------------------------------------------------------
   // Qualifier
   // ---------------------------------------------------------------------------
+  // block_step marks an accepted window that failed the short-block gain test.
+  // The solver solves it and reports RES_BLOCK_STEP.
   typedef struct packed {
     logic        valid;
     logic        accept;
+    logic        block_step;
     cause_e      cause;
     cause_mask_t cause_mask;
     win_tag_t    tag;
@@ -166,18 +176,20 @@ package nsd_pkg;
     logic [COUNT_W-1:0]          clip_pair;
     logic [COUNT_W-1:0]          occ_count;
     logic signed [7:0]           gain_dev_max;
+    logic signed [7:0]           block_dev_max;
   } qual_stats_t;
 
   // ---------------------------------------------------------------------------
   // Solver
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    RES_OK       = 3'd0,
-    RES_SINGULAR = 3'd1,
-    RES_RANGE    = 3'd2,
-    RES_RESIDUAL = 3'd3,
-    RES_JAC_OK   = 3'd4,
-    RES_JAC_ILL  = 3'd5
+    RES_OK         = 3'd0,
+    RES_SINGULAR   = 3'd1,
+    RES_RANGE      = 3'd2,
+    RES_RESIDUAL   = 3'd3,
+    RES_JAC_OK     = 3'd4,
+    RES_JAC_ILL    = 3'd5,
+    RES_BLOCK_STEP = 3'd6
   } res_status_e;
 
   // Jacobian: d r3 / d code, 2^-24 of full-scale r3 per code.
@@ -205,9 +217,15 @@ package nsd_pkg;
     jmat_t                  jac;
   } jac_req_t;
 
+  // seeding marks a window result judged by the absolute poor-fit limit alone
+  // while its element's reference collects, which the controller never
+  // applies as an update. reseed marks the result that restarted the
+  // collection after poor_fit_reseed consecutive poor fits.
   typedef struct packed {
     logic                    valid;
     logic                    jacobian;
+    logic                    seeding;
+    logic                    reseed;
     res_status_e             status;
     win_tag_t                tag;
     logic signed [R3_W-1:0]  r3_re;
@@ -313,10 +331,14 @@ package nsd_pkg;
     logic [COUNT_W-1:0]                   occ_min;
     logic [7:0]                           gain_tol;
     logic [POW_W-1:0]                     gap_floor;
+    logic [7:0]                           block_tol;
     // solver
     logic [15:0]                          det_tau;
     logic [15:0]                          resid_max;
     logic [15:0]                          jac_tau;
+    logic [2:0]                           resid_ref_log2;
+    logic [2:0]                           resid_ref_gain_log2;
+    logic [7:0]                           poor_fit_reseed;
     // controller
     logic [MAX_ELEMENTS-1:0][CODE_W-1:0]  start_i;
     logic [MAX_ELEMENTS-1:0][CODE_W-1:0]  start_q;
@@ -333,6 +355,7 @@ package nsd_pkg;
     logic [CODE_FRAC-2:0]                 track_hyst;
     logic [15:0]                          good_thresh;
     logic [7:0]                           track_count;
+    logic [2:0]                           conv_filt_log2;
     logic [7:0]                           save_count;
     logic [7:0]                           ident_holdoff;
     logic [METRIC_W-1:0]                  wd_floor;

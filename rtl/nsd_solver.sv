@@ -656,7 +656,7 @@ module nsd_solver
     end else begin
       if (start_window || start_job) begin
         status_q   <= start_job ? RES_JAC_OK : RES_OK;
-        tag_q      <= start_job ? '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0} : corr_snap.tag;
+        tag_q      <= start_job ? '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0, phi_shift: '0} : corr_snap.tag;
         jacobian_q <= start_job;
         r3_re_q    <= '0;
         r3_im_q    <= '0;

@@ -379,7 +379,7 @@ module nsd_solver_tb;
   task automatic run_abort();
     win_tag_t tag;
 
-    tag = '{seq: next_seq, elem: '0, log2n: LOG2N_W'(10)};
+    tag = '{seq: next_seq, elem: '0, log2n: LOG2N_W'(10), phi_shift: '0};
     next_seq++;
     send_verdict(tag, 1'b0);
   endtask
@@ -394,7 +394,7 @@ module nsd_solver_tb;
 
     nsd_loop_window(window_seed, log2n, kind, amplitude, r3_re, r3_im, snr_db, step_db,
                     step_pairs, a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py);
-    snap.tag   = '{seq: next_seq, elem: ELEM_W'($urandom_range(3)), log2n: LOG2N_W'(log2n)};
+    snap.tag   = '{seq: next_seq, elem: ELEM_W'($urandom_range(3)), log2n: LOG2N_W'(log2n), phi_shift: '0};
     snap.a     = a[ACC_W-1:0];
     snap.b_re  = b_re[ACC_W-1:0];
     snap.b_im  = b_im[ACC_W-1:0];
@@ -621,7 +621,7 @@ module nsd_solver_tb;
     snapshot_t snap;
 
     for (int i = 0; i < 3; i++) begin
-      snap.tag   = '{seq: next_seq, elem: '0, log2n: LOG2N_W'(10)};
+      snap.tag   = '{seq: next_seq, elem: '0, log2n: LOG2N_W'(10), phi_shift: '0};
       snap.a     = sums[i][0][ACC_W-1:0];
       snap.b_re  = sums[i][1][ACC_W-1:0];
       snap.b_im  = sums[i][2][ACC_W-1:0];
