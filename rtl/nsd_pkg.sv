@@ -274,6 +274,8 @@ package nsd_pkg;
     logic signed [RES_W-1:0]  res_q;
     logic signed [ERR_W-1:0]  err_i;
     logic signed [ERR_W-1:0]  err_q;
+    logic signed [ERR_W-1:0]  filt_i;
+    logic signed [ERR_W-1:0]  filt_q;
     jmat_t                    jac;
     kmat_t                    kinv;
     logic [2:0]               ident_step;
