@@ -44,7 +44,8 @@ module nsd_coef_ctrl
 
     output bank_status_t [NUM_ELEMENTS-1:0]                  ctrl_bank_status,
     output logic         [NUM_ELEMENTS-1:0][EVENT_CNT_W-1:0] ctrl_load_count,
-    output ctrl_event_t                                      ctrl_event
+    output ctrl_event_t                                      ctrl_event,
+    output logic                    [  NUM_ELEMENTS-1:0]     ctrl_solver_ref_clear
 );
 
   // ---------------------------------------------------------------------------
@@ -926,5 +927,7 @@ module nsd_coef_ctrl
       ctrl_bank_status[e].good_metric  = bank_q[e].good_metric;
     end
   end
+
+  assign ctrl_solver_ref_clear = '0;
 
 endmodule

@@ -72,6 +72,9 @@ module nsd_core
   logic                                     solver_jac_ready;
   result_t                                  solver_result;
   logic                                     solver_busy;
+  logic [NUM_ELEMENTS-1:0][RHO2_W-1:0]      solver_resid_ref;
+  logic [NUM_ELEMENTS-1:0]                  solver_ref_valid;
+  logic [NUM_ELEMENTS-1:0]                  ctrl_solver_ref_clear;
 
   jac_req_t                                 ctrl_jac_req;
   logic [NUM_ELEMENTS-1:0]                  ctrl_seq_ident_done;
@@ -97,6 +100,7 @@ module nsd_core
   logic                                     seq_fe_win_en;
   logic [ELEM_W-1:0]                        seq_fe_elem;
   logic                                     seq_fe_blank_start;
+  logic                                     seq_fe_look_en;
   seq_status_t                              seq_status;
   logic [NUM_ELEMENTS-1:0]                  seq_enable_refused;
   logic [NUM_ELEMENTS-1:0]                  seq_skew_start;
@@ -122,6 +126,7 @@ module nsd_core
     .seq_fe_win_en      (seq_fe_win_en),
     .seq_fe_elem        (seq_fe_elem),
     .seq_fe_blank_start (seq_fe_blank_start),
+    .seq_fe_look_en     (seq_fe_look_en),
     .ctrl_fe_load       (|dac_load),
     .fe_bus             (fe_bus),
     .fe_tail            (fe_tail),
@@ -164,7 +169,9 @@ module nsd_core
   // ---------------------------------------------------------------------------
   // Solver
   // ---------------------------------------------------------------------------
-  nsd_solver u_solver (
+  nsd_solver #(
+    .NUM_ELEMENTS (NUM_ELEMENTS)
+  ) u_solver (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
     .cfg                 (regs_cfg),
@@ -174,8 +181,11 @@ module nsd_core
     .solver_corr_release (solver_corr_release),
     .ctrl_jac_req        (ctrl_jac_req),
     .solver_jac_ready    (solver_jac_ready),
-    .solver_result       (solver_result),
-    .solver_busy         (solver_busy)
+    .solver_result         (solver_result),
+    .solver_busy           (solver_busy),
+    .ctrl_solver_ref_clear (ctrl_solver_ref_clear),
+    .solver_resid_ref      (solver_resid_ref),
+    .solver_ref_valid      (solver_ref_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -212,7 +222,8 @@ module nsd_core
     .dac_load                 (dac_load),
     .ctrl_bank_status         (ctrl_bank_status),
     .ctrl_load_count          (ctrl_load_count),
-    .ctrl_event               (ctrl_event)
+    .ctrl_event               (ctrl_event),
+    .ctrl_solver_ref_clear    (ctrl_solver_ref_clear)
   );
 
   // ---------------------------------------------------------------------------
@@ -276,6 +287,7 @@ module nsd_core
     .seq_fe_win_en            (seq_fe_win_en),
     .seq_fe_elem              (seq_fe_elem),
     .seq_fe_blank_start       (seq_fe_blank_start),
+    .seq_fe_look_en           (seq_fe_look_en),
     .obs_sel                  (obs_sel),
     .obs_skew                 (obs_skew),
     .seq_status               (seq_status),

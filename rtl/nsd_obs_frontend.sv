@@ -25,6 +25,7 @@ module nsd_obs_frontend
     input logic              seq_fe_win_en,
     input logic [ELEM_W-1:0] seq_fe_elem,
     input logic              seq_fe_blank_start,
+    input logic              seq_fe_look_en,
     input logic              ctrl_fe_load,
 
     output sample_bus_t fe_bus,

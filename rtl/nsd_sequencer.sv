@@ -56,6 +56,7 @@ module nsd_sequencer
     output logic              seq_fe_win_en,
     output logic [ELEM_W-1:0] seq_fe_elem,
     output logic              seq_fe_blank_start,
+    output logic              seq_fe_look_en,
 
     output logic [ELEM_W-1:0] obs_sel,
     output logic [SKEW_W-1:0] obs_skew,
@@ -115,6 +116,7 @@ module nsd_sequencer
   logic                        idle_counting;
   logic                        idle_confirmed;
   logic                        win_en_q;
+  logic                        look_en_q;
   logic                        hold_entry_q;
   logic                        switch_pending_q;
   logic                        switch_pending_d;
@@ -166,10 +168,12 @@ module nsd_sequencer
     if (!rst_n) begin
       run_state_q  <= RUN_HOLD;
       win_en_q     <= 1'b0;
+      look_en_q    <= 1'b0;
       hold_entry_q <= 1'b0;
     end else begin
       run_state_q  <= run_state_d;
       win_en_q     <= (run_state_d == RUN_RUN) && !switch_pending_d;
+      look_en_q    <= (run_state_d == RUN_RUN);
       hold_entry_q <= (run_state_q == RUN_DRAIN) && (run_state_d == RUN_HOLD);
     end
   end
@@ -190,6 +194,7 @@ module nsd_sequencer
   end
 
   assign seq_fe_win_en = win_en_q;
+  assign seq_fe_look_en = look_en_q;
 
   // ---------------------------------------------------------------------------
   // Enable checks

@@ -6,7 +6,9 @@
 module nsd_solver
   import nsd_pkg::*;
   import nsd_solver_pkg::*;
-(
+#(
+    parameter int NUM_ELEMENTS = 1
+) (
     input logic clk,
     input logic rst_n,
     // Every unit takes the whole configuration and reads only its own fields.
@@ -26,8 +28,17 @@ module nsd_solver
     output logic     solver_jac_ready,
 
     output result_t solver_result,
-    output logic    solver_busy
+    output logic    solver_busy,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NUM_ELEMENTS-1:0]              ctrl_solver_ref_clear,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
+    output logic [NUM_ELEMENTS-1:0]              solver_ref_valid
 );
+
+  assign solver_resid_ref = '0;
+  assign solver_ref_valid = '0;
 
   typedef enum logic [4:0] {
     ST_IDLE         = 5'd0,
