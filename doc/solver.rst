@@ -9,8 +9,14 @@ The solver (nsd_solver) turns the nine window sums of an accepted window into
 the cubic ratio r3, the coherence rho squared and the residual fraction, and
 inverts the 2x2 Jacobian for the coefficient controller. It fits
 y = h1*x + h3*phi by least squares over the window, where phi is the
-correlation engine's integer cubic term, and reports r3 = g3/g1 for the
-full-scale model y = g1*x + g3*x*\|x\|^2.
+correlation engine's integer cubic term at the window's phi scale, and reports
+r3 = g3/g1 for the full-scale model y = g1*x + g3*x*\|x\|^2.
+
+Each element has a poor-fit reference, a filtered residual fraction of its
+clean windows. A window is a poor fit when its residual fraction exceeds the
+absolute limit or a fixed multiple of its element's reference, whichever is
+lower, so that a short disturbance is caught without a host calibration of the
+channel's clean residual.
 
 All products run through one pipelined 24x24 multiplier (nsd_mul24) under a
 fixed micro-sequence, and all quotients through one radix-4 divider
@@ -23,33 +29,54 @@ sample path.
 2 Ports
 =======
 
-Table 1 lists the ports of nsd_solver.
+nsd_solver has one parameter, NUM_ELEMENTS (1 or 4), the number of poor-fit
+references. Table 1 lists its ports. E is NUM_ELEMENTS.
 
 .. table:: Table 1. Solver ports
 
-   ===================  =====  ==========  ==================================================
-   Port                 Dir    Type        Description
-   ===================  =====  ==========  ==================================================
-   clk                  in     logic       80 MHz clock
-   rst_n                in     logic       Asynchronous reset, active low
-   cfg                  in     cfg_t       det_tau, resid_max and jac_tau are used
-   qual_verdict         in     verdict_t   One verdict pulse per opened window
-   corr_snap_valid      in     logic       A window snapshot is held
-   corr_snap            in     snapshot_t  Held snapshot with its window tag
-   solver_corr_release  out    logic       One-cycle pulse that frees the snapshot
-   ctrl_jac_req         in     jac_req_t   Jacobian job request, held until accepted
-   solver_jac_ready     out    logic       One-cycle accept of the Jacobian request
-   solver_result        out    result_t    One valid pulse per window solve or job
-   solver_busy          out    logic       A solve or job runs, or an accept waits
-   ===================  =====  ==========  ==================================================
+   =====================  =====  ===========  ==================================================
+   Port                   Dir    Type         Description
+   =====================  =====  ===========  ==================================================
+   clk                    in     logic        80 MHz clock
+   rst_n                  in     logic        Asynchronous reset, active low
+   cfg                    in     cfg_t        Solver fields of table 2
+   qual_verdict           in     verdict_t    One verdict pulse per opened window
+   corr_snap_valid        in     logic        A window snapshot is held
+   corr_snap              in     snapshot_t   Held snapshot with its window tag
+   solver_corr_release    out    logic        One-cycle pulse that frees the snapshot
+   ctrl_jac_req           in     jac_req_t    Jacobian job request, held until accepted
+   solver_jac_ready       out    logic        One-cycle accept of the Jacobian request
+   solver_result          out    result_t     One valid pulse per window solve or job
+   solver_busy            out    logic        A solve or job runs, or an accept waits
+   ctrl_solver_ref_clear  in     E x 1        One-cycle pulse that clears an element's reference
+   solver_resid_ref       out    E x 16       Reference of each element, 0 while not valid
+   solver_ref_valid       out    E x 1        The element's reference is seeded
+   =====================  =====  ===========  ==================================================
+
+The solver reads the configuration fields of table 2. Each is sampled in the
+cycle in which a window solve or a job starts and holds for that solve.
+
+.. table:: Table 2. Configuration fields
+
+   ===================  =====  ===================================================
+   Field                Width  Use
+   ===================  =====  ===================================================
+   det_tau              16     Determinant-ratio threshold, tau = det_tau * 2^-16
+   resid_max            16     Absolute poor-fit limit, lambda = resid_max * 2^-16
+   jac_tau              16     Jacobian conditioning threshold, jac_tau * 2^-16
+   resid_ref_log2       3      r, reference filter weight 2^-r and seed count 2^r
+   resid_ref_gain_log2  3      lambda_r, reference limit factor 2^lambda_r
+   poor_fit_reseed      8      Consecutive poor fits that reseed, 0 never reseeds
+   ===================  =====  ===================================================
 
 3 Window join
 =============
 
 A window solve starts when the qualifier's accept and the snapshot with the
 same sequence number are both present and the solver is idle. The solver
-keeps the last verdict in a one-entry register and compares its sequence
-number with the tag of the held snapshot (corr_snap.tag.seq). The snapshot
+keeps the last verdict (its sequence number, accept and block_step) in a
+one-entry register and compares its sequence number with the tag of the held
+snapshot (corr_snap.tag.seq). The snapshot
 counts as present while corr_snap_valid is high, except in the cycle in which
 solver_corr_release is asserted and while the solver is reading it.
 
@@ -73,7 +100,7 @@ acts as follows.
 
 An accept that finds the solver busy waits with its snapshot held. With
 L >= 10 this never happens, because a window lasts at least 1,024 cycles and a
-window solve plus a Jacobian job take far less (section 9). In a reduced build
+window solve plus a Jacobian job take far less (section 10). In a reduced build
 the held snapshot makes the next closes overruns, which the qualifier rejects.
 
 The qualifier's verdict is the outcome of every rejected window. For an
@@ -83,34 +110,46 @@ pulse is produced.
 4 Number formats
 ================
 
-Table 2 gives the formats of the solver's inputs and outputs. Full scale is
+Table 3 gives the formats of the solver's inputs and outputs. Full scale is
 512 counts.
 
-.. table:: Table 2. Formats
+.. table:: Table 3. Formats
 
-   ===============  =========================  ========================================
-   Value            Width                      Meaning
-   ===============  =========================  ========================================
-   r3_re, r3_im     signed 24                  r3 = r3_int * 2^-20, full-scale units
-   rho2             unsigned 16                rho squared = rho2 * 2^-16, saturated
-   resid            unsigned 16                residual fraction = resid * 2^-16
-   det_tau          unsigned 16                tau = det_tau * 2^-16
-   resid_max        unsigned 16                lambda = resid_max * 2^-16
-   jac_tau          unsigned 16                jac_tau * 2^-16
-   jac j00 to j11   signed 24                  d r3 / d code in 2^-24 r3 per code
-   kinv k00 to k11  signed 18                  K = k * 2^(k_exp - 17) codes per r3 LSB
-   kinv k_exp       signed 6                   -32 to 31
-   ===============  =========================  ========================================
+   ==================  =============  ==========================================
+   Value               Width          Meaning
+   ==================  =============  ==========================================
+   r3_re, r3_im        signed 24      r3 = r3_int * 2^-20, full-scale units
+   rho2                unsigned 16    rho squared = rho2 * 2^-16, saturated
+   resid               unsigned 16    residual fraction = resid * 2^-16
+   solver_resid_ref    unsigned 16    same format as resid
+   tag.phi_shift       unsigned 3     p, phi scale of the window, 0 to 7
+   det_tau             unsigned 16    tau = det_tau * 2^-16
+   resid_max           unsigned 16    lambda = resid_max * 2^-16
+   jac_tau             unsigned 16    jac_tau * 2^-16
+   jac j00 to j11      signed 24      d r3 / d code in 2^-24 r3 per code
+   kinv k00 to k11     signed 18      K = k * 2^(k_exp - 17) codes per r3 LSB
+   kinv k_exp          signed 6       -32 to 31
+   ==================  =============  ==========================================
 
-The correlation engine forms phi = round(x*\|x\|^2 * 2^-13) in counts. With
-x and y in counts, the full-scale model reads y = g1*x + g3*2^-5*phi, so the
-integer fit gives h3 = g3 * 2^-5 and r3 = 32 * h3/h1.
+The correlation engine forms phi = round(x*\|x\|^2 * 2^-(13-p)) in counts,
+with p = tag.phi_shift chosen by the front end for each window. With x and y
+in counts, the full-scale model reads y = g1*x + g3*2^-(5+p)*phi, so the
+integer fit gives h3 = g3 * 2^-(5+p) and r3 = 2^(5+p) * h3/h1. p only moves
+the exponent of the phi column (section 6.1). The r3 format and every other
+result are the same at every p.
 
-The supported range of a3 is 2^-11 to 2^-7 full-scale r3 units per DAC code.
-The smallest LSB-equivalent is therefore 2^-11, and 1/64 of it is 2^-17. The
-r3 LSB of 2^-20 is 1/512 of the smallest LSB-equivalent, and the r3 range of
-+-8 covers the full DAC span at the largest a3 (2^-7 * 256 = 2). A Jacobian
-entry at that a3 range is 2^13 to 2^17, well inside its 24-bit format.
+The supported range of a3 is 2^-11 to 2^-7 full-scale r3 units per DAC code,
+at every p from 0 to 7. The smallest LSB-equivalent is therefore 2^-11, and
+1/64 of it is 2^-17. The r3 LSB of 2^-20 is 1/512 of the smallest
+LSB-equivalent, and the r3 range of +-8 covers the full DAC span at the
+largest a3 (2^-7 * 256 = 2). A Jacobian entry at that a3 range is 2^13 to
+2^17, well inside its 24-bit format.
+
+p does not change the precision of the solve. The normalization takes s from
+the lengths of A and C, and C grows by about 2^(2p), so s + p, the final shift
+of r3, stays where it is at p = 0 for the same x. The mantissas keep 24 bits
+at every p. What p changes is the rounding of phi in the correlation engine,
+whose error relative to phi falls by 2^p.
 
 5 Arithmetic primitives
 =======================
@@ -165,14 +204,19 @@ Am and Cm lie below 2^23, and the Cauchy-Schwarz bound \|B\|^2 <= A*C keeps
 \|Bm\| at or below 2^23. A window with A = 0 or C = 0 is rejected as
 RES_SINGULAR at once.
 
+The phi column then carries the exponent t = s + p, with p = tag.phi_shift of
+the snapshot. s and the mantissas do not depend on p except through the sums
+themselves, and t replaces s only in the range test and the r3 quotient
+(sections 6.5 and 6.6). s lies in -24 to 23, so t lies in -24 to 30.
+
 6.2 First product pass
 ----------------------
 
-Table 3 lists the products of the first pass. A term in column Sign is added
+Table 4 lists the products of the first pass. A term in column Sign is added
 to or subtracted from its accumulator, and the last row uses the result of
 the first.
 
-.. table:: Table 3. First pass, in issue order
+.. table:: Table 4. First pass, in issue order
 
    =====  ========================  ==========  =====
    Issue  Product                   Into        Sign
@@ -200,7 +244,7 @@ the first.
 
 Product 0 is stored both in ac and as the first term of det. The pass gives
 det = det(G), num = A*c2 - conj(B)*c1 and den = C*c1 - B*c2 in mantissa
-scale, so that r3 = 32 * 2^s * num/den, with the group exponents cancelled.
+scale, so that r3 = 2^(5+t) * num/den, with the group exponents cancelled.
 
 6.3 Determinant test
 --------------------
@@ -221,9 +265,9 @@ Then det and the group (num_re, num_im, den_re, den_im) are renormalized:
 6.4 Second product pass
 -----------------------
 
-Table 4 lists the products of the second pass.
+Table 5 lists the products of the second pass.
 
-.. table:: Table 4. Second pass, in issue order
+.. table:: Table 5. Second pass, in issue order
 
    =====  =====================================  ==========  =====
    Issue  Product                                Into        Sign
@@ -253,17 +297,19 @@ explained fraction Q/(det(G)*Py) equals (q/dp) * 2^-d with
 
    d = eg + ed + ep - 2*ec - en
 
-6.5 Poor-fit and range tests
-----------------------------
+6.5 Window status
+-----------------
 
-The tests are applied in this order, and the first that fails sets the
-status:
+The status of a window is the first of the following that holds:
 
-1. Determinant test (section 6.3), RES_SINGULAR.
-2. Poor-fit test, RES_RESIDUAL.
-3. Range test, RES_RANGE.
+1. RES_SINGULAR, the determinant test of section 6.3 fails (or A or C is 0).
+2. RES_RANGE, the range test fails.
+3. RES_BLOCK_STEP, the verdict has block_step set.
+4. RES_RESIDUAL, the absolute poor-fit test fails, or the element's reference
+   is valid and resid > ref * 2^lambda_r (section 7).
+5. RES_OK.
 
-The poor-fit test rejects the window when the residual power exceeds
+The absolute poor-fit test rejects the window when the residual power exceeds
 lambda*Py, that is det(G)*Py - Q > lambda*det(G)*Py with
 lambda = resid_max * 2^-16. It compares q with lm without division:
 
@@ -279,18 +325,25 @@ of 8 or more:
 
 .. code-block:: text
 
-   range = (|p_re| * 2^(2+s) >= dd) or (|p_im| * 2^(2+s) >= dd)
+   range = (|p_re| * 2^(2+t) >= dd) or (|p_im| * 2^(2+t) >= dd)
 
 Negative exponents shift the other side, so the comparison is exact, and
 dd = 0 always fails.
+
+The reference test uses the 16-bit resid of section 6.6, so together the two
+poor-fit tests reject a window whose residual fraction exceeds
+min(lambda, ref * 2^(lambda_r - 16)), each side at its own resolution. The
+reference and the limit are those of the element at the start of the solve
+(section 7.3).
 
 6.6 Quotients
 -------------
 
 Four quotients follow, in the order rho2, resid, r3_re, r3_im. The two
-fractions are always computed once the determinant test has passed, so a poor
-fit and an out-of-range window still report them. r3 is computed only for a
-window that passed all three tests.
+fractions are always computed once the determinant test has passed, so
+RES_RANGE, RES_BLOCK_STEP and RES_RESIDUAL windows still report them. The
+reference test is decided with resid, and r3 is computed only for a window
+whose status is then RES_OK.
 
 A fraction F(n, v, D) with n >= 0 is
 
@@ -312,32 +365,141 @@ half away from zero:
 
 .. code-block:: text
 
-   Y  = |p| * 2^(26 + s)                 (Y < dd * 2^24 after the range test)
+   Y  = |p| * 2^(26 + t)                 (Y < dd * 2^24 after the range test)
    m  = min(floor((floor(Y / dd) + 1) / 2), 2^23 - 1)
    r3 = -m if p < 0, else m
 
-This is round(2^(25+s) * p/dd) = round(r3 * 2^20). The exponent 26 + s is at
-least 2, because s >= -24.
+This is round(2^(25+t) * p/dd) = round(r3 * 2^20). The exponent 26 + t is at
+least 2, because t >= -24.
 
 6.7 Result
 ----------
 
-Table 5 gives the result fields for each window status.
+Table 6 gives the result fields for each window status.
 
-.. table:: Table 5. Window result fields
+.. table:: Table 6. Window result fields
 
    ==============  ==========  ===============  ===================
    Status          r3          rho2, resid      tag
    ==============  ==========  ===============  ===================
    RES_OK          computed    computed         snapshot tag
+   RES_BLOCK_STEP  0           computed         snapshot tag
    RES_RESIDUAL    0           computed         snapshot tag
    RES_RANGE       0           computed         snapshot tag
    RES_SINGULAR    0           0                snapshot tag
    ==============  ==========  ===============  ===================
 
-jacobian is 0 and kinv is 0 in a window result.
+jacobian is 0 and kinv is 0 in a window result. seeding is 1 when the
+element's reference was not valid at the start of the solve, whatever the
+status, and reseed is set as section 7.2 describes.
 
-7 Jacobian job
+A RES_BLOCK_STEP window is one that the qualifier accepted but whose
+short-block gain test failed. It is solved like any other window. The
+controller never uses it, and the skew search takes its rho2 as it does for
+RES_RESIDUAL. It neither feeds nor counts against the reference.
+
+7 Poor-fit reference
+====================
+
+7.1 State
+---------
+
+The reference of each element lives in the solver. Table 7 lists its state,
+one set per element, all cleared by reset and by a ctrl_solver_ref_clear pulse
+of that element. A window result belongs to element tag.elem mod NUM_ELEMENTS.
+
+.. table:: Table 7. Reference state per element
+
+   =========  =====  =========================================================
+   Name       Width  Meaning
+   =========  =====  =========================================================
+   valid      1      The reference is seeded
+   count      8      RES_OK results collected while not valid
+   sum        23     Seed sum, then the filter state, in resid units
+   ref        16     Reference, resid format, reported as solver_resid_ref
+   poor_run   8      Consecutive RES_RESIDUAL results while valid
+   =========  =====  =========================================================
+
+7.2 Update
+----------
+
+In the cycle of a window result the element's state is updated from the
+result's status and resid with the r, lambda_r and poor_fit_reseed sampled at
+the start of its solve. Table 8 gives the update. Values not named keep their
+value.
+
+.. table:: Table 8. Reference update at a window result
+
+   ============  =======  ================================================================
+   Status        valid    Update
+   ============  =======  ================================================================
+   RES_OK        0        sum += resid, count += 1. When count reaches 2^r,
+                          ref = floor(sum * 2^-r) and valid = 1.
+   RES_OK        1        sum = sum - floor(sum * 2^-r) + resid,
+                          ref = floor(sum * 2^-r) with the new sum, poor_run = 0
+   RES_RESIDUAL  1        poor_run += 1 (saturating at 255). When poor_fit_reseed is not 0
+                          and poor_run reaches it, the result carries reseed = 1 and the
+                          state is cleared.
+   other         either   none
+   ============  =======  ================================================================
+
+The seed is therefore the mean of the first 2^r RES_OK results after a clear
+or a reseed, rounded down, and the filter is ref <- ref + (resid - ref) * 2^-r
+kept with r fraction bits in sum. sum stays below 2^(16+r), so ref never
+exceeds 65535. A RES_RESIDUAL result while the reference is collecting is
+judged by the absolute limit alone and leaves the state as it is. A reseed
+result has seeding = 0, and the results after it have seeding = 1 until 2^r
+RES_OK results have been collected again. If r changes while the reference
+collects, the seed ends at the first result whose count reaches 2^r of the
+new value.
+
+7.3 Timing of reads, writes and clears
+--------------------------------------
+
+The element's valid and its limit ref * 2^lambda_r (23 bits, no saturation)
+are read in the cycle in which the window solve starts, and the state is
+written in the result cycle. A clear pulse of an element takes effect at the
+next clock edge. A clear of the result's element in any cycle from the start
+of its solve up to and including its result cycle cancels that result's
+update, and the result keeps the seeding and status that the state at its
+start gave it.
+
+Nothing else touches the references. A Jacobian job reads and writes none of
+them. The state of an element persists while other elements are observed, so
+an element switch needs no action, and a rollback clears the element only
+through the controller's pulse.
+
+7.4 Operating values
+--------------------
+
+Table 9 gives the reset values of the solver's fields with the reason for
+each. A clean window at 35 dB SNR has a residual fraction of about -35 dB
+(resid about 21), and a 6 dB receiver step 20 pairs before the close of a
+1,024-pair window about -23 dB (resid about 330).
+
+.. table:: Table 9. Reset values
+
+   ===================  =========  =============================================================
+   Field                Value      Reason
+   ===================  =========  =============================================================
+   det_tau              0x0400     tau = 1/64. Gaussian-like input gives det(G)/(A*C) near 1/3
+                                   and constant envelope near 0.
+   resid_max            0x0080     lambda = 2^-9, about -27 dB. It alone judges the seeding
+                                   windows, so it must keep a -23 dB step out of the seed while
+                                   it passes a clean -35 dB channel with 8 dB to spare.
+   jac_tau              0x1000     1/16. A rotation gives 1/2 and two equal columns 0.
+   resid_ref_log2       3          Seed of 8 RES_OK windows, half of the 16 identification
+                                   windows at reset, so the seed ends within identification
+                                   with 8 windows to spare for rejects.
+   resid_ref_gain_log2  2          Limit 4 times (6 dB above) the reference, about -29 dB on a
+                                   clean -35 dB channel. It leaves room for power and noise
+                                   changes between windows and rejects the -23 dB step.
+   poor_fit_reseed      16         At 25% faulty windows a run of 16 happens about once in
+                                   4 * 10^9 windows, while a plant change that raises the clean
+                                   residual stops updates for only 16 windows plus the seed.
+   ===================  =========  =============================================================
+
+8 Jacobian job
 ==============
 
 The controller requests a job with ctrl_jac_req.valid, the element and J. The
@@ -374,7 +536,7 @@ The job result has jacobian = 1, status RES_JAC_OK or RES_JAC_ILL, tag.elem
 set to the requested element, tag.seq and tag.log2n zero, kinv valid for
 RES_JAC_OK and zero otherwise, and r3, rho2 and resid zero.
 
-8 Assertions
+9 Assertions
 ============
 
 The checker nsd_solver_sva is bound to nsd_solver and asserts the following:
@@ -383,29 +545,33 @@ The checker nsd_solver_sva is bound to nsd_solver and asserts the following:
 - A window result carries the tag of the snapshot that started it, and
   exactly one result follows each start.
 - A window solve and a job never run together, and each ends within its
-  latency in section 9.
+  latency in section 10.
 - solver_jac_ready is asserted only with ctrl_jac_req.valid, and the request
   stays valid and stable until it is accepted.
 - A verdict discarded by the join is a reject.
 - A present snapshot is never older than the pending verdict.
+- A window result has seeding equal to the inverse of its element's valid at
+  the start of its solve, and reseed only with RES_RESIDUAL.
+- solver_resid_ref is 0 while its element's reference is not valid.
 
-9 Timing
-========
+10 Timing
+=========
 
-Table 6 gives the latencies in clk cycles, counted from the start cycle to the
+Table 10 gives the latencies in clk cycles, counted from the start cycle to the
 cycle of the result pulse. A window solve starts in the cycle in which the join
 finds a matching accept with the solver idle. A job starts in the cycle of
 solver_jac_ready. The divider runs its 12 steps for every quotient, including
 those decided by a comparison, so the latency of a case does not depend on the
 data. The checker asserts these values.
 
-.. table:: Table 6. Latencies
+.. table:: Table 10. Latencies
 
    ============================================  ======  =====
    Case                                          Cycles  Limit
    ============================================  ======  =====
    Window solve, RES_OK                          112     400
-   Window solve, RES_RESIDUAL or RES_RANGE       80      400
+   Window solve, RES_RANGE, RES_BLOCK_STEP or    80      400
+   RES_RESIDUAL
    Window solve, RES_SINGULAR by det test        27      400
    Window solve, RES_SINGULAR with A or C zero   4       400
    Jacobian job, RES_JAC_OK or exponent reject   43      200
