@@ -325,6 +325,8 @@ module nsd_core
     .seq_status          (seq_status),
     .seq_enable_refused  (seq_enable_refused),
     .obs_skew            (obs_skew),
+    .solver_resid_ref    (solver_resid_ref),
+    .solver_ref_valid    (solver_ref_valid),
     .irq                 (irq)
   );
 

@@ -31,6 +31,7 @@ nsd_skew_search.sv
 nsd_sequencer.sv
 nsd_spi_slave.sv
 nsd_regs_cfg.sv
+nsd_regs_cfg_loop.sv
 nsd_regs_status.sv
 nsd_regs_events.sv
 nsd_regs.sv

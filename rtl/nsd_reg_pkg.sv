@@ -76,6 +76,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_HIST_SHIFT = 14'h0203;
   localparam reg_addr_t REG_OCC_BIN    = 14'h0204;
   localparam reg_addr_t REG_GAIN_TOL   = 14'h0205;
+  localparam reg_addr_t REG_BLOCK_TOL  = 14'h0206;
   localparam reg_addr_t REG_PWR_MIN    = 14'h0210;
   localparam reg_addr_t REG_PWR_MAX    = 14'h0212;
   localparam reg_addr_t REG_OCC_MIN    = 14'h0214;
@@ -87,6 +88,9 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_DET_TAU   = 14'h0300;
   localparam reg_addr_t REG_RESID_MAX = 14'h0301;
   localparam reg_addr_t REG_JAC_TAU   = 14'h0302;
+  localparam reg_addr_t REG_RESID_REF_LOG2      = 14'h0303;
+  localparam reg_addr_t REG_RESID_REF_GAIN_LOG2 = 14'h0304;
+  localparam reg_addr_t REG_POOR_FIT_RESEED     = 14'h0305;
 
   // ---------------------------------------------------------------------------
   // Coefficient controller
@@ -110,6 +114,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_WD_COUNT         = 14'h0410;
   localparam reg_addr_t REG_ADAPT_LIMIT      = 14'h0411;
   localparam reg_addr_t REG_TRIP_LIMIT       = 14'h0412;
+  localparam reg_addr_t REG_CONV_FILT_LOG2   = 14'h0413;
   localparam reg_addr_t REG_WD_FLOOR         = 14'h0420;
 
   // Per-element start codes, element e at base + e * stride
@@ -167,6 +172,7 @@ package nsd_reg_pkg;
   localparam int ELEM_RES_I_OFFSET       = 'h08;
   localparam int ELEM_RES_Q_OFFSET       = 'h09;
   localparam int ELEM_K_EXP_OFFSET       = 'h0A;
+  localparam int ELEM_RESID_REF_OFFSET   = 'h0B;
   localparam int ELEM_ERR_I_OFFSET       = 'h10;
   localparam int ELEM_ERR_Q_OFFSET       = 'h12;
   localparam int ELEM_GOOD_METRIC_OFFSET = 'h14;
@@ -179,8 +185,10 @@ package nsd_reg_pkg;
   localparam int ELEM_K10_OFFSET         = 'h22;
   localparam int ELEM_K11_OFFSET         = 'h24;
   localparam int ELEM_LOAD_COUNT_OFFSET  = 'h26;
+  localparam int ELEM_FILT_I_OFFSET      = 'h28;
+  localparam int ELEM_FILT_Q_OFFSET      = 'h2A;
   localparam int ELEM_WIDE_FIRST         = 'h10;
-  localparam int ELEM_WIDE_LAST          = 'h27;
+  localparam int ELEM_WIDE_LAST          = 'h2B;
 
   localparam int STATE_MODE_LSB         = 0;
   localparam int STATE_MODE_W           = 3;
@@ -192,6 +200,7 @@ package nsd_reg_pkg;
   localparam int STATE_IDENT_STEP_W     = 3;
   localparam int STATE_MU_LOG2_LSB      = 12;
   localparam int STATE_MU_LOG2_W        = 3;
+  localparam int STATE_REF_VALID_BIT    = 15;
 
   // ---------------------------------------------------------------------------
   // Last verdict and qualifier statistics
@@ -200,6 +209,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_VERDICT_SEQ  = 14'h2001;
   localparam reg_addr_t REG_CAUSE_MASK   = 14'h2002;
   localparam reg_addr_t REG_GAIN_DEV_MAX = 14'h2003;
+  localparam reg_addr_t REG_BLOCK_DEV_MAX = 14'h2004;
   localparam reg_addr_t REG_PWR_X        = 14'h2010;
   localparam reg_addr_t REG_PWR_Y        = 14'h2012;
   localparam reg_addr_t REG_PEAK_X       = 14'h2014;
@@ -211,12 +221,15 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_CLIP_RAIL_3  = 14'h2026;
 
   localparam int VERDICT_ACCEPT_BIT = 0;
+  localparam int VERDICT_BLOCK_STEP_BIT = 1;
   localparam int VERDICT_CAUSE_LSB  = 4;
   localparam int VERDICT_CAUSE_W    = 4;
   localparam int VERDICT_ELEM_LSB   = 8;
   localparam int VERDICT_ELEM_W     = 2;
   localparam int VERDICT_LOG2N_LSB  = 10;
   localparam int VERDICT_LOG2N_W    = 5;
+  localparam int VERDICT_SEQ_PHI_SHIFT_LSB = 8;
+  localparam int VERDICT_SEQ_PHI_SHIFT_W   = 3;
 
   // Histogram copy, bin b at base + 2 * b
   localparam reg_addr_t REG_HIST_BASE = 14'h2100;
@@ -239,10 +252,13 @@ package nsd_reg_pkg;
 
   localparam int TLM_STATUS_LSB = 0;
   localparam int TLM_STATUS_W   = 3;
+  localparam int TLM_SEEDING_BIT = 3;
   localparam int TLM_ELEM_LSB   = 4;
   localparam int TLM_ELEM_W     = 2;
   localparam int TLM_MODE_LSB   = 8;
   localparam int TLM_MODE_W     = 3;
+  localparam int TLM_PHI_SHIFT_LSB = 12;
+  localparam int TLM_PHI_SHIFT_W   = 3;
 
   // ---------------------------------------------------------------------------
   // Event counters, two words each
@@ -260,13 +276,14 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_CNT_ALARMS     = 14'h3014;
   localparam reg_addr_t REG_CNT_SWITCHES   = 14'h3016;
   localparam reg_addr_t REG_CNT_HOLDS      = 14'h3018;
-  localparam int        EVENT_COUNTERS     = 13;
+  localparam reg_addr_t REG_CNT_RESEEDS    = 14'h301A;
+  localparam int        EVENT_COUNTERS     = 14;
 
   // Qualifier cause c at base + 2 * c (cause_e), solver status s at base + 2 * s
   localparam reg_addr_t REG_CNT_CAUSE_BASE  = 14'h3040;
   localparam reg_addr_t REG_CNT_STATUS_BASE = 14'h3060;
-  localparam int        STATUS_COUNTERS     = 6;
-  localparam reg_addr_t REG_CNT_LAST        = 14'h306B;
+  localparam int        STATUS_COUNTERS     = 7;
+  localparam reg_addr_t REG_CNT_LAST        = 14'h306D;
 
   // ---------------------------------------------------------------------------
   // Reset values

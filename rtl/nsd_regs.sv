@@ -37,6 +37,8 @@ module nsd_regs
     input  seq_status_t                                      seq_status,
     input  logic         [NUM_ELEMENTS-1:0]                  seq_enable_refused,
     input  logic         [      SKEW_W-1:0]                  obs_skew,
+    input  logic         [NUM_ELEMENTS-1:0][     RHO2_W-1:0] solver_resid_ref,
+    input  logic         [NUM_ELEMENTS-1:0]                  solver_ref_valid,
 
     output logic irq
 );
@@ -153,7 +155,9 @@ module nsd_regs
       .seq_mode           (seq_mode),
       .seq_status         (seq_status),
       .seq_enable_refused (seq_enable_refused),
-      .obs_skew           (obs_skew)
+      .obs_skew           (obs_skew),
+      .solver_resid_ref   (solver_resid_ref),
+      .solver_ref_valid   (solver_ref_valid)
   );
 
   nsd_regs_events u_events (

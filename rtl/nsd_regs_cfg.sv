@@ -36,7 +36,7 @@ module nsd_regs_cfg
   logic global_locked;
   logic locked_write;
 
-  assign any_enabled = |regs_cfg.enable;
+  assign any_enabled = |enable_q;
   assign global_locked = wr_valid && wr_addr inside {REG_CODE_MIN_I, REG_CODE_MAX_I,
       REG_CODE_MIN_Q, REG_CODE_MAX_Q, REG_STEP_MAX, REG_DELTA_LOG2};
 
@@ -174,6 +174,7 @@ module nsd_regs_cfg
   logic [           4:0] hist_shift_q;
   logic [HIST_BIN_W-1:0] occ_bin_q;
   logic [           7:0] gain_tol_q;
+  logic [           7:0] block_tol_q;
   logic [     POW_W-1:0] pwr_min_q;
   logic [     POW_W-1:0] pwr_max_q;
   logic [   COUNT_W-1:0] occ_min_q;
@@ -187,6 +188,7 @@ module nsd_regs_cfg
       hist_shift_q <= 5'(RESET_HIST_SHIFT);
       occ_bin_q    <= HIST_BIN_W'(RESET_OCC_BIN);
       gain_tol_q   <= 8'(RESET_GAIN_TOL);
+      block_tol_q  <= 8'(RESET_BLOCK_TOL);
     end else begin
       if (wr_valid && wr_addr == REG_PAPR_MIN) begin
         papr_min_q <= wr_data[7:0];
@@ -205,6 +207,9 @@ module nsd_regs_cfg
       end
       if (wr_valid && wr_addr == REG_GAIN_TOL) begin
         gain_tol_q <= wr_data[7:0];
+      end
+      if (wr_valid && wr_addr == REG_BLOCK_TOL) begin
+        block_tol_q <= wr_data[7:0];
       end
     end
   end
@@ -245,153 +250,26 @@ module nsd_regs_cfg
   end
 
   // ---------------------------------------------------------------------------
-  // Solver
+  // Solver and controller
   // ---------------------------------------------------------------------------
-  logic [15:0] det_tau_q;
-  logic [15:0] resid_max_q;
-  logic [15:0] jac_tau_q;
+  cfg_t        base_cfg;
+  logic        loop_rd_hit;
+  logic [31:0] loop_rd_value;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_tau_q   <= 16'(RESET_DET_TAU);
-      resid_max_q <= 16'(RESET_RESID_MAX);
-      jac_tau_q   <= 16'(RESET_JAC_TAU);
-    end else begin
-      if (wr_valid && wr_addr == REG_DET_TAU) begin
-        det_tau_q <= wr_data[15:0];
-      end
-      if (wr_valid && wr_addr == REG_RESID_MAX) begin
-        resid_max_q <= wr_data[15:0];
-      end
-      if (wr_valid && wr_addr == REG_JAC_TAU) begin
-        jac_tau_q <= wr_data[15:0];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Coefficient controller
-  // ---------------------------------------------------------------------------
-  logic [   CODE_W-1:0] code_min_i_q;
-  logic [   CODE_W-1:0] code_max_i_q;
-  logic [   CODE_W-1:0] code_min_q_q;
-  logic [   CODE_W-1:0] code_max_q_q;
-  logic [          3:0] step_max_q;
-  logic [          2:0] delta_log2_q;
-  logic [          2:0] ident_avg_log2_q;
-  logic [          2:0] mu_adapt_log2_q;
-  logic [          2:0] mu_track_log2_q;
-  logic [          7:0] mu_halve_updates_q;
-  logic [CODE_FRAC-2:0] track_hyst_q;
-  logic [         15:0] good_thresh_q;
-  logic [          7:0] track_count_q;
-  logic [          7:0] save_count_q;
-  logic [          7:0] ident_holdoff_q;
-  logic [          3:0] wd_gain_log2_q;
-  logic [          7:0] wd_count_q;
-  logic [          7:0] adapt_limit_q;
-  logic [          3:0] trip_limit_q;
-  logic [ METRIC_W-1:0] wd_floor_q;
-
-  // Bounds, step limit and delta only while every element is disabled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      code_min_i_q <= CODE_W'(RESET_CODE_MIN);
-      code_max_i_q <= CODE_W'(RESET_CODE_MAX);
-      code_min_q_q <= CODE_W'(RESET_CODE_MIN);
-      code_max_q_q <= CODE_W'(RESET_CODE_MAX);
-      step_max_q   <= 4'(RESET_STEP_MAX);
-      delta_log2_q <= 3'(RESET_DELTA_LOG2);
-    end else if (!any_enabled) begin
-      if (wr_valid && wr_addr == REG_CODE_MIN_I) begin
-        code_min_i_q <= wr_data[CODE_W-1:0];
-      end
-      if (wr_valid && wr_addr == REG_CODE_MAX_I) begin
-        code_max_i_q <= wr_data[CODE_W-1:0];
-      end
-      if (wr_valid && wr_addr == REG_CODE_MIN_Q) begin
-        code_min_q_q <= wr_data[CODE_W-1:0];
-      end
-      if (wr_valid && wr_addr == REG_CODE_MAX_Q) begin
-        code_max_q_q <= wr_data[CODE_W-1:0];
-      end
-      if (wr_valid && wr_addr == REG_STEP_MAX) begin
-        step_max_q <= wr_data[3:0];
-      end
-      if (wr_valid && wr_addr == REG_DELTA_LOG2) begin
-        delta_log2_q <= wr_data[2:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ident_avg_log2_q   <= 3'(RESET_IDENT_AVG_LOG2);
-      mu_adapt_log2_q    <= 3'(RESET_MU_ADAPT_LOG2);
-      mu_track_log2_q    <= 3'(RESET_MU_TRACK_LOG2);
-      mu_halve_updates_q <= 8'(RESET_MU_HALVE_UPDATES);
-      track_hyst_q       <= (CODE_FRAC - 1)'(RESET_TRACK_HYST);
-      good_thresh_q      <= 16'(RESET_GOOD_THRESH);
-      track_count_q      <= 8'(RESET_TRACK_COUNT);
-      save_count_q       <= 8'(RESET_SAVE_COUNT);
-      ident_holdoff_q    <= 8'(RESET_IDENT_HOLDOFF);
-      wd_gain_log2_q     <= 4'(RESET_WD_GAIN_LOG2);
-      wd_count_q         <= 8'(RESET_WD_COUNT);
-      adapt_limit_q      <= 8'(RESET_ADAPT_LIMIT);
-      trip_limit_q       <= 4'(RESET_TRIP_LIMIT);
-    end else begin
-      if (wr_valid && wr_addr == REG_IDENT_AVG_LOG2) begin
-        ident_avg_log2_q <= wr_data[2:0];
-      end
-      if (wr_valid && wr_addr == REG_MU_ADAPT_LOG2) begin
-        mu_adapt_log2_q <= wr_data[2:0];
-      end
-      if (wr_valid && wr_addr == REG_MU_TRACK_LOG2) begin
-        mu_track_log2_q <= wr_data[2:0];
-      end
-      if (wr_valid && wr_addr == REG_MU_HALVE_UPDATES) begin
-        mu_halve_updates_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_TRACK_HYST) begin
-        track_hyst_q <= wr_data[CODE_FRAC-2:0];
-      end
-      if (wr_valid && wr_addr == REG_GOOD_THRESH) begin
-        good_thresh_q <= wr_data[15:0];
-      end
-      if (wr_valid && wr_addr == REG_TRACK_COUNT) begin
-        track_count_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_SAVE_COUNT) begin
-        save_count_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_IDENT_HOLDOFF) begin
-        ident_holdoff_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_WD_GAIN_LOG2) begin
-        wd_gain_log2_q <= wr_data[3:0];
-      end
-      if (wr_valid && wr_addr == REG_WD_COUNT) begin
-        wd_count_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_ADAPT_LIMIT) begin
-        adapt_limit_q <= wr_data[7:0];
-      end
-      if (wr_valid && wr_addr == REG_TRIP_LIMIT) begin
-        trip_limit_q <= wr_data[3:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_floor_q <= RESET_WD_FLOOR;
-    end else if (wr_valid && wr_addr == REG_WD_FLOOR) begin
-      wd_floor_q[METRIC_W-1:16] <= wr_data[METRIC_W-1:16];
-      if (wr_low) begin
-        wd_floor_q[15:0] <= wr_data[15:0];
-      end
-    end
-  end
+  nsd_regs_cfg_loop u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (wr_valid),
+      .wr_addr     (wr_addr),
+      .wr_data     (wr_data),
+      .wr_low      (wr_low),
+      .any_enabled (any_enabled),
+      .rd_addr     (rd_addr),
+      .rd_hit      (loop_rd_hit),
+      .rd_value    (loop_rd_value),
+      .cfg_in      (base_cfg),
+      .cfg_out     (regs_cfg)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer and skew search
@@ -477,71 +355,49 @@ module nsd_regs_cfg
   // Configuration out
   // ---------------------------------------------------------------------------
   always_comb begin
-    regs_cfg                  = '0;
-    regs_cfg.dc_en            = dc_en_q;
-    regs_cfg.dc_shift         = dc_shift_q;
-    regs_cfg.rail_margin      = rail_margin_q;
-    regs_cfg.tx_delay         = tx_delay_q;
-    regs_cfg.guard_on         = guard_on_q;
-    regs_cfg.guard_off        = guard_off_q;
-    regs_cfg.settle_cycles    = settle_cycles_q;
-    regs_cfg.win_log2         = win_log2_q;
-    regs_cfg.pwr_min          = pwr_min_q;
-    regs_cfg.pwr_max          = pwr_max_q;
-    regs_cfg.papr_min         = papr_min_q;
-    regs_cfg.papr_max         = papr_max_q;
-    regs_cfg.clip_frac        = clip_frac_q;
-    regs_cfg.hist_shift       = hist_shift_q;
-    regs_cfg.occ_bin          = occ_bin_q;
-    regs_cfg.occ_min          = occ_min_q;
-    regs_cfg.gain_tol         = gain_tol_q;
-    regs_cfg.gap_floor        = gap_floor_q;
-    regs_cfg.det_tau          = det_tau_q;
-    regs_cfg.resid_max        = resid_max_q;
-    regs_cfg.jac_tau          = jac_tau_q;
-    regs_cfg.code_min_i       = code_min_i_q;
-    regs_cfg.code_max_i       = code_max_i_q;
-    regs_cfg.code_min_q       = code_min_q_q;
-    regs_cfg.code_max_q       = code_max_q_q;
-    regs_cfg.step_max         = step_max_q;
-    regs_cfg.delta_log2       = delta_log2_q;
-    regs_cfg.ident_avg_log2   = ident_avg_log2_q;
-    regs_cfg.mu_adapt_log2    = mu_adapt_log2_q;
-    regs_cfg.mu_track_log2    = mu_track_log2_q;
-    regs_cfg.mu_halve_updates = mu_halve_updates_q;
-    regs_cfg.track_hyst       = track_hyst_q;
-    regs_cfg.good_thresh      = good_thresh_q;
-    regs_cfg.track_count      = track_count_q;
-    regs_cfg.save_count       = save_count_q;
-    regs_cfg.ident_holdoff    = ident_holdoff_q;
-    regs_cfg.wd_floor         = wd_floor_q;
-    regs_cfg.wd_gain_log2     = wd_gain_log2_q;
-    regs_cfg.wd_count         = wd_count_q;
-    regs_cfg.adapt_limit      = adapt_limit_q;
-    regs_cfg.trip_limit       = trip_limit_q;
-    regs_cfg.freeze           = freeze_q;
-    regs_cfg.load_guard       = load_guard_q;
-    regs_cfg.boundary_load_en = boundary_load_q;
-    regs_cfg.dwell_results    = dwell_results_q;
-    regs_cfg.dwell_windows    = dwell_windows_q;
-    regs_cfg.skew_en          = skew_en_q;
-    regs_cfg.skew_avg_log2    = skew_avg_log2_q;
-    regs_cfg.skew_margin      = skew_margin_q;
-    regs_cfg.skew_budget      = skew_budget_q;
-    regs_cfg.tlm_hold         = tlm_hold_q;
+    base_cfg                  = '0;
+    base_cfg.dc_en            = dc_en_q;
+    base_cfg.dc_shift         = dc_shift_q;
+    base_cfg.rail_margin      = rail_margin_q;
+    base_cfg.tx_delay         = tx_delay_q;
+    base_cfg.guard_on         = guard_on_q;
+    base_cfg.guard_off        = guard_off_q;
+    base_cfg.settle_cycles    = settle_cycles_q;
+    base_cfg.win_log2         = win_log2_q;
+    base_cfg.pwr_min          = pwr_min_q;
+    base_cfg.pwr_max          = pwr_max_q;
+    base_cfg.papr_min         = papr_min_q;
+    base_cfg.papr_max         = papr_max_q;
+    base_cfg.clip_frac        = clip_frac_q;
+    base_cfg.hist_shift       = hist_shift_q;
+    base_cfg.occ_bin          = occ_bin_q;
+    base_cfg.occ_min          = occ_min_q;
+    base_cfg.gain_tol         = gain_tol_q;
+    base_cfg.gap_floor        = gap_floor_q;
+    base_cfg.block_tol        = block_tol_q;
+    base_cfg.freeze           = freeze_q;
+    base_cfg.load_guard       = load_guard_q;
+    base_cfg.boundary_load_en = boundary_load_q;
+    base_cfg.dwell_results    = dwell_results_q;
+    base_cfg.dwell_windows    = dwell_windows_q;
+    base_cfg.skew_en          = skew_en_q;
+    base_cfg.skew_avg_log2    = skew_avg_log2_q;
+    base_cfg.skew_margin      = skew_margin_q;
+    base_cfg.skew_budget      = skew_budget_q;
+    base_cfg.tlm_hold         = tlm_hold_q;
 
     // Elements the build does not have keep their reset values
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
-      regs_cfg.start_i[e]    = CODE_W'(RESET_START_CODE);
-      regs_cfg.start_q[e]    = CODE_W'(RESET_START_CODE);
-      regs_cfg.skew_start[e] = SKEW_W'(RESET_SKEW_START);
+      base_cfg.start_i[e]    = CODE_W'(RESET_START_CODE);
+      base_cfg.start_q[e]    = CODE_W'(RESET_START_CODE);
+      base_cfg.skew_start[e] = SKEW_W'(RESET_SKEW_START);
     end
     for (int e = 0; e < NUM_ELEMENTS; e++) begin
-      regs_cfg.enable[e]     = enable_q[e];
-      regs_cfg.start_i[e]    = start_i_q[e];
-      regs_cfg.start_q[e]    = start_q_q[e];
-      regs_cfg.skew_start[e] = skew_start_q[e];
-      regs_cfg.skew_cmd[e]   = skew_cmd_q[e];
+      base_cfg.enable[e]     = enable_q[e];
+      base_cfg.start_i[e]    = start_i_q[e];
+      base_cfg.start_q[e]    = start_q_q[e];
+      base_cfg.skew_start[e] = skew_start_q[e];
+      base_cfg.skew_cmd[e]   = skew_cmd_q[e];
     end
   end
 
@@ -582,40 +438,18 @@ module nsd_regs_cfg
       REG_HIST_SHIFT:       rd_value[4:0] = hist_shift_q;
       REG_OCC_BIN:          rd_value[HIST_BIN_W-1:0] = occ_bin_q;
       REG_GAIN_TOL:         rd_value[7:0] = gain_tol_q;
+      REG_BLOCK_TOL:        rd_value[7:0] = block_tol_q;
       REG_PWR_MIN:          rd_value[POW_W-1:0] = pwr_min_q;
       REG_PWR_MAX:          rd_value[POW_W-1:0] = pwr_max_q;
       REG_OCC_MIN:          rd_value[COUNT_W-1:0] = occ_min_q;
       REG_GAP_FLOOR:        rd_value[POW_W-1:0] = gap_floor_q;
-      REG_DET_TAU:          rd_value[15:0] = det_tau_q;
-      REG_RESID_MAX:        rd_value[15:0] = resid_max_q;
-      REG_JAC_TAU:          rd_value[15:0] = jac_tau_q;
-      REG_CODE_MIN_I:       rd_value[CODE_W-1:0] = code_min_i_q;
-      REG_CODE_MAX_I:       rd_value[CODE_W-1:0] = code_max_i_q;
-      REG_CODE_MIN_Q:       rd_value[CODE_W-1:0] = code_min_q_q;
-      REG_CODE_MAX_Q:       rd_value[CODE_W-1:0] = code_max_q_q;
-      REG_STEP_MAX:         rd_value[3:0] = step_max_q;
-      REG_DELTA_LOG2:       rd_value[2:0] = delta_log2_q;
-      REG_IDENT_AVG_LOG2:   rd_value[2:0] = ident_avg_log2_q;
-      REG_MU_ADAPT_LOG2:    rd_value[2:0] = mu_adapt_log2_q;
-      REG_MU_TRACK_LOG2:    rd_value[2:0] = mu_track_log2_q;
-      REG_MU_HALVE_UPDATES: rd_value[7:0] = mu_halve_updates_q;
-      REG_TRACK_HYST:       rd_value[CODE_FRAC-2:0] = track_hyst_q;
-      REG_GOOD_THRESH:      rd_value[15:0] = good_thresh_q;
-      REG_TRACK_COUNT:      rd_value[7:0] = track_count_q;
-      REG_SAVE_COUNT:       rd_value[7:0] = save_count_q;
-      REG_IDENT_HOLDOFF:    rd_value[7:0] = ident_holdoff_q;
-      REG_WD_GAIN_LOG2:     rd_value[3:0] = wd_gain_log2_q;
-      REG_WD_COUNT:         rd_value[7:0] = wd_count_q;
-      REG_ADAPT_LIMIT:      rd_value[7:0] = adapt_limit_q;
-      REG_TRIP_LIMIT:       rd_value[3:0] = trip_limit_q;
-      REG_WD_FLOOR:         rd_value[METRIC_W-1:0] = wd_floor_q;
       REG_DWELL_RESULTS:    rd_value[7:0] = dwell_results_q;
       REG_DWELL_WINDOWS:    rd_value[7:0] = dwell_windows_q;
       REG_SKEW_EN:          rd_value[0] = skew_en_q;
       REG_SKEW_AVG_LOG2:    rd_value[2:0] = skew_avg_log2_q;
       REG_SKEW_MARGIN:      rd_value[RHO2_W-1:0] = skew_margin_q;
       REG_SKEW_BUDGET:      rd_value[5:0] = skew_budget_q;
-      default:              rd_value = '0;
+      default:              rd_value = loop_rd_hit ? loop_rd_value : '0;
     endcase
 
     for (int e = 0; e < NUM_ELEMENTS; e++) begin

@@ -51,6 +51,7 @@ module nsd_regs_events
 
   // Order as the counter addresses
   assign event_hit = {
+    solver_result.valid && solver_result.reseed,
     seq_status.hold_entry,
     seq_status.switched,
     ctrl_event.alarm,
@@ -228,6 +229,7 @@ module nsd_regs_events
       REG_CNT_ALARMS:     rd_value = event_count_q[10];
       REG_CNT_SWITCHES:   rd_value = event_count_q[11];
       REG_CNT_HOLDS:      rd_value = event_count_q[12];
+      REG_CNT_RESEEDS:    rd_value = event_count_q[13];
       default:            ;
     endcase
     for (int c = 1; c < CAUSES; c++) begin

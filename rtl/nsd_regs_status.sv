@@ -40,7 +40,9 @@ module nsd_regs_status
     input  seq_status_t                                      seq_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [NUM_ELEMENTS-1:0]                  seq_enable_refused,
-    input  logic         [      SKEW_W-1:0]                  obs_skew
+    input  logic         [      SKEW_W-1:0]                  obs_skew,
+    input  logic         [NUM_ELEMENTS-1:0][     RHO2_W-1:0] solver_resid_ref,
+    input  logic         [NUM_ELEMENTS-1:0]                  solver_ref_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -48,6 +50,7 @@ module nsd_regs_status
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                          accept;
+    logic                          block_step;
     cause_e                        cause;
     cause_mask_t                   cause_mask;
     win_tag_t                      tag;
@@ -58,6 +61,7 @@ module nsd_regs_status
     logic [COUNT_W-1:0]            clip_pair;
     logic [COUNT_W-1:0]            occ_count;
     logic signed [7:0]             gain_dev_max;
+    logic signed [7:0]             block_dev_max;
   } last_verdict_t;
 
   logic          verdict_capture;
@@ -70,6 +74,7 @@ module nsd_regs_status
       verdict_q <= '0;
     end else if (verdict_capture) begin
       verdict_q.accept       <= qual_verdict.accept;
+      verdict_q.block_step   <= qual_verdict.block_step;
       verdict_q.cause        <= qual_verdict.cause;
       verdict_q.cause_mask   <= qual_verdict.cause_mask;
       verdict_q.tag          <= qual_verdict.tag;
@@ -80,6 +85,7 @@ module nsd_regs_status
       verdict_q.clip_pair    <= qual_stats.clip_pair;
       verdict_q.occ_count    <= qual_stats.occ_count;
       verdict_q.gain_dev_max <= qual_stats.gain_dev_max;
+      verdict_q.block_dev_max <= qual_stats.block_dev_max;
     end
   end
 
@@ -88,8 +94,10 @@ module nsd_regs_status
   // ---------------------------------------------------------------------------
   typedef struct packed {
     res_status_e             status;
+    logic                    seeding;
     logic [ELEM_W-1:0]       elem;
     mode_e                   mode;
+    logic [PHI_SHIFT_W-1:0]  phi_shift;
     logic [SEQ_W-1:0]        seq;
     logic signed [R3_W-1:0]  r3_re;
     logic signed [R3_W-1:0]  r3_im;
@@ -134,6 +142,8 @@ module nsd_regs_status
       snapshot_q <= '0;
     end else if (window_result && !tlm_hold) begin
       snapshot_q.status <= solver_result.status;
+      snapshot_q.seeding <= solver_result.seeding;
+      snapshot_q.phi_shift <= solver_result.tag.phi_shift;
       snapshot_q.elem   <= solver_result.tag.elem;
       snapshot_q.mode   <= result_mode;
       snapshot_q.seq    <= solver_result.tag.seq;
@@ -212,6 +222,7 @@ module nsd_regs_status
             elem_value[STATE_HELD_Q_BIT]                         = bank.held_q;
             elem_value[STATE_IDENT_STEP_LSB+:STATE_IDENT_STEP_W] = bank.ident_step;
             elem_value[STATE_MU_LOG2_LSB+:STATE_MU_LOG2_W]       = bank.mu_log2;
+            elem_value[STATE_REF_VALID_BIT]                      = solver_ref_valid[e];
           end
           ELEM_DAC_I_OFFSET:       elem_value[CODE_W-1:0] = dac_i[e];
           ELEM_DAC_Q_OFFSET:       elem_value[CODE_W-1:0] = dac_q[e];
@@ -223,6 +234,7 @@ module nsd_regs_status
           ELEM_RES_I_OFFSET:       elem_value = unsigned'(32'(bank.res_i));
           ELEM_RES_Q_OFFSET:       elem_value = unsigned'(32'(bank.res_q));
           ELEM_K_EXP_OFFSET:       elem_value = unsigned'(32'(bank.kinv.k_exp));
+          ELEM_RESID_REF_OFFSET:   elem_value[RHO2_W-1:0] = solver_resid_ref[e];
           ELEM_ERR_I_OFFSET:       elem_value = unsigned'(32'(bank.err_i));
           ELEM_ERR_Q_OFFSET:       elem_value = unsigned'(32'(bank.err_q));
           ELEM_GOOD_METRIC_OFFSET: elem_value = bank.good_metric;
@@ -235,6 +247,8 @@ module nsd_regs_status
           ELEM_K10_OFFSET:         elem_value = unsigned'(32'(bank.kinv.k10));
           ELEM_K11_OFFSET:         elem_value = unsigned'(32'(bank.kinv.k11));
           ELEM_LOAD_COUNT_OFFSET:  elem_value = ctrl_load_count[e];
+          ELEM_FILT_I_OFFSET:      elem_value = unsigned'(32'(bank.filt_i));
+          ELEM_FILT_Q_OFFSET:      elem_value = unsigned'(32'(bank.filt_q));
           default:                 elem_value = '0;
         endcase
       end
@@ -260,13 +274,18 @@ module nsd_regs_status
       REG_DC_EST_OBS_Q:   rd_value = unsigned'(32'(fe_status.dc_est_obs_q));
       REG_VERDICT: begin
         rd_value[VERDICT_ACCEPT_BIT]                 = verdict_q.accept;
+        rd_value[VERDICT_BLOCK_STEP_BIT]             = verdict_q.block_step;
         rd_value[VERDICT_CAUSE_LSB+:VERDICT_CAUSE_W] = verdict_q.cause;
         rd_value[VERDICT_ELEM_LSB+:VERDICT_ELEM_W]   = verdict_q.tag.elem;
         rd_value[VERDICT_LOG2N_LSB+:VERDICT_LOG2N_W] = verdict_q.tag.log2n;
       end
-      REG_VERDICT_SEQ:    rd_value[SEQ_W-1:0] = verdict_q.tag.seq;
+      REG_VERDICT_SEQ: begin
+        rd_value[SEQ_W-1:0] = verdict_q.tag.seq;
+        rd_value[VERDICT_SEQ_PHI_SHIFT_LSB+:VERDICT_SEQ_PHI_SHIFT_W] = verdict_q.tag.phi_shift;
+      end
       REG_CAUSE_MASK:     rd_value[CAUSES-1:0] = verdict_q.cause_mask;
       REG_GAIN_DEV_MAX:   rd_value = unsigned'(32'(verdict_q.gain_dev_max));
+      REG_BLOCK_DEV_MAX:  rd_value = unsigned'(32'(verdict_q.block_dev_max));
       REG_PWR_X:          rd_value[POW_W-1:0] = verdict_q.pwr_x;
       REG_PWR_Y:          rd_value[POW_W-1:0] = verdict_q.pwr_y;
       REG_PEAK_X:         rd_value[POW_W-1:0] = verdict_q.peak_x;
@@ -278,8 +297,10 @@ module nsd_regs_status
       REG_CLIP_RAIL_3:    rd_value[COUNT_W-1:0] = verdict_q.clip_rail[RAIL_OBS_Q];
       REG_TLM_INFO: begin
         rd_value[TLM_STATUS_LSB+:TLM_STATUS_W] = snapshot_q.status;
+        rd_value[TLM_SEEDING_BIT]              = snapshot_q.seeding;
         rd_value[TLM_ELEM_LSB+:TLM_ELEM_W]     = snapshot_q.elem;
         rd_value[TLM_MODE_LSB+:TLM_MODE_W]     = snapshot_q.mode;
+        rd_value[TLM_PHI_SHIFT_LSB+:TLM_PHI_SHIFT_W] = snapshot_q.phi_shift;
       end
       REG_TLM_SEQ:        rd_value[SEQ_W-1:0] = snapshot_q.seq;
       REG_TLM_RHO2:       rd_value[RHO2_W-1:0] = snapshot_q.rho2;

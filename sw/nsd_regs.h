@@ -77,6 +77,7 @@
 #define NSD_REG_HIST_SHIFT 0x0203u
 #define NSD_REG_OCC_BIN    0x0204u
 #define NSD_REG_GAIN_TOL   0x0205u
+#define NSD_REG_BLOCK_TOL  0x0206u
 #define NSD_REG_PWR_MIN    0x0210u
 #define NSD_REG_PWR_MAX    0x0212u
 #define NSD_REG_OCC_MIN    0x0214u
@@ -88,6 +89,9 @@
 #define NSD_REG_DET_TAU   0x0300u
 #define NSD_REG_RESID_MAX 0x0301u
 #define NSD_REG_JAC_TAU   0x0302u
+#define NSD_REG_RESID_REF_LOG2      0x0303u
+#define NSD_REG_RESID_REF_GAIN_LOG2 0x0304u
+#define NSD_REG_POOR_FIT_RESEED     0x0305u
 
 /* -----------------------------------------------------------------------------
  * Coefficient controller
@@ -111,6 +115,7 @@
 #define NSD_REG_WD_COUNT         0x0410u
 #define NSD_REG_ADAPT_LIMIT      0x0411u
 #define NSD_REG_TRIP_LIMIT       0x0412u
+#define NSD_REG_CONV_FILT_LOG2   0x0413u
 #define NSD_REG_WD_FLOOR         0x0420u
 
 #define NSD_REG_START_BASE   0x0480u
@@ -171,6 +176,7 @@
 #define NSD_ELEM_RES_I_OFFSET       0x08u
 #define NSD_ELEM_RES_Q_OFFSET       0x09u
 #define NSD_ELEM_K_EXP_OFFSET       0x0Au
+#define NSD_ELEM_RESID_REF_OFFSET   0x0Bu
 #define NSD_ELEM_ERR_I_OFFSET       0x10u
 #define NSD_ELEM_ERR_Q_OFFSET       0x12u
 #define NSD_ELEM_GOOD_METRIC_OFFSET 0x14u
@@ -183,8 +189,10 @@
 #define NSD_ELEM_K10_OFFSET         0x22u
 #define NSD_ELEM_K11_OFFSET         0x24u
 #define NSD_ELEM_LOAD_COUNT_OFFSET  0x26u
+#define NSD_ELEM_FILT_I_OFFSET      0x28u
+#define NSD_ELEM_FILT_Q_OFFSET      0x2Au
 #define NSD_ELEM_WIDE_FIRST         0x10u
-#define NSD_ELEM_WIDE_LAST          0x27u
+#define NSD_ELEM_WIDE_LAST          0x2Bu
 
 #define NSD_STATE_MODE_LSB         0u
 #define NSD_STATE_MODE_W           3u
@@ -196,6 +204,7 @@
 #define NSD_STATE_IDENT_STEP_W     3u
 #define NSD_STATE_MU_LOG2_LSB      12u
 #define NSD_STATE_MU_LOG2_W        3u
+#define NSD_STATE_REF_VALID_BIT    15u
 
 /* Element modes */
 #define NSD_MODE_DISABLED 0u
@@ -217,6 +226,7 @@
 #define NSD_REG_VERDICT_SEQ  0x2001u
 #define NSD_REG_CAUSE_MASK   0x2002u
 #define NSD_REG_GAIN_DEV_MAX 0x2003u
+#define NSD_REG_BLOCK_DEV_MAX 0x2004u
 #define NSD_REG_PWR_X        0x2010u
 #define NSD_REG_PWR_Y        0x2012u
 #define NSD_REG_PEAK_X       0x2014u
@@ -229,12 +239,15 @@
 #define NSD_REG_CLIP_RAIL_N(r) (NSD_REG_CLIP_RAIL + 2u * (r))
 
 #define NSD_VERDICT_ACCEPT_BIT 0u
+#define NSD_VERDICT_BLOCK_STEP_BIT 1u
 #define NSD_VERDICT_CAUSE_LSB  4u
 #define NSD_VERDICT_CAUSE_W    4u
 #define NSD_VERDICT_ELEM_LSB   8u
 #define NSD_VERDICT_ELEM_W     2u
 #define NSD_VERDICT_LOG2N_LSB  10u
 #define NSD_VERDICT_LOG2N_W    5u
+#define NSD_VERDICT_SEQ_PHI_SHIFT_LSB 8u
+#define NSD_VERDICT_SEQ_PHI_SHIFT_W   3u
 
 /* Rails, in CLIP_RAIL order */
 #define NSD_RAIL_REF_I 0u
@@ -281,10 +294,13 @@
 
 #define NSD_TLM_STATUS_LSB 0u
 #define NSD_TLM_STATUS_W   3u
+#define NSD_TLM_SEEDING_BIT 3u
 #define NSD_TLM_ELEM_LSB   4u
 #define NSD_TLM_ELEM_W     2u
 #define NSD_TLM_MODE_LSB   8u
 #define NSD_TLM_MODE_W     3u
+#define NSD_TLM_PHI_SHIFT_LSB 12u
+#define NSD_TLM_PHI_SHIFT_W   3u
 
 /* Solver status */
 #define NSD_RES_OK       0u
@@ -310,14 +326,15 @@
 #define NSD_REG_CNT_ALARMS     0x3014u
 #define NSD_REG_CNT_SWITCHES   0x3016u
 #define NSD_REG_CNT_HOLDS      0x3018u
-#define NSD_EVENT_COUNTERS     13u
+#define NSD_REG_CNT_RESEEDS    0x301Au
+#define NSD_EVENT_COUNTERS     14u
 
 #define NSD_REG_CNT_CAUSE_BASE  0x3040u
 #define NSD_REG_CNT_CAUSE(c)    (NSD_REG_CNT_CAUSE_BASE + 2u * (c))
 #define NSD_REG_CNT_STATUS_BASE 0x3060u
 #define NSD_REG_CNT_STATUS(s)   (NSD_REG_CNT_STATUS_BASE + 2u * (s))
-#define NSD_STATUS_COUNTERS     6u
-#define NSD_REG_CNT_LAST        0x306Bu
+#define NSD_STATUS_COUNTERS     7u
+#define NSD_REG_CNT_LAST        0x306Du
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -371,5 +388,10 @@
 #define NSD_RESET_SKEW_MARGIN      0x0010u
 #define NSD_RESET_SKEW_BUDGET      16u
 #define NSD_RESET_SKEW_START       32u
+#define NSD_RESET_BLOCK_TOL        24u
+#define NSD_RESET_RESID_REF_LOG2   3u
+#define NSD_RESET_RESID_REF_GAIN_LOG2 2u
+#define NSD_RESET_POOR_FIT_RESEED  16u
+#define NSD_RESET_CONV_FILT_LOG2   5u
 
 #endif

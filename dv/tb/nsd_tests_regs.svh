@@ -229,6 +229,7 @@
     map_rw('h0203, 5, 12);
     map_rw('h0204, 6, 8);
     map_rw('h0205, 8, 32);
+    map_rw('h0206, 8, 24);
     map_rw('h0210, 20, 256, 1'b1);
     map_rw('h0212, 20, 'h20000, 1'b1);
     map_rw('h0214, 17, 16, 1'b1);
@@ -238,6 +239,9 @@
     map_rw('h0300, 16, 'h400);
     map_rw('h0301, 16, 'h80);
     map_rw('h0302, 16, 'h1000);
+    map_rw('h0303, 3, 3);
+    map_rw('h0304, 3, 2);
+    map_rw('h0305, 8, 16);
 
     // Coefficient controller
     map_rw('h0400, 8, 0);
@@ -259,6 +263,7 @@
     map_rw('h0410, 8, 4);
     map_rw('h0411, 8, 64);
     map_rw('h0412, 4, 3);
+    map_rw('h0413, 3, 5);
     map_rw('h0420, 32, 'h100, 1'b1);
     for (int element = 0; element < ELEMENTS; element++) begin
       map_rw('h0480 + 'h10 * element, 8, 128);
@@ -284,7 +289,7 @@
     // Element status
     for (int element = 0; element < ELEMENTS; element++) begin
       int base = 'h1100 + 'h40 * element;
-      map_ro(base + 'h00, 15);
+      map_ro(base + 'h00, 16);
       map_known(base + 'h01, 8, 128);
       map_known(base + 'h02, 8, 128);
       for (int offset = 'h03; offset <= 'h06; offset++) map_ro(base + offset, 8);
@@ -292,19 +297,23 @@
       map_ro(base + 'h08, 14, 1'b1);
       map_ro(base + 'h09, 14, 1'b1);
       map_ro(base + 'h0A, 6, 1'b1);
+      map_ro(base + 'h0B, 16);
       map_ro(base + 'h10, 21, 1'b1, 1'b1);
       map_ro(base + 'h12, 21, 1'b1, 1'b1);
       map_ro(base + 'h14, 32, 1'b0, 1'b1);
       for (int offset = 'h16; offset <= 'h1C; offset += 2) map_ro(base + offset, 24, 1'b1, 1'b1);
       for (int offset = 'h1E; offset <= 'h24; offset += 2) map_ro(base + offset, 18, 1'b1, 1'b1);
       map_known(base + 'h26, 32, 0, 1'b1);
+      map_ro(base + 'h28, 21, 1'b1, 1'b1);
+      map_ro(base + 'h2A, 21, 1'b1, 1'b1);
     end
 
     // Last verdict and statistics
     map_ro('h2000, 15);
-    map_ro('h2001, 8);
-    map_ro('h2002, 13);
+    map_ro('h2001, 11);
+    map_ro('h2002, 14);
     map_ro('h2003, 8, 1'b1);
+    map_ro('h2004, 8, 1'b1);
     map_ro('h2010, 20, 1'b0, 1'b1);
     map_ro('h2012, 20, 1'b0, 1'b1);
     map_ro('h2014, 20, 1'b0, 1'b1);
@@ -314,7 +323,7 @@
     for (int bin = 0; bin < HIST_BINS; bin++) map_ro('h2100 + 2 * bin, 17, 1'b0, 1'b1);
 
     // Telemetry
-    map_ro('h2200, 11);
+    map_ro('h2200, 15);
     map_ro('h2201, 8);
     map_ro('h2202, 16);
     map_ro('h2203, 16);
@@ -327,10 +336,10 @@
     map_known('h2218, 32, 0, 1'b1);
 
     // Event counters, all zero while no window has opened
-    for (int counter = 0; counter < 13; counter++) map_known('h3000 + 2 * counter, 32, 0, 1'b1);
+    for (int counter = 0; counter < 14; counter++) map_known('h3000 + 2 * counter, 32, 0, 1'b1);
     map_ro('h3018, 32, 1'b0, 1'b1);
-    for (int cause = 1; cause <= 12; cause++) map_known('h3040 + 2 * cause, 32, 0, 1'b1);
-    for (int status = 0; status <= 5; status++) map_known('h3060 + 2 * status, 32, 0, 1'b1);
+    for (int cause = 1; cause <= 13; cause++) map_known('h3040 + 2 * cause, 32, 0, 1'b1);
+    for (int status = 0; status <= 6; status++) map_known('h3060 + 2 * status, 32, 0, 1'b1);
   endfunction
 
   // A word against its map entry: value, unused bits and sign extension
@@ -431,6 +440,7 @@
     `NSD_REGS_CHECK(REG_HIST_SHIFT)
     `NSD_REGS_CHECK(REG_OCC_BIN)
     `NSD_REGS_CHECK(REG_GAIN_TOL)
+    `NSD_REGS_CHECK(REG_BLOCK_TOL)
     `NSD_REGS_CHECK(REG_PWR_MIN)
     `NSD_REGS_CHECK(REG_PWR_MAX)
     `NSD_REGS_CHECK(REG_OCC_MIN)
@@ -438,6 +448,9 @@
     `NSD_REGS_CHECK(REG_DET_TAU)
     `NSD_REGS_CHECK(REG_RESID_MAX)
     `NSD_REGS_CHECK(REG_JAC_TAU)
+    `NSD_REGS_CHECK(REG_RESID_REF_LOG2)
+    `NSD_REGS_CHECK(REG_RESID_REF_GAIN_LOG2)
+    `NSD_REGS_CHECK(REG_POOR_FIT_RESEED)
 
     // Coefficient controller
     `NSD_REGS_CHECK(REG_CODE_MIN_I)
@@ -459,6 +472,7 @@
     `NSD_REGS_CHECK(REG_WD_COUNT)
     `NSD_REGS_CHECK(REG_ADAPT_LIMIT)
     `NSD_REGS_CHECK(REG_TRIP_LIMIT)
+    `NSD_REGS_CHECK(REG_CONV_FILT_LOG2)
     `NSD_REGS_CHECK(REG_WD_FLOOR)
     `NSD_REGS_CHECK(REG_START_BASE)
     `NSD_REGS_CHECK(REG_START_STRIDE)
@@ -503,6 +517,7 @@
     `NSD_REGS_CHECK(ELEM_RES_I_OFFSET)
     `NSD_REGS_CHECK(ELEM_RES_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_K_EXP_OFFSET)
+    `NSD_REGS_CHECK(ELEM_RESID_REF_OFFSET)
     `NSD_REGS_CHECK(ELEM_ERR_I_OFFSET)
     `NSD_REGS_CHECK(ELEM_ERR_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_GOOD_METRIC_OFFSET)
@@ -515,6 +530,8 @@
     `NSD_REGS_CHECK(ELEM_K10_OFFSET)
     `NSD_REGS_CHECK(ELEM_K11_OFFSET)
     `NSD_REGS_CHECK(ELEM_LOAD_COUNT_OFFSET)
+    `NSD_REGS_CHECK(ELEM_FILT_I_OFFSET)
+    `NSD_REGS_CHECK(ELEM_FILT_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_WIDE_FIRST)
     `NSD_REGS_CHECK(ELEM_WIDE_LAST)
     `NSD_REGS_CHECK(STATE_MODE_LSB)
@@ -527,6 +544,7 @@
     `NSD_REGS_CHECK(STATE_IDENT_STEP_W)
     `NSD_REGS_CHECK(STATE_MU_LOG2_LSB)
     `NSD_REGS_CHECK(STATE_MU_LOG2_W)
+    `NSD_REGS_CHECK(STATE_REF_VALID_BIT)
     `NSD_REGS_CHECK(MODE_DISABLED)
     `NSD_REGS_CHECK(MODE_SKEW)
     `NSD_REGS_CHECK(MODE_IDENTIFY)
@@ -542,6 +560,7 @@
     `NSD_REGS_CHECK(REG_VERDICT_SEQ)
     `NSD_REGS_CHECK(REG_CAUSE_MASK)
     `NSD_REGS_CHECK(REG_GAIN_DEV_MAX)
+    `NSD_REGS_CHECK(REG_BLOCK_DEV_MAX)
     `NSD_REGS_CHECK(REG_PWR_X)
     `NSD_REGS_CHECK(REG_PWR_Y)
     `NSD_REGS_CHECK(REG_PEAK_X)
@@ -552,12 +571,15 @@
     `NSD_REGS_CHECK(REG_CLIP_RAIL_2)
     `NSD_REGS_CHECK(REG_CLIP_RAIL_3)
     `NSD_REGS_CHECK(VERDICT_ACCEPT_BIT)
+    `NSD_REGS_CHECK(VERDICT_BLOCK_STEP_BIT)
     `NSD_REGS_CHECK(VERDICT_CAUSE_LSB)
     `NSD_REGS_CHECK(VERDICT_CAUSE_W)
     `NSD_REGS_CHECK(VERDICT_ELEM_LSB)
     `NSD_REGS_CHECK(VERDICT_ELEM_W)
     `NSD_REGS_CHECK(VERDICT_LOG2N_LSB)
     `NSD_REGS_CHECK(VERDICT_LOG2N_W)
+    `NSD_REGS_CHECK(VERDICT_SEQ_PHI_SHIFT_LSB)
+    `NSD_REGS_CHECK(VERDICT_SEQ_PHI_SHIFT_W)
     `NSD_REGS_CHECK(RAIL_REF_I)
     `NSD_REGS_CHECK(RAIL_REF_Q)
     `NSD_REGS_CHECK(RAIL_OBS_I)
@@ -594,10 +616,13 @@
     `NSD_REGS_CHECK(REG_TLM_MISSED)
     `NSD_REGS_CHECK(TLM_STATUS_LSB)
     `NSD_REGS_CHECK(TLM_STATUS_W)
+    `NSD_REGS_CHECK(TLM_SEEDING_BIT)
     `NSD_REGS_CHECK(TLM_ELEM_LSB)
     `NSD_REGS_CHECK(TLM_ELEM_W)
     `NSD_REGS_CHECK(TLM_MODE_LSB)
     `NSD_REGS_CHECK(TLM_MODE_W)
+    `NSD_REGS_CHECK(TLM_PHI_SHIFT_LSB)
+    `NSD_REGS_CHECK(TLM_PHI_SHIFT_W)
     `NSD_REGS_CHECK(RES_OK)
     `NSD_REGS_CHECK(RES_SINGULAR)
     `NSD_REGS_CHECK(RES_RANGE)
@@ -619,6 +644,7 @@
     `NSD_REGS_CHECK(REG_CNT_ALARMS)
     `NSD_REGS_CHECK(REG_CNT_SWITCHES)
     `NSD_REGS_CHECK(REG_CNT_HOLDS)
+    `NSD_REGS_CHECK(REG_CNT_RESEEDS)
     `NSD_REGS_CHECK(EVENT_COUNTERS)
     `NSD_REGS_CHECK(REG_CNT_CAUSE_BASE)
     `NSD_REGS_CHECK(REG_CNT_STATUS_BASE)
@@ -675,6 +701,11 @@
     `NSD_REGS_CHECK(RESET_SKEW_MARGIN)
     `NSD_REGS_CHECK(RESET_SKEW_BUDGET)
     `NSD_REGS_CHECK(RESET_SKEW_START)
+    `NSD_REGS_CHECK(RESET_BLOCK_TOL)
+    `NSD_REGS_CHECK(RESET_RESID_REF_LOG2)
+    `NSD_REGS_CHECK(RESET_RESID_REF_GAIN_LOG2)
+    `NSD_REGS_CHECK(RESET_POOR_FIT_RESEED)
+    `NSD_REGS_CHECK(RESET_CONV_FILT_LOG2)
 
     // Address macros of the header against the package arithmetic
     for (int element = 0; element < MAX_ELEMENTS; element++) begin
@@ -690,9 +721,9 @@
     check_constant("REG_HIST_0", REG_HIST_BASE);
     check_constant("REG_HIST_63", REG_HIST_LAST - 1);
     check_constant("REG_CNT_CAUSE_1", REG_CNT_CAUSE_BASE + 2);
-    check_constant("REG_CNT_CAUSE_12", REG_CNT_CAUSE_BASE + 24);
+    check_constant("REG_CNT_CAUSE_13", REG_CNT_CAUSE_BASE + 26);
     check_constant("REG_CNT_STATUS_0", REG_CNT_STATUS_BASE);
-    check_constant("REG_CNT_STATUS_5", REG_CNT_STATUS_BASE + 10);
+    check_constant("REG_CNT_STATUS_6", REG_CNT_STATUS_BASE + 12);
     check_constant("REG_ELEM_1_STATE", elem_addr(1, ELEM_STATE_OFFSET));
     check_constant("REG_ELEM_3_LOAD_COUNT", elem_addr(3, ELEM_LOAD_COUNT_OFFSET));
     check_constant("GET_TEST", 32'h5C);
