@@ -721,6 +721,13 @@ Qualifier Specification. All are sampled when a window opens.
      - 32
      - Gain-step tolerance, in units of 1/64 octave of power ratio
        (about 1.5 dB)
+   * - 0x0206
+     - BLOCK_TOL
+     - RW
+     - 7:0
+     - 24
+     - Short-block gain-step tolerance, in units of 1/64 octave of power
+       ratio (Qualifier Specification)
    * - 0x0210
      - PWR_MIN
      - RW
@@ -749,8 +756,9 @@ Qualifier Specification. All are sampled when a window opens.
 6.5 Solver configuration
 ------------------------
 
-Table 13 lists the solver registers, all unsigned fractions in units of
-2^-16. Their tests are given in the Solver Specification.
+Table 13 lists the solver registers. DET_TAU, RESID_MAX and JAC_TAU are
+unsigned fractions in units of 2^-16. Their tests are given in the Solver
+Specification.
 
 .. list-table:: Table 13. Solver configuration
    :header-rows: 1
@@ -782,6 +790,27 @@ Table 13 lists the solver registers, all unsigned fractions in units of
      - 0x1000
      - Jacobian limit, \|det(J)\| below this fraction of the squared
        Frobenius norm is rejected (1/16)
+   * - 0x0303
+     - RESID_REF_LOG2
+     - RW
+     - 2:0
+     - 3
+     - Exponent r of the poor-fit reference, which is seeded from 2^r
+       solved windows and filtered with weight 2^-r
+   * - 0x0304
+     - RESID_REF_GAIN_LOG2
+     - RW
+     - 2:0
+     - 2
+     - A window is a poor fit above 2^λr times the reference, or above
+       RESID_MAX, whichever is lower
+   * - 0x0305
+     - POOR_FIT_RESEED
+     - RW
+     - 7:0
+     - 16
+     - Consecutive poor fits of one element that reseed its reference, 0
+       never reseeds
 
 6.6 Coefficient controller configuration
 ----------------------------------------
@@ -920,6 +949,13 @@ Specification.
      - 3
      - Watchdog trips without a save between them that park the element, 0
        turns parking off
+   * - 0x0413
+     - CONV_FILT_LOG2
+     - RW
+     - 2:0
+     - 5
+     - Exponent k of the filtered error that judges convergence, weight
+       2^-k at N = 1,024 (Controller Specification)
    * - 0x0420
      - WD_FLOOR
      - RW
@@ -1087,7 +1123,7 @@ Table 17 gives the fields of RUN_STATUS.
 
 Element e has a block of 0x40 words at 0x1100 + 0x40·e. Table 18 gives the
 offsets within the block. Words at offsets 0x10 to 0x27 are two-word
-registers. All are read only and show the live value of the controller's
+registers, and so are 0x28 to 0x2B. All are read only and show the live value of the controller's
 bank and output stage, and SKEW_CODE the last code driven on obs_skew while
 the element was observed and settled (32 after reset).
 
@@ -1101,7 +1137,7 @@ the element was observed and settled (32 after reset).
      - Description
    * - 0x00
      - STATE
-     - 14:0
+     - 15:0
      - Mode and flags (Table 19)
    * - 0x01
      - DAC_I
@@ -1143,6 +1179,11 @@ the element was observed and settled (32 after reset).
      - K_EXP
      - 5:0
      - Exponent of K, signed
+   * - 0x0B
+     - RESID_REF
+     - 15:0
+     - Poor-fit reference of the element, a residual fraction in units of
+       2^-16
    * - 0x10
      - ERR_I
      - 20:0
@@ -1193,6 +1234,14 @@ the element was observed and settled (32 after reset).
      - LOAD_COUNT
      - 31:0
      - DAC loads of the element since reset, wrapping
+   * - 0x28
+     - FILT_I
+     - 20:0
+     - Filtered code-domain error of the I axis, signed, 2^-12 code
+   * - 0x2A
+     - FILT_Q
+     - 20:0
+     - Filtered code-domain error of the Q axis, signed, 2^-12 code
 
 Table 19 gives the fields of STATE.
 
@@ -1224,6 +1273,9 @@ Table 19 gives the fields of STATE.
    * - 14:12
      - MU_LOG2
      - Current step exponent m, μ = 2^-m
+   * - 15
+     - REF_VALID
+     - The poor-fit reference of the element is seeded (RESID_REF holds it)
 
 6.10 Last verdict and qualifier statistics
 ------------------------------------------
@@ -1245,20 +1297,24 @@ are those of the last closed window. All are read only.
    * - 0x2000
      - VERDICT
      - 14:0
-     - ACCEPT in bit 0, primary cause in bits 7:4, element in bits 9:8,
-       window exponent L in bits 14:10
+     - ACCEPT in bit 0, BLOCK_STEP in bit 1, primary cause in bits 7:4,
+       element in bits 9:8, window exponent L in bits 14:10
    * - 0x2001
      - VERDICT_SEQ
-     - 7:0
-     - Sequence number of the window
+     - 10:0
+     - Sequence number of the window in bits 7:0, phi scale p in bits 10:8
    * - 0x2002
      - CAUSE_MASK
-     - 12:0
+     - 13:0
      - Every failed test, bit c for cause c
    * - 0x2003
      - GAIN_DEV_MAX
      - 7:0
      - Largest segment gain deviation, signed, 1/64 octave
+   * - 0x2004
+     - BLOCK_DEV_MAX
+     - 7:0
+     - Largest short-block gain deviation, signed, 1/64 octave
    * - 0x2010
      - PWR_X
      - 19:0
@@ -1330,6 +1386,13 @@ is an accept.
    * - 12
      - OCCUPANCY
      - Fewer than OCC_MIN occupied pairs
+   * - 13
+     - PHI_SAT
+     - A phi component saturated on an unclipped pair
+
+BLOCK_STEP marks an accepted window that failed the short-block gain test.
+It is not a cause, because such a window is solved and ends with the solver
+status BLOCK_STEP (Table 23).
 
 6.11 Histogram copy
 -------------------
@@ -1360,9 +1423,9 @@ registers, all read only.
      - Description
    * - 0x2200
      - TLM_INFO
-     - 10:0
-     - Solver status in bits 2:0, element in bits 5:4, element mode in
-       bits 10:8
+     - 14:0
+     - Solver status in bits 2:0, SEEDING in bit 3, element in bits 5:4,
+       element mode in bits 10:8, phi scale p in bits 14:12
    * - 0x2201
      - TLM_SEQ
      - 7:0
@@ -1431,6 +1494,13 @@ Table 23 gives the solver status codes of TLM_INFO and the status counters.
    * - 5
      - JAC_ILL
      - Jacobian rejected
+   * - 6
+     - BLOCK_STEP
+     - Solved, but the qualifier's short-block gain test failed, so the
+       controller never uses it
+
+SEEDING marks a window result whose element's poor-fit reference was still
+collecting, which the controller never applies as an ADAPT or TRACK update.
 
 6.13 Event counters
 -------------------
@@ -1440,7 +1510,7 @@ by COMMAND.CNT_CLEAR. Table 24 lists them. Every window that opens ends in
 exactly one outcome, counted once in OUTCOMES and once in either the cause
 counter of its verdict (a reject) or the status counter of its solve (an
 accept), so once the engine is idle OUTCOMES equals the sum of CNT_CAUSE(1)
-to CNT_CAUSE(12) and CNT_STATUS(0) to CNT_STATUS(3).
+to CNT_CAUSE(13), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
 
 .. list-table:: Table 24. Event counters
    :header-rows: 1
@@ -1488,16 +1558,20 @@ to CNT_CAUSE(12) and CNT_STATUS(0) to CNT_STATUS(3).
    * - 0x3018
      - CNT_HOLDS
      - Entries into HOLD
+   * - 0x301A
+     - CNT_RESEEDS
+     - Reseeds of a poor-fit reference after POOR_FIT_RESEED consecutive
+       poor fits
    * - 0x3040 + 2·c
      - CNT_CAUSE(c)
-     - Rejecting verdicts with primary cause c, c from 1 to 12 (Table 21)
+     - Rejecting verdicts with primary cause c, c from 1 to 13 (Table 21)
    * - 0x3060 + 2·s
      - CNT_STATUS(s)
-     - Solver results with status s, s from 0 to 5 (Table 23)
+     - Solver results with status s, s from 0 to 6 (Table 23)
 
 The starvation test of IRQ_STATUS.STARVE counts window outcomes other than a
 solved window, that is rejecting verdicts and solver results with status 1 to
-3. A result with status 0 sets the count to zero. When the count reaches
+3 or 6. A result with status 0 sets the count to zero. When the count reaches
 STARVE_LIMIT the bit is set once, and the count then stays at the limit
 until the next solved window.
 
