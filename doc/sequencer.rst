@@ -139,6 +139,10 @@ driven from a flop.
      - out
      - 1
      - High in the cycle obs_sel or obs_skew changes
+   * - seq_fe_look_en
+     - out
+     - 1
+     - Look-ahead enable to the front end, high in RUN
    * - obs_sel, obs_skew
      - out
      - 2, 6
@@ -183,6 +187,12 @@ A drain always ends in HOLD, even when the request goes away during it. HOLD
 lasts at least one cycle, and seq_status.hold_entry is high in its first
 cycle. Reset enters HOLD, and the tx_en sample is reset to low, so RUN is
 entered no earlier than two cycles after reset ends.
+
+seq_fe_look_en is high in every cycle whose global state is RUN, whether or
+not a switch is pending, and falls with the entry into DRAIN. It lets the
+qualifier's look-ahead block after a close run on while the framer is
+stopped for a switch, so that the last window of a dwell is checked for a
+persistent gain step, and it ends the look-ahead at a hold request.
 
 seq_fe_win_en falling aborts an open window with cause HALT and rejects a
 window in its tail guard, both in the front end after its tx_en delay. Once
