@@ -17,8 +17,10 @@ identification state and the step schedule. Identification measures J by
 perturbing the codes and has the solver invert it. In ADAPT and TRACK every
 usable result moves an 8.12 accumulator toward the code-domain error
 e = -K r3 with an NLMS step, and the committed code follows the accumulator
-with hysteresis, a step limit and bounds. In TRACK the bank saves the codes
-and the metric of a converged element as last good. A watchdog compares every
+with hysteresis, a step limit and bounds. A filtered copy f of the error
+decides when an element has converged, so that one noisy window neither holds
+an element in ADAPT nor lets it leave early. In TRACK the bank saves the
+codes and the metric of a converged element as last good. A watchdog compares every
 update with a reference metric and, when r3 grows, restores the last-good
 codes and has the element identified again or parked.
 
@@ -135,6 +137,11 @@ Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
      - out
      - ctrl_event_t
      - Event pulses for counters and interrupts
+   * - ctrl_solver_ref_clear
+     - out
+     - E
+     - One-cycle pulse per element that clears its poor-fit reference in the
+       solver (section 8)
 
 3. Element bank
 ===============
@@ -162,6 +169,10 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 21 each, signed
      - 0
      - Code-domain error e of the last update, 12 fraction bits
+   * - filt_i, filt_q
+     - 21 each, signed
+     - 0
+     - Filtered error f (section 5.4), 12 fraction bits
    * - jac
      - 4 x 24
      - 0
@@ -173,7 +184,7 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - ident_step
      - 3
      - IDLE
-     - Identification step (Table 4). CENTRE is held in the output stage
+     - Identification step (Table 5). CENTRE is held in the output stage
        and never stored here.
    * - centre_i, centre_q
      - 8 each
@@ -294,15 +305,22 @@ output stage, whichever element is observed.
 A result is taken in the cycle of its solver_result pulse (cycle R). A window
 result (jacobian = 0) is used only when every condition below holds.
 
-- Its status is RES_OK. RES_SINGULAR, RES_RANGE and RES_RESIDUAL results
-  never change a code, a residual, J or an identification sum.
+- Its status is RES_OK. RES_SINGULAR, RES_RANGE, RES_RESIDUAL and
+  RES_BLOCK_STEP results never change a code, a residual, J or an
+  identification sum.
 - tag.elem equals seq_ctrl_obs_elem and seq_ctrl_obs_settled is high. This is
   the bank-write rule, and it applies to every bank write made from a result,
   including a Jacobian result (checked against the job's element) and the
   hold-off count.
 - The element is in IDENTIFY with an identification point running, or in
-  ADAPT or TRACK with ident_step IDLE.
+  ADAPT or TRACK with ident_step IDLE and result.seeding clear.
 - The result is fresh.
+
+result.seeding marks a window judged by the absolute poor-fit limit alone
+while the solver collects the element's reference. Such a result is never
+applied as an ADAPT or TRACK update. It is dropped without an event and
+changes no field, including the watchdog counts. Identification takes it like
+any other result, because identification moves no code on its error.
 
 A result is stale when its element has a load pending, or when seq_check is
 set and the window opened before the element's last load. The second test
@@ -389,13 +407,84 @@ and mu_log2 increments if it is below the track exponent. A
 cfg.mu_halve_updates of zero stops the halving. A TRACK update uses the track
 exponent and writes it to mu_log2.
 
-5.4 TRACK entry
+5.4 Filtered error
+------------------
+
+Each axis keeps a filtered error f in the format of e (21 bits signed, 12
+fraction bits). Its weight comes from the filter exponent k
+(cfg.conv_filt_log2) and from the window size of the result, L = tag.log2n,
+so that the filtered noise is about the same at every N:
+
+::
+
+    keff = max(0, k - max(0, L - 10))
+
+One update, with e the error of section 5.1 and f the stored value, forms
+
+::
+
+    fm    = e                                          when adapt_ref_valid is clear
+    fm    = f + d                                      otherwise
+    d     = e - f                                      for keff = 0
+    d     = floor((e - f + 2^(keff-1)) / 2^keff)       for keff >= 1
+    f'    = sat_21(fm - 4096 * (c' - c))
+
+where c and c' are the code before and after the update on the same axis
+(section 5.2), so f stays an estimate of the distance from the committed code
+to the optimum. The load takes place at the first update after the
+identification start, which is the update that also takes the ADAPT
+reference (section 5.5). fm always lies between f and e, so it needs no
+saturation. A tripping update writes zero to f instead of f' (section 11.3),
+and an enable zeroes it. Identification leaves f unchanged.
+
+The good test, TRACK entry and the save use fm, the filtered distance from
+the code the window was measured at. With k = 0, fm equals e at every update.
+
+With the error noise sigma_e of one window on one axis and the weight
+a = 2^-keff, the filtered noise is sigma_e * sqrt(a / (2 - a)). Table 4
+gives it for the default stimulus (-12 dBFS rms, 35 dB observation SNR, the
+testbench plant of 1/512 full-scale a3 per code) at the reset value k = 6.
+
+.. list-table:: Table 4. Filter noise at the default level, k = 6
+   :header-rows: 1
+   :widths: 16 16 16 26 26
+
+   * - N
+     - L
+     - keff
+     - sigma_e of one window (LSB)
+     - sigma of f (LSB)
+   * - 1,024
+     - 10
+     - 6
+     - 2
+     - 0.18
+   * - 4,096
+     - 12
+     - 4
+     - 1
+     - 0.18
+   * - 16,384
+     - 14
+     - 2
+     - 0.5
+     - 0.19
+   * - 65,536
+     - 16
+     - 0
+     - 0.25
+     - 0.25
+
+The error noise grows as the stimulus falls, about twofold at -15 dBFS, so
+the filtered noise there is near 0.37 LSB.
+
+5.5 TRACK entry
 ---------------
 
-An axis is good at an update when ``|e| <= cfg.good_thresh``, or when it is held
-at a bound. An axis is held when c = code_max and e > 0, or c = code_min and
-e < 0, where c is the code before the update, and the metric does not exceed
-the ADAPT threshold
+An axis is good at an update when ``|fm| <= cfg.good_thresh``, or when it is
+held at a bound. An axis is held when c = code_max and e > 0, or c = code_min
+and e < 0, where c is the code before the update, and the metric does not
+exceed the ADAPT threshold
 
 ::
 
@@ -403,12 +492,16 @@ the ADAPT threshold
 
 adapt_ref is the metric of the first update after ADAPT entry, and that
 update uses its own metric as the reference. held_i and held_q report the
-held test of the last update. In ADAPT, good_run counts updates in which both
-axes are good and returns to zero at any other update. When it reaches
-cfg.track_count (zero acts as one) ctrl_seq_converge pulses for the element and
-good_run returns to zero, unless the watchdog trips at that update (section
-11.2). The sequencer then moves the element to TRACK. In TRACK good_run
-counts toward a save (section 11.1).
+held test of the last update.
+
+In ADAPT, good_run counts updates in which both axes are good, saturating at
+255, and returns to zero at any other update. An update meets the TRACK entry
+condition when both axes are good, the incremented good_run is at least
+cfg.track_count (zero acts as one), and the incremented adapt_count (section
+11.2) is at least 2^keff. At such an update ctrl_seq_converge pulses for the
+element and good_run returns to zero, unless the watchdog trips at that
+update (section 11.2). The sequencer then moves the element to TRACK. In
+TRACK good_run counts toward a save (section 11.1).
 
 6. Identification
 =================
@@ -416,12 +509,12 @@ counts toward a save (section 11.1).
 6.1 Steps
 ---------
 
-Identification runs while the element is in IDENTIFY. Table 4 lists the steps
+Identification runs while the element is in IDENTIFY. Table 5 lists the steps
 of ident_step. With delta = 2^d, where d is cfg.delta_log2 and values above 4
 act as 4, M = 2^cfg.ident_avg_log2 and centre (ci, cq), each step commits the
 code of the next point as it starts.
 
-.. list-table:: Table 4. Identification steps
+.. list-table:: Table 5. Identification steps
    :header-rows: 1
    :widths: 12 10 24 54
 
@@ -542,16 +635,26 @@ describes.
 ===========
 
 seq_ctrl_enable[e] loads the committed codes and the last-good codes from the
-start codes, zeroes the residuals, the errors and good_metric, clears the
+start codes, zeroes the residuals, the errors, the filtered errors and
+good_metric, clears the
 identification, schedule, status and watchdog fields of Table 2, and sets
 force_load, so a load is pending. The sequencer checks the bounds and delta
 before it issues the enable. An update for the element still in flight when it
 is enabled, or when it starts or abandons an identification, is discarded.
 
-Table 5 gives the priority of the commands when they meet in one cycle for one
+ctrl_solver_ref_clear[e] pulses for one cycle in the cycle after
+seq_ctrl_enable[e], after seq_ctrl_ident_start[e], after a hold-off restart of
+element e (section 6.3), and together with ctrl_seq_rollback[e] or
+ctrl_seq_park[e] after a trip. An abandon does not clear the reference.
+Identification start and restart therefore clear it before the first
+measurement, so the solver seeds the reference from identification windows,
+which move no code. Pulses that fall in one cycle for one element give one
+pulse.
+
+Table 6 gives the priority of the commands when they meet in one cycle for one
 element.
 
-.. list-table:: Table 5. Command priority
+.. list-table:: Table 6. Command priority
    :header-rows: 1
    :widths: 10 90
 
@@ -571,12 +674,12 @@ element.
 
 ctrl_bank_status carries the bank fields of the same names, with
 load_pending from the output stage. ctrl_event is registered, and each of its
-bits, listed in Table 6, is a one-cycle pulse. Several elements can raise a pulse in one
+bits, listed in Table 7, is a one-cycle pulse. Several elements can raise a pulse in one
 cycle (a load grant loads every pending element), so each bit is the OR over
 the elements, and elem names the element of an update or a stale result when
 there is one, otherwise the lowest element with a pulse.
 
-.. list-table:: Table 6. ctrl_event
+.. list-table:: Table 7. ctrl_event
    :header-rows: 1
    :widths: 20 80
 
@@ -600,10 +703,10 @@ there is one, otherwise the lowest element with a pulse.
 10. Timing
 ==========
 
-Table 7 gives the latencies, counted from the result pulse in cycle R. A
+Table 8 gives the latencies, counted from the result pulse in cycle R. A
 value is visible in the cycle given.
 
-.. list-table:: Table 7. Latencies
+.. list-table:: Table 8. Latencies
    :header-rows: 1
    :widths: 60 40
 
@@ -615,12 +718,15 @@ value is visible in the cycle given.
    * - Sums, counts, J column and next point of an identification result,
        ctrl_event.stale
      - R + 2
-   * - Codes, residuals, e and schedule of an update, last good and
+   * - Codes, residuals, e, f and schedule of an update, last good and
        watchdog fields, ctrl_event.update, ctrl_seq_converge,
-       ctrl_seq_rollback, ctrl_seq_park
+       ctrl_seq_rollback, ctrl_seq_park, ctrl_solver_ref_clear of a trip
      - R + 16
    * - ctrl_seq_ident_done after the centre loads
      - one cycle after dac_load
+   * - ctrl_solver_ref_clear after an enable, an identification start or a
+       hold-off restart
+     - one cycle after the command or the restart
 
 ctrl_seq_busy is high in cycles R + 1 to R + 15 for an update and in cycle
 R + 1 for any other result, so it is never high for more than 15 cycles in a
@@ -637,7 +743,7 @@ the 24-bit integers of the result, one metric LSB stands for 2^-28 in units
 of full-scale r3 squared, and the value saturates at 2^32 - 1.
 
 With S = cfg.save_count not zero, good_run counts consecutive TRACK updates in
-which both axes are good (section 5.4, including the held test) and returns
+which both axes are good (section 5.5, including the held test) and returns
 to zero at any other TRACK update. When it reaches S at an update that does
 not trip, good_run returns to zero and the update saves last good:
 
@@ -658,7 +764,7 @@ Only updates are tested. A result that section 4 does not use for an update,
 for any reason, changes no field of this section. Each update is above the
 threshold or not, by the mode it was taken in (cycle R):
 
-- ADAPT: the metric exceeds the ADAPT threshold of section 5.4. The first
+- ADAPT: the metric exceeds the ADAPT threshold of section 5.5. The first
   update after the identification start uses its own metric as the
   reference, so it is never above.
 - TRACK with wd_armed set: the metric exceeds
@@ -672,9 +778,9 @@ at an update that is above and brings wd_run to W or more. W = 0 turns the
 metric test off and keeps wd_run at zero.
 
 Every ADAPT update increments adapt_count, which saturates at 255. With
-L = cfg.adapt_limit, the limit test fails at an ADAPT update that brings
-adapt_count to L or more, unless that update meets the TRACK entry condition
-of section 5.4. L = 0 turns the limit test off.
+A = cfg.adapt_limit, the limit test fails at an ADAPT update that brings
+adapt_count to A or more, unless that update meets the TRACK entry condition
+of section 5.5. A = 0 turns the limit test off.
 
 The watchdog trips at an update where either test fails. A trip that comes
 from the metric test takes precedence over TRACK entry, so that update pulses
@@ -685,7 +791,7 @@ no ctrl_seq_converge. A tripping update does not save.
 
 A tripping update is applied as in section 5, except for the fields below.
 
-.. list-table:: Table 8. Fields after a trip
+.. list-table:: Table 9. Fields after a trip
    :header-rows: 1
    :widths: 30 70
 
@@ -695,6 +801,8 @@ A tripping update is applied as in section 5, except for the fields below.
      - good_i and good_q, exactly. The step limit and the bounds are not
        applied, and last good always lies within the bounds.
    * - res_i, res_q
+     - 0
+   * - filt_i, filt_q
      - 0
    * - good_run, wd_run, adapt_count
      - 0
@@ -723,7 +831,108 @@ An update that was in flight when its element was disabled is still applied
 (section 8), and it can trip. The sequencer then ignores the pulse, and the
 restoring load is still granted.
 
-12. Verification
+12. Reset values
+================
+
+The reset value of every controller register is the operating
+configuration, and the targets are measured with it. Table 10 lists the
+values and the reason for each. Noise figures are those of section 5.4 for the
+testbench plant (1/512 full-scale a3 per code, so a metric of 1,024 is one
+LSB squared).
+
+.. list-table:: Table 10. Controller reset values
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Reset
+     - Reason
+   * - start_i, start_q
+     - 128
+     - Mid-scale, the start that the convergence target assumes
+   * - code_min_i, code_min_q
+     - 0
+     - Full DAC range, so no optimum is cut off
+   * - code_max_i, code_max_q
+     - 255
+     - Full DAC range
+   * - step_max
+     - 15
+     - The largest value of the field. An optimum 50 codes from the start is
+       reached in four updates at the adapt step of 1, leaving room within
+       the target of 10 updates for the Jacobian error and the noise. With 8
+       the same optimum needs 7 updates before noise and halving are counted.
+   * - delta_log2
+     - 2
+     - delta = 4 codes gives an r3 difference of 8 LSB per column, so the
+       noise of an M = 4 average at N = 1,024 (1.4 LSB on the difference)
+       leaves J within about 18 percent
+   * - ident_avg_log2
+     - 2
+     - M = 4 windows per point keeps identification at 16 windows
+   * - mu_adapt_log2
+     - 0
+     - An adapt step of 1 moves the code to the estimated optimum at once
+   * - mu_halve_updates
+     - 4
+     - The step halves after the four updates that a 50-code move takes,
+       so the noise of later updates is averaged
+   * - mu_track_log2
+     - 6
+     - The smallest step. The accumulator noise in TRACK is then 0.09 of
+       sigma_e (0.18 LSB at N = 1,024 and 0.04 LSB at N = 16,384 at the
+       default level), which keeps an optimum at a half code from moving the
+       code more than once in 64 windows
+   * - track_hyst
+     - 0x600
+     - 0.375 code. The code moves at 0.875 code from the accumulator, so an
+       optimum at a half code has 0.375 code (about two sigma of the
+       accumulator at N = 1,024) before it moves, and the code stays within
+       one LSB of the optimum
+   * - good_thresh
+     - 0x0C00
+     - 0.75 code, 0.25 code above the half-LSB quantization floor, which is
+       about 1.4 sigma of f at the default level. A code one step off
+       (0.5 to 1 code) fails the test more often than not, so TRACK is
+       rarely entered away from the nearest code
+   * - track_count
+     - 4
+     - Four consecutive good updates on top of the filter
+   * - conv_filt_log2
+     - 6
+     - k = 6 keeps sigma of f near 0.18 LSB at every N from 1,024 to 16,384
+       at the default level (Table 4) and needs 64 updates before TRACK at
+       N = 1,024 and 4 at N = 16,384
+   * - save_count
+     - 8
+     - A save needs eight consecutive good TRACK updates
+   * - ident_holdoff
+     - 16
+     - Sixteen windows before a new identification after a rejected
+       Jacobian
+   * - wd_gain_log2
+     - 2
+     - A fourfold growth of the metric over its reference counts as growth
+   * - wd_floor
+     - 0x1_0000
+     - 64 LSB squared, an r3 magnitude of 8 LSB. A clean window at -15 dBFS and
+       N = 1,024 (sigma_e about 4 LSB per axis) has a mean metric of 32 LSB
+       squared, so it exceeds the floor with a probability of about e^-2 per
+       window
+   * - wd_count
+     - 8
+     - Eight consecutive windows above the threshold. With the floor above,
+       a clean run trips with a probability near e^-16 per window, while a
+       plant step of 50 LSB (0.1 of a3) still trips within eight updates
+   * - adapt_limit
+     - 200
+     - Leaves 136 updates beyond the 64 that the filter needs at N = 1,024
+       before a clean element could trip without TRACK
+   * - trip_limit
+     - 3
+     - Three trips without a save park the element
+
+13. Verification
 ================
 
 The bound checker nsd_coef_ctrl_sva asserts the residual bounds of section
@@ -738,9 +947,9 @@ Three proofs (make formal) run the controller with the update arithmetic left
 free, so the error, the accumulator and the metric take any value in every
 cycle. The sequencer commands, the grants and the results are free inputs.
 The steps and rollback proofs run by k-induction for one and for four
-elements, and the bank proof for four. Table 9 lists them.
+elements, and the bank proof for four. Table 11 lists them.
 
-.. list-table:: Table 9. Controller proofs
+.. list-table:: Table 11. Controller proofs
    :header-rows: 1
    :widths: 16 64 20
 
