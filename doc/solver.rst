@@ -147,9 +147,19 @@ largest a3 (2^-7 * 256 = 2). A Jacobian entry at that a3 range is 2^13 to
 
 p does not change the precision of the solve. The normalization takes s from
 the lengths of A and C, and C grows by about 2^(2p), so s + p, the final shift
-of r3, stays where it is at p = 0 for the same x. The mantissas keep 24 bits
-at every p. What p changes is the rounding of phi in the correlation engine,
-whose error relative to phi falls by 2^p.
+of r3, stays where it is at p = 0 for the same x. What p changes is the
+rounding of phi in the correlation engine, whose error relative to phi falls by
+2^p.
+
+The final shift grows as x weakens, about as 1/E\|x\|^2, and num = A*c2 -
+conj(B)*c1 is a small difference of two large terms. With plain 24-bit
+products the solve alone was 0.2 LSB-equivalent from the double-precision
+solve of the same sums at 0.10 of full scale rms and 0.9 at 0.05. The solver
+therefore forms num from 47-bit operands with three products per term
+(section 6.2) and normalizes num apart from den before the quotient
+(section 6.3). Its distance from the double-precision solve of the same sums
+is then below 0.01 LSB-equivalent at the smallest a3 from 0.03 of full scale
+rms upward, at every p from 0 to 7 (unit test solver_phi_scale).
 
 5 Arithmetic primitives
 =======================
@@ -164,6 +174,13 @@ Three operations define every value in sections 6 and 7.
 - Product. prod(a, b) = min(floor(a*b * 2^-23), 2^23 - 1), with
   \|a*b\| <= 2^46. Every product is truncated this way, none is rounded, and the
   upper limit only acts on the square of -2^23.
+- Extended mantissa. For a sum v normalized by k, vx = norm(v, k - 23),
+  vm = floor(vx * 2^-23) = norm(v, k) and vl = vx - vm * 2^23, so vl lies in
+  [0, 2^23) and enters the multiplier as a positive 24-bit operand.
+- Wide product. wprod(a, b) = am*bm + floor(am*bl * 2^-23) +
+  floor(al*bm * 2^-23), three multiplier products added without truncation of
+  the first. It is a*b * 2^-23 in units of 2^-23 of a prod() result, and the
+  term al*bl is dropped.
 
 Mantissas lie in [-2^23, 2^23), so they use the full signed 24-bit operand
 range.
@@ -171,7 +188,8 @@ range.
 The multiplier (nsd_mul24) takes two signed 24-bit operands and returns the
 exact 48-bit product after three cycles. One product is issued each cycle.
 The solver keeps bits 47 to 23 of each product and adds it into one of its
-27-bit accumulators.
+27-bit accumulators, except that the terms of a wide product go to one of two
+50-bit accumulators, am*bm whole and the two others as bits 47 to 23.
 
 The divider (nsd_div_radix4) computes floor(Y/D) for a 48-bit dividend Y and a
 24-bit divisor D with Y < D * 2^24, producing two quotient bits a cycle in 12
@@ -199,15 +217,17 @@ brought to 24-bit mantissas by one shift. Py gets its own exponent.
    Am  = norm(A, eg)          Bm = norm(B, eg - s)      Cm = norm(C, eg - 2s)
    c1m = norm(c1, ec)         c2m = norm(c2, ec - s)    Pm = norm(Py, ep)
 
-B, c1 and c2 are normalized per component. Because LC + 2s is LA or LA - 1,
+B, c1 and c2 are normalized per component. A, B, c1 and c2 also get their
+extended mantissas with the same k (Al, Bl, c1l, c2l). Because LC + 2s is LA
+or LA - 1,
 Am and Cm lie below 2^23, and the Cauchy-Schwarz bound \|B\|^2 <= A*C keeps
 \|Bm\| at or below 2^23. A window with A = 0 or C = 0 is rejected as
 RES_SINGULAR at once.
 
 The phi column then carries the exponent t = s + p, with p = tag.phi_shift of
 the snapshot. s and the mantissas do not depend on p except through the sums
-themselves, and t replaces s only in the range test and the r3 quotient
-(sections 6.5 and 6.6). s lies in -24 to 23, so t lies in -24 to 30.
+themselves, and t replaces s only in the r3 exponent u (section 6.3). s lies
+in -24 to 23, so t lies in -24 to 30.
 
 6.2 First product pass
 ----------------------
@@ -218,33 +238,35 @@ the first.
 
 .. table:: Table 4. First pass, in issue order
 
-   =====  ========================  ==========  =====
-   Issue  Product                   Into        Sign
-   =====  ========================  ==========  =====
-   0      prod(Am, Cm)              ac, det     \+
-   1      prod(Bm_re, Bm_re)        det         \-
-   2      prod(Bm_im, Bm_im)        det         \-
-   3      prod(Am, c2m_re)          num_re      \+
-   4      prod(Bm_re, c1m_re)       num_re      \-
-   5      prod(Bm_im, c1m_im)       num_re      \-
-   6      prod(Am, c2m_im)          num_im      \+
-   7      prod(Bm_re, c1m_im)       num_im      \-
-   8      prod(Bm_im, c1m_re)       num_im      \+
-   9      prod(Cm, c1m_re)          den_re      \+
-   10     prod(Bm_re, c2m_re)       den_re      \-
-   11     prod(Bm_im, c2m_im)       den_re      \+
-   12     prod(Cm, c1m_im)          den_im      \+
-   13     prod(Bm_re, c2m_im)       den_im      \-
-   14     prod(Bm_im, c2m_re)       den_im      \-
-   15     prod(c1m_re, c1m_re)      n1          \+
-   16     prod(c1m_im, c1m_im)      n1          \+
-   17     prod(Am, Pm)              apy         \+
-   18     prod(128*det_tau, ac)     tac         \+
-   =====  ========================  ==========  =====
+   ========  ========================  ==========  =====
+   Issue     Product                   Into        Sign
+   ========  ========================  ==========  =====
+   0         prod(Am, Cm)              ac, det     \+
+   1         prod(Bm_re, Bm_re)        det         \-
+   2         prod(Bm_im, Bm_im)        det         \-
+   3 to 5    wprod(A, c2_re)           num_re      \+
+   6 to 8    wprod(B_re, c1_re)        num_re      \-
+   9 to 11   wprod(B_im, c1_im)        num_re      \-
+   12 to 14  wprod(A, c2_im)           num_im      \+
+   15 to 17  wprod(B_re, c1_im)        num_im      \-
+   18 to 20  wprod(B_im, c1_re)        num_im      \+
+   21        prod(Cm, c1m_re)          den_re      \+
+   22        prod(Bm_re, c2m_re)       den_re      \-
+   23        prod(Bm_im, c2m_im)       den_re      \+
+   24        prod(Cm, c1m_im)          den_im      \+
+   25        prod(Bm_re, c2m_im)       den_im      \-
+   26        prod(Bm_im, c2m_re)       den_im      \-
+   27        prod(c1m_re, c1m_re)      n1          \+
+   28        prod(c1m_im, c1m_im)      n1          \+
+   29        prod(Am, Pm)              apy         \+
+   30        prod(128*det_tau, ac)     tac         \+
+   ========  ========================  ==========  =====
 
-Product 0 is stored both in ac and as the first term of det. The pass gives
-det = det(G), num = A*c2 - conj(B)*c1 and den = C*c1 - B*c2 in mantissa
-scale, so that r3 = 2^(5+t) * num/den, with the group exponents cancelled.
+Product 0 is stored both in ac and as the first term of det. A wide product
+takes three issues in the order am*bm, am*bl, al*bm, and its sign applies to
+each. The pass gives det = det(G), num = A*c2 - conj(B)*c1 and
+den = C*c1 - B*c2 in mantissa scale, num in units 2^23 times finer than den,
+so that r3 = 2^(5+t) * 2^-23 * num/den, with the group exponents cancelled.
 
 6.3 Determinant test
 --------------------
@@ -254,13 +276,20 @@ det(G) < tau*A*C with tau = det_tau * 2^-16. The solve never reaches a
 division in that case. Constant-envelope input makes phi proportional to x
 and is rejected here.
 
-Then det and the group (num_re, num_im, den_re, den_im) are renormalized:
+Then det, the group (num, den * 2^23) and num alone are renormalized, in
+that order:
 
 .. code-block:: text
 
    ed = L(det) - 23                     Dn = norm(det, ed)
-   en = L(num_re, num_im, den_re, den_im) - 23
-   Nm = norm(num, en)                   Em = norm(den, en)
+   en = L(num_re, num_im, den_re * 2^23, den_im * 2^23) - 23
+   Nm = norm(num, en)                   Em = norm(den, en - 23)
+   ea = L(num_re, num_im) - 23          Na = norm(num, ea)
+   u  = t + ea - en
+
+Nm shares the exponent of Em and serves the poor-fit value q. Na keeps 24
+bits of num however small it is against den, and serves the quotient, whose
+exponent is u.
 
 6.4 Second product pass
 -----------------------
@@ -273,10 +302,10 @@ Table 5 lists the products of the second pass.
    Issue  Product                                Into        Sign
    =====  =====================================  ==========  =====
    0      prod(Dn, Pm)                           dp, lm      \+
-   1      prod(Nm_re, Em_re)                     p_re        \+
-   2      prod(Nm_im, Em_im)                     p_re        \+
-   3      prod(Nm_im, Em_re)                     p_im        \+
-   4      prod(Nm_re, Em_im)                     p_im        \-
+   1      prod(Na_re, Em_re)                     p_re        \+
+   2      prod(Na_im, Em_im)                     p_re        \+
+   3      prod(Na_im, Em_re)                     p_im        \+
+   4      prod(Na_re, Em_im)                     p_im        \-
    5      prod(Em_re, Em_re)                     dd          \+
    6      prod(Em_im, Em_im)                     dd          \+
    7      prod(c1m_re, Em_re)                    q           \+
@@ -288,14 +317,15 @@ Table 5 lists the products of the second pass.
 
 Product 0 is stored in dp and as the first term of lm, so
 lm = dp - prod(128*resid_max, dp), which is (1 - lambda)*dp.
-p = num*conj(den) and dd = \|den\|^2, so num/den = p/dd. The value q is
+p = num*conj(den) and dd = \|den\|^2 at the exponents of Na and Em, so
+r3 = 2^(5+u) * p/dd. The value q is
 Q = C*\|c1\|^2 + A*\|c2\|^2 - 2*Re(conj(c1)*B*c2), written as
 Re(conj(c1)*den) + Re(conj(c2)*num) so that no triple product is needed. The
 explained fraction Q/(det(G)*Py) equals (q/dp) * 2^-d with
 
 .. code-block:: text
 
-   d = eg + ed + ep - 2*ec - en
+   d = eg + ed + ep - 2*ec - en + 23
 
 6.5 Window status
 -----------------
@@ -325,10 +355,11 @@ of 8 or more:
 
 .. code-block:: text
 
-   range = (|p_re| * 2^(2+t) >= dd) or (|p_im| * 2^(2+t) >= dd)
+   range = (|p_re| * 2^(2+u) >= dd) or (|p_im| * 2^(2+u) >= dd)
 
 Negative exponents shift the other side, so the comparison is exact, and
-dd = 0 always fails.
+dd = 0 always fails. The hardware limits that shift to 31, which does not
+change the outcome because \|p\| < 2^26.
 
 The reference test uses the 16-bit resid of section 6.6, so together the two
 poor-fit tests reject a window whose residual fraction exceeds
@@ -365,12 +396,13 @@ half away from zero:
 
 .. code-block:: text
 
-   Y  = |p| * 2^(26 + t)                 (Y < dd * 2^24 after the range test)
+   Y  = floor(|p| * 2^(26 + u))          (Y < dd * 2^24 after the range test)
    m  = min(floor((floor(Y / dd) + 1) / 2), 2^23 - 1)
    r3 = -m if p < 0, else m
 
-This is round(2^(25+t) * p/dd) = round(r3 * 2^20). The exponent 26 + t is at
-least 2, because t >= -24.
+This is round(2^(25+u) * p/dd) = round(r3 * 2^20) when 26 + u >= 0. A
+negative 26 + u only occurs when r3 is below 2^-20 in magnitude, and Y is then
+truncated as written.
 
 6.7 Result
 ----------
