@@ -72,15 +72,24 @@ Table 1 lists the ports of nsd_corr.
 ============
 
 The front end delivers x and y as 10-bit two's complement words after DC
-removal, and \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow). The regressor is
+removal, \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow), and the phi scale p
+of the window in fe_bus.tag.phi_shift (0 to 7). With the product
+v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
 
-    phi = floor((x * \|x\|^2 + 2^12) / 2^13)
+    phi_full = floor((v * 2^p + 2^12) / 2^13)
 
-per component, which is rounding to nearest with ties toward plus infinity.
-The product x * \|x\|^2 is a 30-bit signed word. Because \|x\| is at most
-512 sqrt(2), every component of phi lies in [-32768, 32641] and fits 16 bits
-without saturation, so the rounded value is taken as it is. The extreme
--32768 occurs only for x = -512 - 512j.
+    phi = min(max(phi_full, -32768), 32767)
+
+per component, which is rounding to nearest with ties toward plus infinity,
+then saturation to 16 bits. p is taken from the tag of the pair itself. At
+p = 0 every 10-bit x gives phi_full within [-32768, 32641], so phi saturates
+only for p >= 1.
+
+A component saturates when phi_full lies outside [-32768, 32767]. A pair
+saturates when either component does. The window flag phi_sat is set when any
+unclipped pair of the window saturates. Clipped pairs never set it, because
+they add nothing to the sums. p scales phi and therefore B, C and c2 by 2^p,
+2^2p and 2^p. The solver removes the scale from r3 (Solver Specification).
 
 4. Products and accumulators
 ============================
@@ -146,7 +155,9 @@ below the bounds of Table 3, and no sum can overflow.
      - 2^47
      - c
 
-A pair flagged as clipped (fe_bus.clip) contributes zero to every sum but
+The bounds hold for every p, because phi stays within 16 bits and Table 2
+gives the term widths from that limit. A pair flagged as clipped (fe_bus.clip)
+contributes zero to every sum but
 still counts toward N. The first pair of a window (fe_bus.first) loads its
 term into each accumulator instead of adding it, so back-to-back windows need
 no clear cycle. A clipped first pair loads zero. Pairs of a window that aborts
@@ -171,7 +182,8 @@ output is valid.
    * - t + 2
      - Multiply x_r x_pow and x_i x_pow, and the four c1 products
    * - t + 3
-     - Round to phi, and add the c1 products into the c1 term
+     - Scale by 2^p, round and saturate to phi, and add the c1 products into
+       the c1 term
    * - t + 4
      - Multiply the four B, two C and four c2 products
    * - t + 5
@@ -183,9 +195,32 @@ output is valid.
 =====================
 
 The pair with fe_bus.last in cycle t closes the window. In cycle t + 6,
-corr_close.valid is asserted for one cycle with the tag of that window, and
-the sums including the last pair are captured in corr_snap, unless the close
-is an overrun. corr_snap.tag holds the tag of the captured window.
+corr_close.valid is asserted for one cycle with the tag of that window and
+its phi_sat flag (section 3), and the sums including the last pair are
+captured in corr_snap, unless the close is an overrun. corr_snap.tag holds the
+tag of the captured window, including p. corr_close.phi_sat is also reported
+for an overrun close. Table 5 lists the fields of corr_close, which hold
+their value between reports.
+
+.. list-table:: Table 5. corr_close fields
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - valid
+     - 1
+     - One close report, for exactly one cycle per closed window
+   * - overrun
+     - 1
+     - The window was dropped because the snapshot was still held
+   * - phi_sat
+     - 1
+     - An unclipped pair of the window had a saturated phi component
+   * - tag
+     - 18
+     - Tag of the closed window
 
 The snapshot is held, with corr_snap_valid asserted, until solver_corr_release
 is asserted. A release is ignored while no snapshot is held. The solver

@@ -15,10 +15,13 @@ one framed sample stream, fe_bus, which the qualifier and the correlation
 engine both read. It takes one pair every clock cycle and never stalls. Each
 pair is DC corrected, checked against the rails and saturated to 10 bits, and
 its powers x_pow and y_pow are formed. The control inputs (tx_en, the window
-enable, the element and the settle events) pass through one programmable
-delay, so they meet the pairs that were sampled when they changed. The framer
-then cuts the in-service pairs into windows of N = 2^L pairs and guards the end
-of each window for guard_off slots.
+and look-ahead enables, the element and the settle events) pass through one
+programmable delay, so they meet the pairs that were sampled when they
+changed. The framer then cuts the in-service pairs into windows of N = 2^L
+pairs and guards the end of each window for guard_off slots. Every window
+carries a phi scale p in its tag, chosen from the peak power of the window
+before it, and every in-service pair is marked on fe_bus whether or not a
+window is open, so that the qualifier can form its look-ahead block.
 
 A slot is the position of one cycle in the sample stream. Slot c is the pair
 (valid or not) present at the ADC ports in cycle c. The unit is a five-stage
@@ -103,6 +106,11 @@ product builds and 4 in the reduced build.
      - in
      - 2
      - Observed element, tagged on each window at its open
+   * - seq_fe_look_en
+     - in
+     - 1
+     - Look-ahead enable from the sequencer, high in RUN including a switch
+       drain
    * - seq_fe_blank_start
      - in
      - 1
@@ -114,19 +122,19 @@ product builds and 4 in the reduced build.
    * - fe_bus
      - out
      - sample_bus_t
-     - Framed sample stream, section 9
+     - Framed sample stream, section 10
    * - fe_tail
      - out
      - tail_event_t
-     - End of a tail guard, section 9
+     - End of a tail guard, section 10
    * - fe_status
      - out
      - fe_status_t
-     - DC estimates and framer state for the registers, section 9
+     - DC estimates and framer state for the registers, section 10
    * - fe_seq_busy
      - out
      - 1
-     - Framer not yet idle, section 9
+     - Framer not yet idle, section 10
    * - fe_regs_open
      - out
      - 1
@@ -184,8 +192,8 @@ The S0 register loads ref_i, ref_q, obs_i and obs_q only in cycles with
 adc_valid high, and loads adc_valid every cycle. A slot with adc_valid low
 carries no pair, and none of its words is used.
 
-The control inputs tx_en, seq_fe_win_en, seq_fe_elem and the settle event
-(seq_fe_blank_start OR ctrl_fe_load) enter a 64-entry delay line, whose first
+The control inputs tx_en, seq_fe_win_en, seq_fe_look_en, seq_fe_elem and the
+settle event (seq_fe_blank_start OR ctrl_fe_load) enter a 64-entry delay line, whose first
 entry is part of S0. The entry selected by tx_delay is registered into S1
 together with the S0 pair. Slot c is thus processed with the control inputs of
 cycle c - d, where d is the delay in use in cycle c + 1. The ADC delivers a
@@ -200,8 +208,9 @@ once the window enable has left the whole line, which keeps a longer delay
 from reaching back to a window enable from before HOLD and opening a window
 there.
 
-In the equations below, tx_d, win_d, elem_d and event_d are the delayed
-control values of the slot being processed.
+In the equations below, tx_d, win_d, look_d, elem_d and event_d are the
+delayed control values of the slot being processed. Only the window enable
+decides when a new delay is taken up, as before.
 
 4. DC removal
 =============
@@ -299,6 +308,16 @@ A slot is in service when
 
    in_service = adc_valid AND tx_ok AND NOT blanked.
 
+The slot is marked as a service slot on fe_bus when
+
+   service = in_service AND (look_d OR win_d).
+
+Every window pair is therefore a service slot. The sequencer holds
+seq_fe_look_en high in RUN, including the drain before an element switch, and
+low in HOLD and from the cycle it enters a drain toward HOLD (tx_en low after
+its delay, or a freeze). A halt during a switch drain is the only abort entry
+that can also be a service slot.
+
 7. Window framing
 =================
 
@@ -393,20 +412,88 @@ tail events leave in sequence order. A tail event can share a cycle with the
 next window's pair or abort, and the qualifier must then finish the earlier
 window first.
 
-9. Outputs
-==========
+9. Phi scale
+============
 
-fe_bus carries one entry per cycle, with the fields of Table 7. Every field is
-0 in an entry with neither pair nor abort, and the sample fields are 0 in an
-abort entry.
+Each window carries a phi scale p (tag.phi_shift, 0 to 7), with which the
+correlation engine forms phi = x\|x\|^2 2^(p-13) (Correlation Engine
+Specification, section 3). p is chosen so that the peak phi of the window uses
+most of the 16 bits of phi with about two bits of headroom, judged from the
+window before it.
 
-.. list-table:: Table 7. fe_bus fields
+The peak of a window, peak_x, is the largest x_pow over its unclipped pairs,
+and 0 when every pair is clipped. It is the same value as the qualifier's
+peak_x. For the window with sequence number s, p is set as follows:
+
+* p = 0 for the first window after reset.
+* p = 0 when window s - 1 aborted (cause ABORT or HALT).
+* p = 0 when window s - 1 carried another element than window s.
+* p = 0 when window s - 1 closed with peak_x = 0.
+* Otherwise p = min(max(floor((49 - 3 e) / 2), 0), 7), with
+  e = floor(log2(peak_x)) of window s - 1.
+
+Window s - 1 is always the window just before, whatever the time between the
+two. A window that opens back to back after a close, in the slot after it,
+takes its p from that closed window, including its last pair. Table 7 lists
+p against e.
+
+.. list-table:: Table 7. Phi scale
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - e = floor(log2(peak_x))
+     - peak_x
+     - p
+   * - 0 to 11
+     - 1 to 4,095
+     - 7
+   * - 12
+     - 4,096 to 8,191
+     - 6
+   * - 13
+     - 8,192 to 16,383
+     - 5
+   * - 14
+     - 16,384 to 32,767
+     - 3
+   * - 15
+     - 32,768 to 65,535
+     - 2
+   * - 16 to 19
+     - 65,536 and above
+     - 0
+
+p is fixed on fe_bus, not in the framer. The peak is kept in S3 and p is
+formed there from the peak, the element and the end of the window before, in
+the cycle in which the first pair of the new window moves from S3 to S4. The
+framer's own state, the delay line and the timing of every event are
+unchanged by p. Every fe_bus entry of a window (its pairs and its abort) and
+its fe_tail event carry the same p. At -12 dBFS rms the peak \|x\|^2 of a
+1,024-pair window lies near 2^17, so p is 0 at the reference level and
+rises only for weaker signals.
+
+10. Outputs
+===========
+
+fe_bus carries one entry per cycle, with the fields of Table 8. An entry is a
+window entry when pair or abort is set, and a service entry when service is
+set. The sample fields (clip, rail_hit, x, y, x_pow, y_pow) are filled in every
+service entry and are 0 otherwise, so they are 0 in an abort entry unless the
+abort is a halt during a switch drain. The window fields (first, last,
+abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
+0 in an entry that is neither.
+
+.. list-table:: Table 8. fe_bus fields
    :header-rows: 1
    :widths: 16 12 72
 
    * - Field
      - Width
      - Meaning
+   * - service
+     - 1
+     - An in-service slot while the look-ahead or window enable is high
+       (section 6)
    * - pair
      - 1
      - A pair of the window named by tag
@@ -429,8 +516,8 @@ abort entry.
      - 4
      - CAUSE_ABORT or CAUSE_HALT with abort, else CAUSE_NONE
    * - tag
-     - 15
-     - Sequence number, element and log2n of the window
+     - 18
+     - Sequence number, element, log2n and phi scale p of the window
    * - x, y
      - 20 each
      - Corrected and saturated reference and observation pair
@@ -441,10 +528,10 @@ abort entry.
 The squares are taken in S3, one multiply per component, and summed in S4.
 
 fe_tail carries the tail events of section 8 in the cycle that fe_bus carries
-the slot which ended the guard. Its fields are given in Table 8 and are all 0
+the slot which ended the guard. Its fields are given in Table 9 and are all 0
 while valid is 0.
 
-.. list-table:: Table 8. fe_tail fields
+.. list-table:: Table 9. fe_tail fields
    :header-rows: 1
    :widths: 16 12 72
 
@@ -461,13 +548,13 @@ while valid is 0.
      - 1
      - The guard was cut by the window enable falling
    * - tag
-     - 15
-     - Tag of the closed window
+     - 18
+     - Tag of the closed window, with its p
 
-fe_status is read by the registers and holds the values of Table 9 in cycle t,
+fe_status is read by the registers and holds the values of Table 10 in cycle t,
 which reflect every slot up to slot t - 3.
 
-.. list-table:: Table 9. fe_status fields
+.. list-table:: Table 10. fe_status fields
    :header-rows: 1
    :widths: 22 12 66
 
@@ -502,16 +589,17 @@ sequencer waits for fe_seq_busy low before it switches the element.
 
 fe_regs_open equals fe_bus.first.
 
-10. Reset
+11. Reset
 =========
 
 Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
-the pair count and next_seq are 0, no window is open and no tail guard runs.
+the pair count and next_seq are 0, no window is open, no tail guard runs and
+no earlier window is known to the phi scale, so the first window has p = 0.
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
-11. Limitations
+12. Limitations
 ===============
 
 A tx_delay written while windows are enabled is not applied until the window

@@ -21,9 +21,18 @@ correlation engine's close report. Every window that the front end opens
 produces exactly one verdict, in sequence order, whether it closed or
 aborted.
 
-The verdict carries accept, one primary cause, the mask of every failed test
-and the window tag. The solver starts only on an accept, and the registers
-count each verdict under its primary cause.
+Beside the segments, a short-block gain test compares the power ratio of
+every block of up to 64 pairs with the block before it. After each close a
+look-ahead block is formed from the service pairs that follow, and is
+compared with the last block of the closed window, so that a receiver step
+in the last pairs of a window is seen. The closed window's verdict waits for
+the look-ahead, which ends within one block. A block-test failure does not
+reject the window. It marks an accepted window with block_step, and the
+solver then solves the window without letting it update a code.
+
+The verdict carries accept, block_step, one primary cause, the mask of every
+failed test and the window tag. The solver starts only on an accept, and the
+registers count each verdict under its primary cause.
 
 2. Ports
 ========
@@ -128,7 +137,10 @@ minimum.
      - Gain-step tolerance, in units of 1/64 octave of power ratio
    * - gap_floor
      - 20
-     - Minimum segment mean \|x\|^2, in counts squared
+     - Minimum segment and block mean \|x\|^2, in counts squared
+   * - block_tol
+     - 8
+     - Block gain-step tolerance, in units of 1/64 octave of power ratio
 
 cfg.tlm_hold is not sampled per window. It acts on the histogram copy in the
 cycle described in section 5.
@@ -299,10 +311,140 @@ One unit of gain_tol is 3.01/64 dB (about 0.047 dB), so the register spans
 taking the lowest s on a tie, saturated to the signed 8-bit range -128 to
 127.
 
-8. Verdict
+8. Short-block gain test
+========================
+
+8.1 Blocks
+----------
+
+The block test looks for a gain step too short for the eight segments. A
+window of N = 2^L pairs is split by pair position into blocks of
+B = 2^min(6, L-3) pairs, so B is 64 for L >= 9, equal to the segment length
+below that, and 2 in the reduced build at L = 4. Block k holds the pairs with
+index i for which floor(i / B) = k, clipped pairs included. For every block
+the qualifier forms
+
+* bx[k] and by[k], the sums of x_pow and y_pow over the unclipped pairs of
+  the block (26 bits each),
+* skip[k] = 1 when bx[k] < gap_floor * B, a block mean below the gap floor,
+* r[k] = lg(by[k]) - lg(bx[k]), with lg() of section 7.
+
+Blocks with skip[k] = 1 take no part in the test. Every other block is
+compared with the previous block of the same window that was not skipped,
+when there is one:
+
+* d = r[k] - r[j], with j the latest unskipped block before k,
+* the comparison fails when abs(d) > block_tol.
+
+The first unskipped block of a window is compared with nothing. gap_floor
+and block_tol are the window's own, sampled with its first pair (section 3).
+A window below the gap floor throughout still fails CAUSE_GAP of section 6,
+and its block test makes no comparison.
+
+8.2 Look-ahead block
+--------------------
+
+Every closed window n, whatever its other results, gets one look-ahead block.
+It is formed from the fe_bus entries that follow the close, whether or not
+another window opens, and uses B, gap_floor and block_tol of window n. Let t
+be the cycle in which the last pair of window n is on fe_bus. The look-ahead
+is active from the entry of cycle t + 1 on and treats each entry in turn:
+
+1. An entry with service = 0 ends the look-ahead and is not taken.
+2. Otherwise the entry is taken. The count m rises by one, and its x_pow and
+   y_pow are added to bx_a and by_a unless clip is set.
+3. The look-ahead then ends if m = B, or if the entry ends a window
+   (fe_bus.last, or fe_bus.abort of a halt in a switch drain).
+
+Let a be the cycle of the entry that ended the look-ahead, so t + 1 <= a <= t
++ B. The look-ahead block is compared with window n's last unskipped block j
+when all of the following hold, and is skipped otherwise:
+
+* m >= M, with M = max(2, B / 4), which is 16 at B = 64,
+* bx_a >= gap_floor * m,
+* window n has an unskipped block.
+
+The comparison is d_a = lg(by_a) - lg(bx_a) - r[j], and it fails when
+abs(d_a) > block_tol. The ratio of the two sums needs no scaling for m < B.
+
+The look-ahead ends at the first entry without service, so a burst end, a
+settle blank, a freeze or a hold entry after a close ends it at once, and its
+length never depends on a new window. It also ends with the entry that ends
+the next window. This matters only in the reduced build, where a window can
+be shorter than the block of the window before, and it keeps one look-ahead
+running at a time.
+
+8.3 Shared logarithm
+--------------------
+
+The block test has one logarithm pair (x and y, the circuit of section 7),
+which takes one pair of sums a clock and serves every block and every
+look-ahead block in time. A block's sums are ready two cycles after its last
+pair is on fe_bus, and so are a look-ahead's sums after its entry a. The
+look-ahead has priority, and a block that meets it waits one cycle. The
+logarithm takes three cycles and the comparison one more. A look-ahead that
+collected fewer than M pairs does not use the logarithm, and its result is
+delayed to the same cycle. The look-ahead result of window n is therefore
+ready in cycle a + 6, and the result of its last block no later than t + 7.
+The segment test keeps its own logarithm pair, so its timing is unchanged.
+
+8.4 Window result
+-----------------
+
+The block test of window n fails when any of its comparisons fails,
+including the look-ahead comparison. Its deviation block_dev is the d of
+largest magnitude over the comparisons in order of the blocks, with d_a
+last, taking the first on a tie, and 0 when no comparison was made.
+qual_stats.block_dev_max reports block_dev saturated to -128 to 127.
+
+The test is not a cause of rejection. verdict.block_step is set when the
+window is accepted and its block test failed, and is 0 in every other
+verdict. The solver solves such a window and reports it with its own status,
+which the controller never uses.
+
+One unit of block_tol is 3.01/64 dB. A step in the observation gain by a
+factor g that covers a whole block changes its r[k] by 64 log2(g), 64 units
+for 3 dB. A step of duration D pairs that straddles two blocks evenly gives
+each of them the ratio change 64 log2(1 + (g - 1) D / (2B)). A step that
+begins inside the last block of a window and persists raises the look-ahead
+against that block by the rest of 64 log2(g). Table 6 gives the smallest
+steps that are caught anywhere in a window for three tolerances, assuming a
+clean block spread far below the tolerance.
+
+.. list-table:: Table 6. Smallest steps caught at B = 64
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - block_tol
+     - 64-pair step, gain up
+     - 64-pair step, gain down
+     - 3 dB step, shortest duration (up, down)
+   * - 16
+     - 1.39 dB
+     - 1.66 dB
+     - 25 pairs, 41 pairs
+   * - 20
+     - 1.71 dB
+     - 2.14 dB
+     - 31 pairs, 50 pairs
+   * - 24
+     - 2.02 dB
+     - 2.66 dB
+     - 38 pairs, 59 pairs
+
+A 3 dB step that lasts 64 pairs or more gives some comparison at least
+26.6 units in the worst placement (gain down, straddling two blocks evenly),
+and a 3 dB step that begins in the last block and persists gives the last
+block or the look-ahead at least 32 units when 16 or more service pairs
+follow. A step that starts
+and ends inside the last block of a window and stays below the tolerance
+there is not caught, and neither is a step followed by fewer than M service
+pairs.
+
+9. Verdict
 ==========
 
-8.1 Inputs of the verdict
+9.1 Inputs of the verdict
 -------------------------
 
 A window ends either with its last pair (fe_bus.pair and fe_bus.last) or with
@@ -310,19 +452,20 @@ an abort (fe_bus.abort, in a cycle without a pair). The verdict of an aborted
 window carries the abort cause from fe_bus.abort_cause (CAUSE_ABORT or
 CAUSE_HALT) and nothing else.
 
-A closed window needs three inputs: the statistics above, the tail event
-(fe_tail) and the close report (corr_close). The tail event fails the window
-with CAUSE_HALT if fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is
-clear and halt is not set. The close report fails it with CAUSE_OVERRUN if
-corr_close.overrun is set. These bits join the limit tests of section 6 in
-the mask.
+A closed window needs four inputs: the statistics above, the tail event
+(fe_tail), the close report (corr_close) and the result of its look-ahead
+block (section 8). The tail event fails the window with CAUSE_HALT if
+fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is clear and halt is not
+set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set
+and with CAUSE_PHI_SAT if corr_close.phi_sat is set. These bits join the limit
+tests of section 6 in the mask. The block test adds nothing to the mask.
 
 The inputs are matched to windows by order, because the front end and the
 correlation engine report windows in sequence order. The tags of fe_tail and
 corr_close are checked against the window by the qualifier's assertions, not
 used by the logic.
 
-8.2 Mask, cause and accept
+9.2 Mask, cause and accept
 --------------------------
 
 cause_mask bit k is set when the test of cause value k failed, so bit 0
@@ -330,28 +473,53 @@ cause_mask bit k is set when the test of cause value k failed, so bit 0
 lowest value, which is the order of cause_e in nsd_pkg:
 
 ABORT, HALT, TAIL, OVERRUN, GAP, GAIN_STEP, CLIP, POWER_LOW, POWER_HIGH,
-PAPR_LOW, PAPR_HIGH, OCCUPANCY.
+PAPR_LOW, PAPR_HIGH, OCCUPANCY, PHI_SAT.
 
 accept is set when the mask is zero, and the cause is then CAUSE_NONE.
+block_step is set when accept is set and the window's block test failed
+(section 8.4). An aborted window has block_step = 0.
 
-8.3 Timing
+9.3 Timing
 ----------
 
 Let t be the cycle in which a window's last pair or its abort is on fe_bus.
 The verdict of an aborted window is output in cycle t + 8. The verdict of a
-closed window is output in cycle max(t + 8, u + 1), where u is the cycle of
-its fe_tail event. The correlation engine's close report arrives in cycle
+closed window is output in cycle
+
+    max(t + 8, u + 1, a + 7),
+
+where u is the cycle of its fe_tail event and a the cycle of the entry that
+ended its look-ahead (section 8.2). Because a <= t + B, the look-ahead delays a
+verdict by at most B pairs plus the 6 cycles of its logarithm and comparison,
+to t + 71 at B = 64. The correlation engine's close report arrives in cycle
 t + 6 and never delays the verdict. qual_verdict.valid is asserted for one
 cycle per window, and the other verdict fields are valid in that cycle only.
 Two verdicts can fall in consecutive cycles.
 
+Verdicts leave in sequence order without further waiting. The look-ahead of
+window n ends no later than the end of window n + 1 and its tail event comes
+no later than that, so the verdict of window n is output by 7 cycles after
+the end of window n + 1, before the earliest verdict of n + 1.
+
+The last verdict of a drain is not delayed past its previous limit. When the
+look-ahead or window enable falls, or service ends, the look-ahead ends in
+the same fe_bus entry as the abort, halt or tail event that the front end
+issues there, so the last verdict still comes no later than 8 cycles after
+that entry. The look-ahead adds at most 6 cycles to a window whose tail guard
+ends in that entry, which stays within the same 8 cycles. In a switch drain
+the look-ahead enable stays high, so the switch waits for up to B service
+pairs and 7 cycles after the last close.
+
 qual_stats takes the statistics of a closed window in cycle t + 8, which is
 never later than the window's verdict, and holds them until the next closed
-window's cycle t + 8. In the cycle of a closed window's verdict, qual_stats
-therefore holds that window's statistics, and its tag identifies the window.
-An aborted window leaves qual_stats unchanged.
+window's cycle t + 8. The field block_dev_max is the exception. It is loaded
+in the cycle of the window's verdict, because it waits for the look-ahead,
+and holds until the next closed window's verdict. In the cycle of a closed
+window's verdict, qual_stats therefore holds that window's statistics, and its
+tag identifies the window. An aborted window leaves qual_stats unchanged.
 
-The qualifier keeps at most one closed window waiting for its tail event.
+The qualifier keeps at most one closed window waiting for its tail event or
+its look-ahead.
 This relies on the front end ending a window's tail guard no later than the
 end of the next window, and on its delivering fe_tail no more than 6 cycles
 after that next window's end is on fe_bus. Both hold for the front end of
@@ -360,12 +528,13 @@ this block, and an assertion checks the second.
 qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
 
-9. Reset
-========
+10. Reset
+=========
 
 rst_n clears the verdict, qual_stats, qual_seq_busy, the readable histogram
-copy and every window end in flight. A window end seen before reset gets no
+copy, every window end in flight and a running look-ahead. A window end seen before reset gets no
 verdict. The front end is in the same reset domain, so the next window opens
 after reset with sequence number 0. The accumulators,
 the active histogram and the segment pipeline are not reset, because the
-first pair of every window loads them before they are read.
+first pair of every window loads them before they are read. The same holds
+for the block sums, which the first pair of each block loads.
