@@ -5,6 +5,7 @@
 
 module nsd_coef_ctrl
   import nsd_pkg::*;
+  import nsd_ctrl_pkg::*;
 #(
     parameter int NUM_ELEMENTS = 1
 ) (
@@ -49,98 +50,6 @@ module nsd_coef_ctrl
 );
 
   // ---------------------------------------------------------------------------
-  // Widths and constants
-  // ---------------------------------------------------------------------------
-  localparam int SUM_W = 32;
-  localparam int COUNTER_W = 8;
-  localparam int TRIP_W = 4;
-  localparam int CODE_X_W = CODE_W + 2;
-  localparam int SHIFT_W = 5;
-  localparam int MU_LOG2_MAX = 6;
-  localparam int DELTA_MAX = 4;
-
-  localparam logic [CODE_W-1:0] CODE_MID = CODE_W'(2 ** (CODE_W - 1));
-
-  // d r3 / d code in 2^-24 units from an r3 sum in 2^-20 units over 2 delta
-  localparam int JAC_SHIFT_BASE = JAC_FRAC - R3_FRAC - 1;
-
-  typedef struct packed {
-    logic [CODE_W-1:0]       code_i;
-    logic [CODE_W-1:0]       code_q;
-    logic signed [RES_W-1:0] res_i;
-    logic signed [RES_W-1:0] res_q;
-    logic signed [ERR_W-1:0] err_i;
-    logic signed [ERR_W-1:0] err_q;
-    jmat_t                   jac;
-    kmat_t                   kinv;
-    ident_step_e             ident_step;
-    logic [CODE_W-1:0]       centre_i;
-    logic [CODE_W-1:0]       centre_q;
-    logic [COUNTER_W-1:0]    ident_count;
-    logic signed [SUM_W-1:0] ident_sum_re;
-    logic signed [SUM_W-1:0] ident_sum_im;
-    logic [2:0]              mu_log2;
-    logic [COUNTER_W-1:0]    halve_count;
-    logic [COUNTER_W-1:0]    good_run;
-    logic [METRIC_W-1:0]     adapt_ref;
-    logic                    adapt_ref_valid;
-    logic                    held_i;
-    logic                    held_q;
-    logic                    alarm;
-    logic [CODE_W-1:0]       good_i;
-    logic [CODE_W-1:0]       good_q;
-    logic [METRIC_W-1:0]     good_metric;
-    logic                    wd_armed;
-    logic [COUNTER_W-1:0]    wd_run;
-    logic [COUNTER_W-1:0]    adapt_count;
-    logic [TRIP_W-1:0]       trip_count;
-  } bank_t;
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  function automatic logic signed [CODE_X_W-1:0] clamp_x(input logic signed [CODE_X_W-1:0] value,
-                                                         input logic signed [CODE_X_W-1:0] low,
-                                                         input logic signed [CODE_X_W-1:0] high);
-    if (value < low) begin
-      return low;
-    end else if (value > high) begin
-      return high;
-    end
-    return value;
-  endfunction
-
-  function automatic logic [CODE_W-1:0] clamp_code(input logic signed [CODE_X_W-1:0] value,
-                                                   input logic [CODE_W-1:0] low,
-                                                   input logic [CODE_W-1:0] high);
-    return CODE_W'($unsigned(clamp_x(value, $signed({2'b00, low}), $signed({2'b00, high}))));
-  endfunction
-
-  function automatic logic signed [CODE_X_W-1:0] widen(input logic [CODE_W-1:0] code);
-    return $signed({2'b00, code});
-  endfunction
-
-  function automatic logic signed [JAC_W-1:0] jac_column(input logic signed [SUM_W-1:0] sum,
-                                                         input logic signed [SHIFT_W-1:0] shift);
-    logic signed [SUM_W+3:0] wide;
-    if (shift >= 0) begin
-      wide = (SUM_W + 4)'(sum) <<< shift;
-    end else begin
-      wide = ((SUM_W + 4)'(sum) + ((SUM_W + 4)'(1) <<< (-shift - 1))) >>> (-shift);
-    end
-    if (wide > (SUM_W + 4)'((2 ** (JAC_W - 1)) - 1)) begin
-      return $signed({1'b0, {(JAC_W - 1) {1'b1}}});
-    end else if (wide < -(SUM_W + 4)'(2 ** (JAC_W - 1))) begin
-      return $signed({1'b1, {(JAC_W - 1) {1'b0}}});
-    end
-    return JAC_W'(wide);
-  endfunction
-
-  function automatic logic [2:0] limit_mu(input logic [2:0] value);
-    return (value > 3'(unsigned'(MU_LOG2_MAX))) ? 3'(unsigned'(MU_LOG2_MAX)) : value;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Configuration terms
   // ---------------------------------------------------------------------------
   logic        [          2:0] delta_log2;
@@ -172,8 +81,8 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   // Banks and output stage
   // ---------------------------------------------------------------------------
-  bank_t                                bank_q             [NUM_ELEMENTS];
-  bank_t                                bank_d             [NUM_ELEMENTS];
+  bank_t [NUM_ELEMENTS-1:0]             bank_q;
+  bank_t [NUM_ELEMENTS-1:0]             bank_d;
   logic  [NUM_ELEMENTS-1:0]             bank_we;
 
   logic  [NUM_ELEMENTS-1:0][CODE_W-1:0] bank_code_i;
@@ -228,41 +137,9 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   // Result intake
   // ---------------------------------------------------------------------------
-  logic                    upd_busy_q;
-  logic [NUM_ELEMENTS-1:0] intake_ident;
-  logic [NUM_ELEMENTS-1:0] intake_update;
-  logic [NUM_ELEMENTS-1:0] intake_holdoff;
-  logic [NUM_ELEMENTS-1:0] intake_stale;
-  logic [NUM_ELEMENTS-1:0] intake_track;
-  logic                    window_result;
-  logic                    bank_rule;
-
-  assign window_result = solver_result.valid && !solver_result.jacobian;
-  assign bank_rule     = solver_result.tag.elem == seq_ctrl_obs_elem && seq_ctrl_obs_settled;
-
-  always_comb begin
-    for (int e = 0; e < NUM_ELEMENTS; e++) begin
-      logic hit;
-      logic solved;
-      logic measuring;
-      logic adapting;
-
-      hit = window_result && bank_rule && solver_result.tag.elem == ELEM_W'(unsigned'(e));
-      solved = hit && solver_result.status == RES_OK;
-      measuring = seq_ctrl_mode[e] == MODE_IDENTIFY
-               && bank_q[e].ident_step inside {IDENT_PLUS_I, IDENT_MINUS_I,
-                                               IDENT_PLUS_Q, IDENT_MINUS_Q};
-      adapting  = (seq_ctrl_mode[e] == MODE_ADAPT || seq_ctrl_mode[e] == MODE_TRACK)
-               && bank_q[e].ident_step == IDENT_IDLE;
-
-      intake_ident[e] = solved && measuring && !dac_stale[e];
-      intake_update[e] = solved && adapting && !dac_stale[e] && !upd_busy_q;
-      intake_holdoff[e] = hit && bank_q[e].ident_step == IDENT_HOLDOFF;
-      intake_stale[e] = solved && (measuring || adapting) && !intake_ident[e] && !intake_update[e];
-      intake_track[e] = intake_update[e] && seq_ctrl_mode[e] == MODE_TRACK;
-    end
-  end
-
+  logic                     upd_busy_q;
+  logic [NUM_ELEMENTS-1:0]  intake_update;
+  logic [NUM_ELEMENTS-1:0]  intake_ident;
   logic                     in_valid_a;
   logic                     in_ident_a;
   logic                     in_update_a;
@@ -270,95 +147,70 @@ module nsd_coef_ctrl
   logic                     in_stale_a;
   logic        [ELEM_W-1:0] in_elem_a;
   logic                     in_track_a;
+  logic        [KEFF_W-1:0] in_keff_a;
   logic signed [  R3_W-1:0] in_r3_re_a;
   logic signed [  R3_W-1:0] in_r3_im_a;
+  kmat_t                    in_kinv_a;
+  logic signed [ RES_W-1:0] in_res_i_a;
+  logic signed [ RES_W-1:0] in_res_q_a;
+  logic signed [ ERR_W-1:0] in_filt_i_a;
+  logic signed [ ERR_W-1:0] in_filt_q_a;
+  logic                     in_filt_load_a;
+  logic        [       2:0] in_mu_log2_a;
+  logic                     ident_minus;
+  logic                     ident_point_done;
+  logic signed [ SUM_W-1:0] ident_sum_re;
+  logic signed [ SUM_W-1:0] ident_sum_im;
+  logic signed [ JAC_W-1:0] ident_col_re;
+  logic signed [ JAC_W-1:0] ident_col_im;
+
+  nsd_ctrl_intake #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_ctrl_intake (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .solver_result         (solver_result),
+      .bank_intake_q         (bank_q),
+      .seq_ctrl_mode         (seq_ctrl_mode),
+      .seq_ctrl_obs_elem     (seq_ctrl_obs_elem),
+      .seq_ctrl_obs_settled  (seq_ctrl_obs_settled),
+      .dac_intake_stale      (dac_stale),
+      .upd_intake_busy       (upd_busy_q),
+      .ctrl_intake_jac_shift (jac_shift),
+      .ctrl_intake_point_last(point_last),
+      .intake_ident          (intake_ident),
+      .intake_update         (intake_update),
+      .in_valid_a            (in_valid_a),
+      .in_update_a           (in_update_a),
+      .in_holdoff_a          (in_holdoff_a),
+      .in_stale_a            (in_stale_a),
+      .in_elem_a             (in_elem_a),
+      .in_track_a            (in_track_a),
+      .in_keff_a             (in_keff_a),
+      .in_r3_re_a            (in_r3_re_a),
+      .in_r3_im_a            (in_r3_im_a),
+      .in_kinv_a             (in_kinv_a),
+      .in_res_i_a            (in_res_i_a),
+      .in_res_q_a            (in_res_q_a),
+      .in_filt_i_a           (in_filt_i_a),
+      .in_filt_q_a           (in_filt_q_a),
+      .in_filt_load_a        (in_filt_load_a),
+      .in_mu_log2_a          (in_mu_log2_a),
+      .ident_minus           (ident_minus),
+      .ident_point_done      (ident_point_done),
+      .ident_sum_re          (ident_sum_re),
+      .ident_sum_im          (ident_sum_im),
+      .ident_col_re          (ident_col_re),
+      .ident_col_im          (ident_col_im)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_valid_a   <= 1'b0;
-      in_ident_a   <= 1'b0;
-      in_update_a  <= 1'b0;
-      in_holdoff_a <= 1'b0;
-      in_stale_a   <= 1'b0;
+      in_ident_a <= 1'b0;
     end else begin
-      in_valid_a   <= solver_result.valid;
-      in_ident_a   <= |intake_ident;
-      in_update_a  <= |intake_update;
-      in_holdoff_a <= |intake_holdoff;
-      in_stale_a   <= |intake_stale;
+      in_ident_a <= |intake_ident;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_elem_a  <= '0;
-      in_track_a <= 1'b0;
-      in_r3_re_a <= '0;
-      in_r3_im_a <= '0;
-    end else if (window_result) begin
-      in_elem_a  <= solver_result.tag.elem;
-      in_track_a <= |intake_track;
-      in_r3_re_a <= solver_result.r3_re;
-      in_r3_im_a <= solver_result.r3_im;
-    end
-  end
-
-  ident_step_e                 in_step_a;
-  logic        [COUNTER_W-1:0] in_count_a;
-  logic signed [    SUM_W-1:0] in_sum_re_a;
-  logic signed [    SUM_W-1:0] in_sum_im_a;
-  kmat_t                       in_kinv_a;
-  logic signed [    RES_W-1:0] in_res_i_a;
-  logic signed [    RES_W-1:0] in_res_q_a;
-  logic        [          2:0] in_mu_log2_a;
-
-  always_comb begin
-    in_step_a    = bank_q[0].ident_step;
-    in_count_a   = bank_q[0].ident_count;
-    in_sum_re_a  = bank_q[0].ident_sum_re;
-    in_sum_im_a  = bank_q[0].ident_sum_im;
-    in_kinv_a    = bank_q[0].kinv;
-    in_res_i_a   = bank_q[0].res_i;
-    in_res_q_a   = bank_q[0].res_q;
-    in_mu_log2_a = bank_q[0].mu_log2;
-    for (int e = 1; e < NUM_ELEMENTS; e++) begin
-      if (in_elem_a == ELEM_W'(unsigned'(e))) begin
-        in_step_a    = bank_q[e].ident_step;
-        in_count_a   = bank_q[e].ident_count;
-        in_sum_re_a  = bank_q[e].ident_sum_re;
-        in_sum_im_a  = bank_q[e].ident_sum_im;
-        in_kinv_a    = bank_q[e].kinv;
-        in_res_i_a   = bank_q[e].res_i;
-        in_res_q_a   = bank_q[e].res_q;
-        in_mu_log2_a = bank_q[e].mu_log2;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Identification sums and Jacobian column
-  // ---------------------------------------------------------------------------
-  logic                    ident_minus;
-  logic                    ident_point_done;
-  logic signed [SUM_W-1:0] ident_sum_re;
-  logic signed [SUM_W-1:0] ident_sum_im;
-  logic signed [JAC_W-1:0] ident_col_re;
-  logic signed [JAC_W-1:0] ident_col_im;
-
-  always_comb begin
-    ident_minus      = in_step_a inside {IDENT_MINUS_I, IDENT_MINUS_Q};
-    ident_point_done = in_count_a == point_last;
-
-    if (ident_minus) begin
-      ident_sum_re = in_sum_re_a - SUM_W'(in_r3_re_a);
-      ident_sum_im = in_sum_im_a - SUM_W'(in_r3_im_a);
-    end else begin
-      ident_sum_re = in_sum_re_a + SUM_W'(in_r3_re_a);
-      ident_sum_im = in_sum_im_a + SUM_W'(in_r3_im_a);
-    end
-
-    ident_col_re = jac_column(ident_sum_re, jac_shift);
-    ident_col_im = jac_column(ident_sum_im, jac_shift);
   end
 
   // ---------------------------------------------------------------------------
@@ -366,12 +218,15 @@ module nsd_coef_ctrl
   // ---------------------------------------------------------------------------
   logic        [    ELEM_W-1:0] upd_elem_q;
   logic                         upd_track_q;
+  logic        [    KEFF_W-1:0] upd_keff_q;
   logic                         upd_kill_q;
   logic                         upd_done;
   logic signed [     ERR_W-1:0] upd_err_i;
   logic signed [     ERR_W-1:0] upd_err_q;
   logic signed [CODE_ACC_W-1:0] upd_acc_i;
   logic signed [CODE_ACC_W-1:0] upd_acc_q;
+  logic signed [     ERR_W-1:0] upd_filt_i;
+  logic signed [     ERR_W-1:0] upd_filt_q;
   logic        [  METRIC_W-1:0] upd_metric;
   logic                         move_valid_m1;
 
@@ -403,9 +258,11 @@ module nsd_coef_ctrl
     if (!rst_n) begin
       upd_elem_q  <= '0;
       upd_track_q <= 1'b0;
+      upd_keff_q  <= '0;
     end else if (in_update_a) begin
       upd_elem_q  <= in_elem_a;
       upd_track_q <= in_track_a;
+      upd_keff_q  <= in_keff_a;
     end
   end
 
@@ -420,21 +277,27 @@ module nsd_coef_ctrl
   end
 
   nsd_coef_update u_coef_update (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctrl_upd_start  (in_update_a),
-      .ctrl_upd_r3_re  (in_r3_re_a),
-      .ctrl_upd_r3_im  (in_r3_im_a),
-      .ctrl_upd_kinv   (in_kinv_a),
-      .ctrl_upd_res_i  (in_res_i_a),
-      .ctrl_upd_res_q  (in_res_q_a),
-      .ctrl_upd_mu_log2(in_track_a ? mu_track : in_mu_log2_a),
-      .upd_ctrl_done   (upd_done),
-      .upd_ctrl_err_i  (upd_err_i),
-      .upd_ctrl_err_q  (upd_err_q),
-      .upd_ctrl_acc_i  (upd_acc_i),
-      .upd_ctrl_acc_q  (upd_acc_q),
-      .upd_ctrl_metric (upd_metric)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_upd_start    (in_update_a),
+      .ctrl_upd_r3_re    (in_r3_re_a),
+      .ctrl_upd_r3_im    (in_r3_im_a),
+      .ctrl_upd_kinv     (in_kinv_a),
+      .ctrl_upd_res_i    (in_res_i_a),
+      .ctrl_upd_res_q    (in_res_q_a),
+      .ctrl_upd_mu_log2  (in_track_a ? mu_track : in_mu_log2_a),
+      .ctrl_upd_filt_i   (in_filt_i_a),
+      .ctrl_upd_filt_q   (in_filt_q_a),
+      .ctrl_upd_filt_load(in_filt_load_a),
+      .ctrl_upd_keff     (in_keff_a),
+      .upd_ctrl_done     (upd_done),
+      .upd_ctrl_err_i    (upd_err_i),
+      .upd_ctrl_err_q    (upd_err_q),
+      .upd_ctrl_acc_i    (upd_acc_i),
+      .upd_ctrl_acc_q    (upd_acc_q),
+      .upd_ctrl_filt_i   (upd_filt_i),
+      .upd_ctrl_filt_q   (upd_filt_q),
+      .upd_ctrl_metric   (upd_metric)
   );
 
   // ---------------------------------------------------------------------------
@@ -462,6 +325,8 @@ module nsd_coef_ctrl
   logic signed [   RES_W-1:0] move_res_q;
   logic signed [   ERR_W-1:0] err_i_m1;
   logic signed [   ERR_W-1:0] err_q_m1;
+  logic signed [   ERR_W-1:0] filt_i_m1;
+  logic signed [   ERR_W-1:0] filt_q_m1;
   logic        [METRIC_W-1:0] metric_m1;
   logic                       held_i_m1;
   logic                       held_q_m1;
@@ -477,6 +342,8 @@ module nsd_coef_ctrl
       .upd_move_err_q       (upd_err_q),
       .upd_move_acc_i       (upd_acc_i),
       .upd_move_acc_q       (upd_acc_q),
+      .upd_move_filt_i      (upd_filt_i),
+      .upd_move_filt_q      (upd_filt_q),
       .upd_move_metric      (upd_metric),
       .bank_move_track      (upd_track_q),
       .bank_move_code_i     (upd_bank.code_i),
@@ -492,6 +359,8 @@ module nsd_coef_ctrl
       .move_bank_res_q      (move_res_q),
       .move_bank_err_i      (err_i_m1),
       .move_bank_err_q      (err_q_m1),
+      .move_bank_filt_i     (filt_i_m1),
+      .move_bank_filt_q     (filt_q_m1),
       .move_bank_metric     (metric_m1),
       .move_bank_held_i     (held_i_m1),
       .move_bank_held_q     (held_q_m1),
@@ -521,6 +390,7 @@ module nsd_coef_ctrl
       .move_wd_track      (upd_track_q),
       .move_wd_good       (good_m1),
       .move_wd_above      (above_m1),
+      .upd_wd_keff        (upd_keff_q),
       .bank_wd_good_run   (upd_bank.good_run),
       .bank_wd_run        (upd_bank.wd_run),
       .bank_wd_adapt_count(upd_bank.adapt_count),
@@ -580,6 +450,7 @@ module nsd_coef_ctrl
   logic [NUM_ELEMENTS-1:0] park_d;
   logic [NUM_ELEMENTS-1:0] bank_update;
   logic [NUM_ELEMENTS-1:0] wd_trip;
+  logic [NUM_ELEMENTS-1:0] ref_clear_d;
 
   function automatic bank_t adapt_entry(input bank_t bank, input logic [2:0] mu);
     bank_t next;
@@ -613,6 +484,7 @@ module nsd_coef_ctrl
       rollback_d[e]         = 1'b0;
       park_d[e]             = 1'b0;
       wd_trip[e]            = 1'b0;
+      ref_clear_d[e]        = 1'b0;
       restart               = 1'b0;
       ident_hit             = in_ident_a && in_elem_a == ELEM_W'(unsigned'(e));
       upd_hit               = move_write && upd_elem_q == ELEM_W'(unsigned'(e));
@@ -626,6 +498,8 @@ module nsd_coef_ctrl
         bank.res_q            = '0;
         bank.err_i            = '0;
         bank.err_q            = '0;
+        bank.filt_i           = '0;
+        bank.filt_q           = '0;
         bank.ident_step       = IDENT_IDLE;
         bank.centre_i         = cfg.start_i[e];
         bank.centre_q         = cfg.start_q[e];
@@ -650,6 +524,7 @@ module nsd_coef_ctrl
         bank_we[e]            = 1'b1;
         bank_force[e]         = 1'b1;
         bank_restore_clear[e] = 1'b1;
+        ref_clear_d[e]        = 1'b1;
 
       end else if (seq_ctrl_abandon[e]) begin
         // Abandon: restore the centre
@@ -759,6 +634,8 @@ module nsd_coef_ctrl
         bank.res_q       = move_res_q;
         bank.err_i       = err_i_m1;
         bank.err_q       = err_q_m1;
+        bank.filt_i      = filt_i_m1;
+        bank.filt_q      = filt_q_m1;
         bank.held_i      = held_i_m1;
         bank.held_q      = held_q_m1;
         bank.good_run    = wd_good_run;
@@ -790,9 +667,12 @@ module nsd_coef_ctrl
           bank.code_q         = bank.good_q;
           bank.res_i          = '0;
           bank.res_q          = '0;
+          bank.filt_i         = '0;
+          bank.filt_q         = '0;
           bank.wd_armed       = 1'b0;
           bank.alarm          = 1'b1;
           wd_trip[e]          = 1'b1;
+          ref_clear_d[e]      = 1'b1;
           rollback_d[e]       = !wd_park;
           park_d[e]           = wd_park;
           bank_restore_set[e] = 1'b1;
@@ -823,6 +703,7 @@ module nsd_coef_ctrl
         bank.adapt_count = '0;
         bank_we[e] = 1'b1;
         bank_restore_clear[e] = 1'b1;
+        ref_clear_d[e] = 1'b1;
       end
 
       bank_d[e] = bank;
@@ -847,87 +728,39 @@ module nsd_coef_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Sequencer pulses and events
+  // Pulses, events and bank status
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_seq_ident_done <= '0;
-      ctrl_seq_ident_fail <= '0;
-      ctrl_seq_converge   <= '0;
-      ctrl_seq_rollback   <= '0;
-      ctrl_seq_park       <= '0;
-    end else begin
-      ctrl_seq_ident_done <= done_d;
-      ctrl_seq_ident_fail <= fail_d;
-      ctrl_seq_converge   <= converge_d;
-      ctrl_seq_rollback   <= rollback_d;
-      ctrl_seq_park       <= park_d;
-    end
-  end
+  nsd_ctrl_status #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_ctrl_status (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bank_status_q         (bank_q),
+      .dac_status_pending    (dac_pending),
+      .dac_status_centre_wait(centre_wait),
+      .dac_status_load       (dac_fire),
+      .bank_status_done      (done_d),
+      .bank_status_fail      (fail_d),
+      .bank_status_converge  (converge_d),
+      .bank_status_rollback  (rollback_d),
+      .bank_status_park      (park_d),
+      .bank_status_update    (bank_update),
+      .bank_status_trip      (wd_trip),
+      .bank_status_ref_clear (ref_clear_d),
+      .in_status_stale       (in_stale_a),
+      .in_status_elem        (in_elem_a),
+      .move_status_write     (move_write),
+      .upd_status_elem       (upd_elem_q),
+      .ctrl_seq_ident_done   (ctrl_seq_ident_done),
+      .ctrl_seq_ident_fail   (ctrl_seq_ident_fail),
+      .ctrl_seq_converge     (ctrl_seq_converge),
+      .ctrl_seq_rollback     (ctrl_seq_rollback),
+      .ctrl_seq_park         (ctrl_seq_park),
+      .ctrl_solver_ref_clear (ctrl_solver_ref_clear),
+      .ctrl_bank_status      (ctrl_bank_status),
+      .ctrl_event            (ctrl_event)
+  );
 
   assign ctrl_seq_busy = in_valid_a || upd_busy_q;
-
-  ctrl_event_t              event_d;
-  logic        [ELEM_W-1:0] event_elem;
-
-  always_comb begin
-    event_elem = '0;
-    for (int e = NUM_ELEMENTS - 1; e >= 0; e--) begin
-      if (done_d[e] || fail_d[e] || converge_d[e] || dac_fire[e]) begin
-        event_elem = ELEM_W'(unsigned'(e));
-      end
-    end
-    if (in_stale_a) begin
-      event_elem = in_elem_a;
-    end
-    if (move_write) begin
-      event_elem = upd_elem_q;
-    end
-
-    event_d.update     = |bank_update;
-    event_d.stale      = in_stale_a;
-    event_d.ident_done = |done_d;
-    event_d.ident_fail = |fail_d;
-    event_d.converge   = |converge_d;
-    event_d.rollback   = |wd_trip;
-    event_d.alarm      = |fail_d || |wd_trip;
-    event_d.load       = |dac_fire;
-    event_d.elem       = event_elem;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_event <= '0;
-    end else begin
-      ctrl_event <= event_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Bank status
-  // ---------------------------------------------------------------------------
-  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_status
-    always_comb begin
-      ctrl_bank_status[e].code_i       = bank_q[e].code_i;
-      ctrl_bank_status[e].code_q       = bank_q[e].code_q;
-      ctrl_bank_status[e].res_i        = bank_q[e].res_i;
-      ctrl_bank_status[e].res_q        = bank_q[e].res_q;
-      ctrl_bank_status[e].err_i        = bank_q[e].err_i;
-      ctrl_bank_status[e].err_q        = bank_q[e].err_q;
-      ctrl_bank_status[e].jac          = bank_q[e].jac;
-      ctrl_bank_status[e].kinv         = bank_q[e].kinv;
-      ctrl_bank_status[e].ident_step   = centre_wait[e] ? IDENT_CENTRE : bank_q[e].ident_step;
-      ctrl_bank_status[e].mu_log2      = bank_q[e].mu_log2;
-      ctrl_bank_status[e].load_pending = dac_pending[e];
-      ctrl_bank_status[e].alarm        = bank_q[e].alarm;
-      ctrl_bank_status[e].held_i       = bank_q[e].held_i;
-      ctrl_bank_status[e].held_q       = bank_q[e].held_q;
-      ctrl_bank_status[e].good_i       = bank_q[e].good_i;
-      ctrl_bank_status[e].good_q       = bank_q[e].good_q;
-      ctrl_bank_status[e].good_metric  = bank_q[e].good_metric;
-    end
-  end
-
-  assign ctrl_solver_ref_clear = '0;
 
 endmodule

@@ -16,12 +16,18 @@ module nsd_coef_update
     input logic signed [RES_W-1:0] ctrl_upd_res_i,
     input logic signed [RES_W-1:0] ctrl_upd_res_q,
     input logic        [      2:0] ctrl_upd_mu_log2,
+    input logic signed [ERR_W-1:0] ctrl_upd_filt_i,
+    input logic signed [ERR_W-1:0] ctrl_upd_filt_q,
+    input logic                    ctrl_upd_filt_load,
+    input logic        [      2:0] ctrl_upd_keff,
 
     output logic                         upd_ctrl_done,
     output logic signed [     ERR_W-1:0] upd_ctrl_err_i,
     output logic signed [     ERR_W-1:0] upd_ctrl_err_q,
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_i,
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_q,
+    output logic signed [     ERR_W-1:0] upd_ctrl_filt_i,
+    output logic signed [     ERR_W-1:0] upd_ctrl_filt_q,
     output logic        [  METRIC_W-1:0] upd_ctrl_metric
 );
 
@@ -35,6 +41,8 @@ module nsd_coef_update
   localparam int PP_HIGH_W = OPER_W + HIGH_W;
   localparam int PROD_W = 2 * OPER_W;
   localparam int SUM_W = PROD_W + 1;
+  localparam int SUM_LOW_W = PROD_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int GUARD_W = ERR_W + 2;
   localparam int SHIFT_W = K_EXP_W + 1;
   localparam int DIFF_W = ERR_W + 1;
@@ -58,22 +66,34 @@ module nsd_coef_update
   logic signed [RES_W-1:0] res_i_q;
   logic signed [RES_W-1:0] res_q_q;
   logic        [      2:0] mu_log2_q;
+  logic signed [ERR_W-1:0] filt_i_q;
+  logic signed [ERR_W-1:0] filt_q_q;
+  logic                    filt_load_q;
+  logic        [      2:0] keff_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r3_re_q   <= '0;
-      r3_im_q   <= '0;
-      kinv_q    <= '0;
-      res_i_q   <= '0;
-      res_q_q   <= '0;
-      mu_log2_q <= '0;
+      r3_re_q     <= '0;
+      r3_im_q     <= '0;
+      kinv_q      <= '0;
+      res_i_q     <= '0;
+      res_q_q     <= '0;
+      mu_log2_q   <= '0;
+      filt_i_q    <= '0;
+      filt_q_q    <= '0;
+      filt_load_q <= 1'b0;
+      keff_q      <= '0;
     end else if (ctrl_upd_start) begin
-      r3_re_q   <= ctrl_upd_r3_re;
-      r3_im_q   <= ctrl_upd_r3_im;
-      kinv_q    <= ctrl_upd_kinv;
-      res_i_q   <= ctrl_upd_res_i;
-      res_q_q   <= ctrl_upd_res_q;
-      mu_log2_q <= ctrl_upd_mu_log2;
+      r3_re_q     <= ctrl_upd_r3_re;
+      r3_im_q     <= ctrl_upd_r3_im;
+      kinv_q      <= ctrl_upd_kinv;
+      res_i_q     <= ctrl_upd_res_i;
+      res_q_q     <= ctrl_upd_res_q;
+      mu_log2_q   <= ctrl_upd_mu_log2;
+      filt_i_q    <= ctrl_upd_filt_i;
+      filt_q_q    <= ctrl_upd_filt_q;
+      filt_load_q <= ctrl_upd_filt_load;
+      keff_q      <= ctrl_upd_keff;
     end
   end
 
@@ -99,13 +119,15 @@ module nsd_coef_update
   logic signed [OPER_W-1:0] oper_a;
   logic signed [OPER_W-1:0] oper_b;
 
+  // K enters negated, so the pair sums are already -K r3 and the stage that
+  // used to negate them finishes the split pair sum instead.
   always_comb begin
     oper_a = issue_index[0] ? r3_im_q : r3_re_q;
     case (issue_index)
-      3'd0:    oper_b = OPER_W'(kinv_q.k00);
-      3'd1:    oper_b = OPER_W'(kinv_q.k01);
-      3'd2:    oper_b = OPER_W'(kinv_q.k10);
-      3'd3:    oper_b = OPER_W'(kinv_q.k11);
+      3'd0:    oper_b = -OPER_W'(kinv_q.k00);
+      3'd1:    oper_b = -OPER_W'(kinv_q.k01);
+      3'd2:    oper_b = -OPER_W'(kinv_q.k10);
+      3'd3:    oper_b = -OPER_W'(kinv_q.k11);
       3'd4:    oper_b = r3_re_q;
       default: oper_b = r3_im_q;
     endcase
@@ -189,10 +211,14 @@ module nsd_coef_update
   // ---------------------------------------------------------------------------
   // Pair sums: I error, Q error, metric
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] prod_first_s4;
-  logic                     valid_s4;
-  logic        [       1:0] axis_s4;
-  logic signed [ SUM_W-1:0] sum_s4;
+  // The 49-bit sum is split over two stages with the low-half carry
+  // registered between them, because one 49-bit carry chain misses the clock.
+  logic signed [    PROD_W-1:0] prod_first_s4;
+  logic                         valid_s4;
+  logic        [           1:0] axis_s4;
+  logic        [   SUM_LOW_W:0] low_s4;
+  logic signed [SUM_HIGH_W-1:0] high_a_s4;
+  logic signed [SUM_HIGH_W-1:0] high_b_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,11 +238,41 @@ module nsd_coef_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axis_s4 <= '0;
-      sum_s4  <= '0;
+      axis_s4   <= '0;
+      low_s4    <= '0;
+      high_a_s4 <= '0;
+      high_b_s4 <= '0;
     end else if (valid_s3 && index_s3[0]) begin
-      axis_s4 <= index_s3[2:1];
-      sum_s4  <= SUM_W'(prod_first_s4) + SUM_W'(prod_s3);
+      axis_s4   <= index_s3[2:1];
+      low_s4    <= (SUM_LOW_W + 1)'(prod_first_s4[SUM_LOW_W-1:0]) +
+                   (SUM_LOW_W + 1)'(prod_s3[SUM_LOW_W-1:0]);
+      high_a_s4 <= SUM_HIGH_W'($signed(prod_first_s4[PROD_W-1:SUM_LOW_W]));
+      high_b_s4 <= SUM_HIGH_W'($signed(prod_s3[PROD_W-1:SUM_LOW_W]));
+    end
+  end
+
+  logic                         valid_s5;
+  logic        [           1:0] axis_s5;
+  logic signed [SUM_HIGH_W-1:0] high_s4;
+  logic signed [     SUM_W-1:0] sum_s5;
+
+  assign high_s4 = high_a_s4 + high_b_s4 + $signed(SUM_HIGH_W'(low_s4[SUM_LOW_W]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_s5 <= '0;
+      sum_s5  <= '0;
+    end else if (valid_s4) begin
+      axis_s5 <= axis_s4;
+      sum_s5  <= $signed({high_s4, low_s4[SUM_LOW_W-1:0]});
     end
   end
 
@@ -225,41 +281,25 @@ module nsd_coef_update
   // ---------------------------------------------------------------------------
   logic [SUM_W-METRIC_SH-1:0] metric_wide;
 
-  assign metric_wide = sum_s4[SUM_W-1:METRIC_SH];
+  assign metric_wide = sum_s5[SUM_W-1:METRIC_SH];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_ctrl_metric <= '0;
-    end else if (valid_s4 && axis_s4 == AXIS_METRIC) begin
+    end else if (valid_s5 && axis_s5 == AXIS_METRIC) begin
       upd_ctrl_metric <= (|metric_wide[SUM_W-METRIC_SH-1:METRIC_W]) ? '1 :
                          metric_wide[METRIC_W-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Error: negate, shift by kexp - 5, round and saturate
+  // Error: shift by kexp - 5, round and saturate
   // ---------------------------------------------------------------------------
-  logic                    valid_s5;
-  logic                    axis_q_s5;
-  logic signed [SUM_W-1:0] neg_s5;
+  logic error_s5;
+  logic axis_q_s5;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4 && axis_s4 != AXIS_METRIC;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axis_q_s5 <= 1'b0;
-      neg_s5    <= '0;
-    end else if (valid_s4 && axis_s4 != AXIS_METRIC) begin
-      axis_q_s5 <= (axis_s4 == AXIS_Q);
-      neg_s5    <= -sum_s4;
-    end
-  end
+  assign error_s5  = valid_s5 && axis_s5 != AXIS_METRIC;
+  assign axis_q_s5 = axis_s5 == AXIS_Q;
 
   // The value is kept with one guard bit, so that a right shift by r becomes
   // a shift by r - 1 here and a rounding halving in the next stage.
@@ -273,9 +313,9 @@ module nsd_coef_update
 
   always_comb begin
     if (e_shift >= 0) begin
-      guard_wide = WIDE_W'(neg_s5) <<< (e_shift + 1);
+      guard_wide = WIDE_W'(sum_s5) <<< (e_shift + 1);
     end else begin
-      guard_wide = WIDE_W'(neg_s5) >>> (-e_shift - 1);
+      guard_wide = WIDE_W'(sum_s5) >>> (-e_shift - 1);
     end
 
     if (guard_wide > WIDE_W'((2 ** (GUARD_W - 1)) - 1)) begin
@@ -295,7 +335,7 @@ module nsd_coef_update
     if (!rst_n) begin
       valid_s6 <= 1'b0;
     end else begin
-      valid_s6 <= valid_s5;
+      valid_s6 <= error_s5;
     end
   end
 
@@ -303,7 +343,7 @@ module nsd_coef_update
     if (!rst_n) begin
       axis_q_s6 <= 1'b0;
       guard_s6  <= '0;
-    end else if (valid_s5) begin
+    end else if (error_s5) begin
       axis_q_s6 <= axis_q_s5;
       guard_s6  <= guard_sat;
     end
@@ -368,10 +408,33 @@ module nsd_coef_update
     step = DIFF_W'(diff_half >>> mu_log2_q);
   end
 
+  // ---------------------------------------------------------------------------
+  // Filtered error step
+  // ---------------------------------------------------------------------------
+  logic signed [ ERR_W-1:0] filt_s7;
+  logic signed [DIFF_W-1:0] filt_diff;
+  logic signed [  DIFF_W:0] filt_half;
+  logic signed [ ERR_W-1:0] filt_step;
+
+  assign filt_s7 = axis_q_s7 ? filt_q_q : filt_i_q;
+
+  always_comb begin
+    filt_diff = DIFF_W'(err_s7) - DIFF_W'(filt_s7);
+
+    if (keff_q == '0) begin
+      filt_half = (DIFF_W + 1)'(filt_diff);
+    end else begin
+      filt_half = (DIFF_W + 1)'(filt_diff) + ((DIFF_W + 1)'(1) <<< (keff_q - 1'b1));
+    end
+
+    filt_step = ERR_W'(filt_half >>> keff_q);
+  end
+
   logic                     valid_s8;
   logic                     axis_q_s8;
   logic signed [ ERR_W-1:0] err_s8;
   logic signed [DIFF_W-1:0] step_s8;
+  logic signed [ ERR_W-1:0] filt_step_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,40 +446,52 @@ module nsd_coef_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axis_q_s8 <= 1'b0;
-      err_s8    <= '0;
-      step_s8   <= '0;
+      axis_q_s8    <= 1'b0;
+      err_s8       <= '0;
+      step_s8      <= '0;
+      filt_step_s8 <= '0;
     end else if (valid_s7) begin
-      axis_q_s8 <= axis_q_s7;
-      err_s8    <= err_s7;
-      step_s8   <= step;
+      axis_q_s8    <= axis_q_s7;
+      err_s8       <= err_s7;
+      step_s8      <= step;
+      filt_step_s8 <= filt_step;
     end
   end
 
   logic signed [CODE_ACC_W-1:0] acc;
+  logic signed [     ERR_W-1:0] filt_sum;
+  logic signed [     ERR_W-1:0] filt_new;
 
-  assign acc = CODE_ACC_W'(axis_q_s8 ? res_q_q : res_i_q) + CODE_ACC_W'(step_s8);
+  // The filtered value lies between the old value and e, so it fits in the
+  // error format, and the sum may drop the carry of the wider step.
+  assign acc      = CODE_ACC_W'(axis_q_s8 ? res_q_q : res_i_q) + CODE_ACC_W'(step_s8);
+  assign filt_sum = (axis_q_s8 ? filt_q_q : filt_i_q) + filt_step_s8;
+  assign filt_new = filt_load_q ? err_s8 : filt_sum;
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_ctrl_err_i <= '0;
-      upd_ctrl_acc_i <= '0;
+      upd_ctrl_err_i  <= '0;
+      upd_ctrl_acc_i  <= '0;
+      upd_ctrl_filt_i <= '0;
     end else if (valid_s8 && !axis_q_s8) begin
-      upd_ctrl_err_i <= err_s8;
-      upd_ctrl_acc_i <= acc;
+      upd_ctrl_err_i  <= err_s8;
+      upd_ctrl_acc_i  <= acc;
+      upd_ctrl_filt_i <= filt_new;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_ctrl_err_q <= '0;
-      upd_ctrl_acc_q <= '0;
+      upd_ctrl_err_q  <= '0;
+      upd_ctrl_acc_q  <= '0;
+      upd_ctrl_filt_q <= '0;
     end else if (valid_s8 && axis_q_s8) begin
-      upd_ctrl_err_q <= err_s8;
-      upd_ctrl_acc_q <= acc;
+      upd_ctrl_err_q  <= err_s8;
+      upd_ctrl_acc_q  <= acc;
+      upd_ctrl_filt_q <= filt_new;
     end
   end
 

@@ -18,6 +18,8 @@ module nsd_ctrl_move
     input logic signed [     ERR_W-1:0] upd_move_err_q,
     input logic signed [CODE_ACC_W-1:0] upd_move_acc_i,
     input logic signed [CODE_ACC_W-1:0] upd_move_acc_q,
+    input logic signed [     ERR_W-1:0] upd_move_filt_i,
+    input logic signed [     ERR_W-1:0] upd_move_filt_q,
     input logic        [  METRIC_W-1:0] upd_move_metric,
 
     input logic                bank_move_track,
@@ -35,6 +37,8 @@ module nsd_ctrl_move
     output logic signed [   RES_W-1:0] move_bank_res_q,
     output logic signed [   ERR_W-1:0] move_bank_err_i,
     output logic signed [   ERR_W-1:0] move_bank_err_q,
+    output logic signed [   ERR_W-1:0] move_bank_filt_i,
+    output logic signed [   ERR_W-1:0] move_bank_filt_q,
     output logic        [METRIC_W-1:0] move_bank_metric,
     output logic                       move_bank_held_i,
     output logic                       move_bank_held_q,
@@ -150,8 +154,8 @@ module nsd_ctrl_move
     held_q = metric_ok
           && ((bank_move_code_q == cfg.code_max_q && upd_move_err_q > 0)
           ||  (bank_move_code_q == cfg.code_min_q && upd_move_err_q < 0));
-    good_i = magnitude(upd_move_err_i) <= ERR_W'(cfg.good_thresh) || held_i;
-    good_q = magnitude(upd_move_err_q) <= ERR_W'(cfg.good_thresh) || held_q;
+    good_i = magnitude(upd_move_filt_i) <= ERR_W'(cfg.good_thresh) || held_i;
+    good_q = magnitude(upd_move_filt_q) <= ERR_W'(cfg.good_thresh) || held_q;
   end
 
   logic                         change_i_m1;
@@ -162,6 +166,8 @@ module nsd_ctrl_move
   logic signed [CODE_ACC_W-1:0] acc_q_m1;
   logic signed [     ERR_W-1:0] err_i_m1;
   logic signed [     ERR_W-1:0] err_q_m1;
+  logic signed [     ERR_W-1:0] filt_i_m1;
+  logic signed [     ERR_W-1:0] filt_q_m1;
   logic        [  METRIC_W-1:0] metric_m1;
   logic        [  THRESH_W-1:0] thresh_m1;
   logic                         held_i_m1;
@@ -187,6 +193,8 @@ module nsd_ctrl_move
       acc_q_m1    <= '0;
       err_i_m1    <= '0;
       err_q_m1    <= '0;
+      filt_i_m1   <= '0;
+      filt_q_m1   <= '0;
       metric_m1   <= '0;
       thresh_m1   <= '0;
       held_i_m1   <= 1'b0;
@@ -202,6 +210,8 @@ module nsd_ctrl_move
       acc_q_m1    <= upd_move_acc_q;
       err_i_m1    <= upd_move_err_i;
       err_q_m1    <= upd_move_err_q;
+      filt_i_m1   <= upd_move_filt_i;
+      filt_q_m1   <= upd_move_filt_q;
       metric_m1   <= upd_move_metric;
       thresh_m1   <= thresh;
       held_i_m1   <= held_i;
@@ -212,9 +222,21 @@ module nsd_ctrl_move
   end
 
   // ---------------------------------------------------------------------------
-  // Second stage: bounds and residual re-anchor
+  // Second stage: bounds, residual re-anchor and filter shift
   // ---------------------------------------------------------------------------
   localparam int ANCHOR_W = CODE_ACC_W + 1;
+
+  function automatic logic signed [ERR_W-1:0] shift_filt(input logic signed [ERR_W-1:0] value,
+                                                         input logic signed [CODE_X_W-1:0] moved);
+    logic signed [ANCHOR_W-1:0] shifted;
+    shifted = ANCHOR_W'(value) - (ANCHOR_W'(moved) <<< CODE_FRAC);
+    if (shifted > ANCHOR_W'((2 ** (ERR_W - 1)) - 1)) begin
+      return $signed({1'b0, {(ERR_W - 1) {1'b1}}});
+    end else if (shifted < -ANCHOR_W'(2 ** (ERR_W - 1))) begin
+      return $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+    end
+    return ERR_W'(shifted);
+  endfunction
 
   function automatic logic signed [RES_W-1:0] clamp_res(input logic signed [ANCHOR_W-1:0] value,
                                                         input logic [THRESH_W-1:0] limit);
@@ -232,6 +254,8 @@ module nsd_ctrl_move
   logic        [CODE_W-1:0] move_code_q;
   logic signed [ RES_W-1:0] move_res_i;
   logic signed [ RES_W-1:0] move_res_q;
+  logic signed [ ERR_W-1:0] move_filt_i;
+  logic signed [ ERR_W-1:0] move_filt_q;
 
   always_comb begin
     logic signed [CODE_X_W-1:0] moved_i;
@@ -257,6 +281,9 @@ module nsd_ctrl_move
       moved_q = widen(move_code_q) - widen(bank_move_code_q);
       move_res_q = clamp_res(ANCHOR_W'(acc_q_m1) - (ANCHOR_W'(moved_q) <<< CODE_FRAC), thresh_m1);
     end
+
+    move_filt_i = shift_filt(filt_i_m1, moved_i);
+    move_filt_q = shift_filt(filt_q_m1, moved_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -269,6 +296,8 @@ module nsd_ctrl_move
   assign move_bank_res_q  = move_res_q;
   assign move_bank_err_i  = err_i_m1;
   assign move_bank_err_q  = err_q_m1;
+  assign move_bank_filt_i = move_filt_i;
+  assign move_bank_filt_q = move_filt_q;
   assign move_bank_metric = metric_m1;
   assign move_bank_held_i = held_i_m1;
   assign move_bank_held_q = held_q_m1;

@@ -17,6 +17,7 @@ module nsd_ctrl_watchdog
     input logic                 move_wd_track,
     input logic                 move_wd_good,
     input logic                 move_wd_above,
+    input logic [          2:0] upd_wd_keff,
     input logic [COUNTER_W-1:0] bank_wd_good_run,
     input logic [COUNTER_W-1:0] bank_wd_run,
     input logic [COUNTER_W-1:0] bank_wd_adapt_count,
@@ -33,34 +34,39 @@ module nsd_ctrl_watchdog
 );
 
   logic [COUNTER_W-1:0] track_count;
-  logic                 good_full;
+  logic [COUNTER_W-1:0] good_next;
+  logic [COUNTER_W-1:0] min_updates;
+  logic                 entry;
+  logic                 save_full;
   logic                 run_full;
   logic                 limit_full;
   logic [   TRIP_W-1:0] trips;
 
   always_comb begin
     track_count = (cfg.track_count == '0) ? COUNTER_W'(1) : cfg.track_count;
-
-    // Good run toward TRACK entry or a save
-    wd_bank_good_run = '0;
-    good_full = 1'b0;
-    if (move_wd_good && (!move_wd_track || cfg.save_count != '0)) begin
-      if (bank_wd_good_run + 1'b1 >= (move_wd_track ? cfg.save_count : track_count)) begin
-        good_full = 1'b1;
-      end else begin
-        wd_bank_good_run = bank_wd_good_run + 1'b1;
-      end
-    end
+    good_next   = (bank_wd_good_run == '1) ? bank_wd_good_run : bank_wd_good_run + 1'b1;
+    min_updates = COUNTER_W'(1'b1) << upd_wd_keff;
 
     // ADAPT updates without TRACK entry
     wd_bank_adapt_count = bank_wd_adapt_count;
-    limit_full = 1'b0;
-    if (!move_wd_track) begin
-      if (bank_wd_adapt_count != '1) begin
-        wd_bank_adapt_count = bank_wd_adapt_count + 1'b1;
-      end
-      limit_full = cfg.adapt_limit != '0 && wd_bank_adapt_count >= cfg.adapt_limit && !good_full;
+    if (!move_wd_track && bank_wd_adapt_count != '1) begin
+      wd_bank_adapt_count = bank_wd_adapt_count + 1'b1;
     end
+
+    // TRACK entry and save
+    entry = !move_wd_track && move_wd_good && good_next >= track_count
+         && wd_bank_adapt_count >= min_updates;
+    save_full = move_wd_track && move_wd_good && cfg.save_count != '0
+             && good_next >= cfg.save_count;
+
+    // Good run toward TRACK entry or a save
+    wd_bank_good_run = '0;
+    if (move_wd_good && (!move_wd_track || cfg.save_count != '0) && !entry && !save_full) begin
+      wd_bank_good_run = good_next;
+    end
+
+    limit_full = !move_wd_track && cfg.adapt_limit != '0
+              && wd_bank_adapt_count >= cfg.adapt_limit && !entry;
 
     // Run of results above the threshold
     wd_bank_run = '0;
@@ -74,8 +80,8 @@ module nsd_ctrl_watchdog
     wd_bank_trip = run_full || limit_full;
     trips = (bank_wd_trip_count == '1) ? bank_wd_trip_count : bank_wd_trip_count + 1'b1;
     wd_bank_park = wd_bank_trip && cfg.trip_limit != '0 && trips >= cfg.trip_limit;
-    wd_bank_converge = good_full && !move_wd_track && !wd_bank_trip;
-    wd_bank_save = good_full && move_wd_track && !wd_bank_trip;
+    wd_bank_converge = entry && !wd_bank_trip;
+    wd_bank_save = save_full && !wd_bank_trip;
 
     wd_bank_trip_count = bank_wd_trip_count;
     if (wd_bank_trip) begin

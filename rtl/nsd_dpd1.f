@@ -21,11 +21,14 @@ nsd_solver_divide.sv
 nsd_solver_group.sv
 nsd_solver_fit.sv
 nsd_solver.sv
+nsd_ctrl_pkg.sv
 nsd_coef_update.sv
 nsd_ctrl_dac.sv
 nsd_ctrl_move.sv
 nsd_ctrl_job.sv
 nsd_ctrl_watchdog.sv
+nsd_ctrl_intake.sv
+nsd_ctrl_status.sv
 nsd_coef_ctrl.sv
 nsd_skew_search.sv
 nsd_sequencer.sv
