@@ -17,6 +17,10 @@ module nsd_coef_update
     input logic signed [RES_W-1:0] ctrl_upd_res_i,
     input logic signed [RES_W-1:0] ctrl_upd_res_q,
     input logic        [      2:0] ctrl_upd_mu_log2,
+    input logic signed [ERR_W-1:0] ctrl_upd_filt_i,
+    input logic signed [ERR_W-1:0] ctrl_upd_filt_q,
+    input logic                    ctrl_upd_filt_load,
+    input logic        [      2:0] ctrl_upd_keff,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                         upd_ctrl_done,
@@ -24,6 +28,8 @@ module nsd_coef_update
     output logic signed [     ERR_W-1:0] upd_ctrl_err_q,
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_i,
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_q,
+    output logic signed [     ERR_W-1:0] upd_ctrl_filt_i,
+    output logic signed [     ERR_W-1:0] upd_ctrl_filt_q,
     output logic        [  METRIC_W-1:0] upd_ctrl_metric
 );
 
@@ -35,6 +41,8 @@ module nsd_coef_update
   logic signed [     ERR_W-1:0] free_err_q;
   logic signed [CODE_ACC_W-1:0] free_acc_i;
   logic signed [CODE_ACC_W-1:0] free_acc_q;
+  logic signed [     ERR_W-1:0] free_filt_i;
+  logic signed [     ERR_W-1:0] free_filt_q;
   logic        [  METRIC_W-1:0] free_metric;
 
   logic                         running_q;
@@ -54,6 +62,8 @@ module nsd_coef_update
   assign upd_ctrl_err_q  = free_err_q;
   assign upd_ctrl_acc_i  = free_acc_i;
   assign upd_ctrl_acc_q  = free_acc_q;
+  assign upd_ctrl_filt_i = free_filt_i;
+  assign upd_ctrl_filt_q = free_filt_q;
   assign upd_ctrl_metric = free_metric;
 
 endmodule
