@@ -20,6 +20,8 @@
 #define PLANT_FULL_SCALE 512.0
 #define PLANT_FAULTS     128
 #define PLANT_RAILS      4
+#define PLANT_RAIL_EDGE  509.5
+#define PLANT_FIT_STEPS  8
 
 typedef struct {
   double re;
@@ -107,10 +109,17 @@ typedef struct {
 
   fault_t faults[PLANT_FAULTS];
   int     fault_count;
+
+  /* least-squares optimum, per element */
+  int    fit_valid[PLANT_ELEMENTS];
+  double fit_opt[PLANT_ELEMENTS][2];
+  double fit_jac[PLANT_ELEMENTS][4];
 } plant_t;
 
 static plant_t plant;
 static int     plant_errors;
+
+static void fit_forget(void);
 
 static void plant_error(const char *text, const char *name) {
   fprintf(stderr, "nsd_plant: %s %s\n", text, name);
@@ -208,6 +217,7 @@ static void apply_steps(void) {
       if (f->kind == FAULT_B3_STEP_RE) el->b3.re += f->value;
       else el->b3.im += f->value;
       f->applied = 1;
+      fit_forget();
     }
   }
 }
@@ -229,6 +239,108 @@ static int adc_word(double value) {
   if (q < -PLANT_FULL_SCALE) q = -PLANT_FULL_SCALE;
   return (int)q;
 }
+
+/* ---------------------------------------------------------------------------
+ * Least-squares optimum of the cubic fit
+ * --------------------------------------------------------------------------- */
+static double level_at(const double *level, double code) {
+  if (code <= 0.0) return level[0] + code * (level[1] - level[0]);
+  if (code >= PLANT_CODES - 1) {
+    double top = level[PLANT_CODES - 1];
+    return top + (code - (PLANT_CODES - 1)) * (top - level[PLANT_CODES - 2]);
+  }
+  int    low = (int)floor(code);
+  double frac = code - low;
+  return level[low] + frac * (level[low + 1] - level[low]);
+}
+
+static cplx_t element_a3_at(const element_t *el, double code_i, double code_q) {
+  double axis_i = level_at(el->level_i, code_i);
+  double axis_q = level_at(el->level_q, code_q) * el->q_axis_gain;
+  cplx_t code = plant.swap_axes ? c_make(axis_q, axis_i) : c_make(axis_i, axis_q);
+  cplx_t turn = c_polar(plant.a3_lsb, plant.rotation_deg * M_PI / 180.0);
+  return c_mul(code, turn);
+}
+
+static int near_rail(cplx_t z) {
+  return fabs(z.re) >= PLANT_RAIL_EDGE || fabs(z.im) >= PLANT_RAIL_EDGE;
+}
+
+/* r3 = g3 / g1 of the noise-free fit over the whole stimulus, at fractional
+ * codes, with pairs near an ADC rail left out as the front end does. */
+static cplx_t fit_r3(const element_t *el, double code_i, double code_q) {
+  cplx_t a3 = element_a3_at(el, code_i, code_q);
+  cplx_t turn = c_polar(el->gain, el->phase);
+  double sxx = 0.0, spp = 0.0;
+  cplx_t sxp = c_make(0.0, 0.0), sxy = c_make(0.0, 0.0), spy = c_make(0.0, 0.0);
+
+  for (long k = 0; k < plant.x_len; k++) {
+    cplx_t x = c_scale(plant.x[k], plant.x_gain);
+    double px = c_pow(x);
+    cplx_t u = c_add(x, c_scale(c_mul(a3, x), px));
+    double pu = c_pow(u);
+    cplx_t shape = c_add(c_make(1.0, 0.0), c_add(c_scale(el->b3, pu), c_scale(el->b5, pu * pu)));
+    cplx_t y = c_mul(c_mul(u, shape), turn);
+    cplx_t xr = c_scale(x, plant.ref_gain);
+    if (near_rail(c_scale(xr, PLANT_FULL_SCALE)) || near_rail(c_scale(y, PLANT_FULL_SCALE)))
+      continue;
+
+    cplx_t phi = c_scale(xr, c_pow(xr));
+    cplx_t xc = c_make(xr.re, -xr.im);
+    cplx_t pc = c_make(phi.re, -phi.im);
+    sxx += c_pow(xr);
+    spp += c_pow(phi);
+    sxp = c_add(sxp, c_mul(xc, phi));
+    sxy = c_add(sxy, c_mul(xc, y));
+    spy = c_add(spy, c_mul(pc, y));
+  }
+
+  /* r3 = (A c2 - conj(B) c1) / (C c1 - B c2) */
+  cplx_t bc = c_make(sxp.re, -sxp.im);
+  cplx_t num = c_sub(c_scale(spy, sxx), c_mul(bc, sxy));
+  cplx_t den = c_sub(c_scale(sxy, spp), c_mul(sxp, spy));
+  double mag = c_pow(den);
+  if (mag == 0.0) return c_make(0.0, 0.0);
+  return c_scale(c_mul(num, c_make(den.re, -den.im)), 1.0 / mag);
+}
+
+/* Newton steps in code space from the ideal-DAC cubic optimum */
+static void fit_optimum(int elem) {
+  const element_t *el = &plant.elem[elem];
+  double code[2];
+  double jac[4] = {0.0, 0.0, 0.0, 0.0};
+  cplx_t turn = c_polar(1.0 / plant.a3_lsb, -plant.rotation_deg * M_PI / 180.0);
+  cplx_t axes = c_mul(c_scale(el->b3, -1.0), turn);
+
+  code[0] = PLANT_MID_CODE + (plant.swap_axes ? axes.im : axes.re);
+  code[1] = PLANT_MID_CODE + (plant.swap_axes ? axes.re : axes.im);
+  for (int step = 0; step < PLANT_FIT_STEPS; step++) {
+    cplx_t r3 = fit_r3(el, code[0], code[1]);
+    cplx_t up_i = fit_r3(el, code[0] + 0.5, code[1]);
+    cplx_t dn_i = fit_r3(el, code[0] - 0.5, code[1]);
+    cplx_t up_q = fit_r3(el, code[0], code[1] + 0.5);
+    cplx_t dn_q = fit_r3(el, code[0], code[1] - 0.5);
+    jac[0] = (up_i.re - dn_i.re) / plant.a3_lsb;
+    jac[1] = (up_q.re - dn_q.re) / plant.a3_lsb;
+    jac[2] = (up_i.im - dn_i.im) / plant.a3_lsb;
+    jac[3] = (up_q.im - dn_q.im) / plant.a3_lsb;
+    double det = jac[0] * jac[3] - jac[1] * jac[2];
+    if (det == 0.0) break;
+    double move_i = (jac[3] * r3.re - jac[1] * r3.im) / (det * plant.a3_lsb);
+    double move_q = (jac[0] * r3.im - jac[2] * r3.re) / (det * plant.a3_lsb);
+    code[0] -= move_i;
+    code[1] -= move_q;
+    if (fabs(move_i) < 1e-4 && fabs(move_q) < 1e-4) break;
+  }
+
+  plant.fit_opt[elem][0] = code[0];
+  plant.fit_opt[elem][1] = code[1];
+  memcpy(plant.fit_jac[elem], jac, sizeof(jac));
+  plant.fit_valid[elem] = el->b3_drift.re == 0.0 && el->b3_drift.im == 0.0 &&
+                          el->b5_drift.re == 0.0 && el->b5_drift.im == 0.0;
+}
+
+static void fit_forget(void) { memset(plant.fit_valid, 0, sizeof(plant.fit_valid)); }
 
 /* ---------------------------------------------------------------------------
  * Set-up
@@ -325,6 +437,7 @@ int nsd_plant_set(const char *name, double value) {
     return -1;
   }
   plant.noise_dirty = 1;
+  fit_forget();
   return 0;
 }
 
@@ -351,6 +464,7 @@ int nsd_plant_set_elem(int elem, const char *name, double value) {
     return -1;
   }
   plant.noise_dirty = 1;
+  fit_forget();
   return 0;
 }
 
@@ -372,6 +486,18 @@ double nsd_plant_get(int elem, const char *name) {
   if (!strcmp(name, "b5_im")) return el->b5.im;
   if (!strcmp(name, "r3_re")) return a3.re + el->b3.re;
   if (!strcmp(name, "r3_im")) return a3.im + el->b3.im;
+
+  /* Codes where the noise-free cubic fit over the stimulus gives r3 = 0,
+   * and d r3 / d code there in a3_lsb units */
+  if (!strncmp(name, "lsq_", 4)) {
+    if (!plant.fit_valid[elem]) fit_optimum(elem);
+    if (!strcmp(name, "lsq_opt_i")) return plant.fit_opt[elem][0];
+    if (!strcmp(name, "lsq_opt_q")) return plant.fit_opt[elem][1];
+    if (!strcmp(name, "lsq_j00")) return plant.fit_jac[elem][0];
+    if (!strcmp(name, "lsq_j01")) return plant.fit_jac[elem][1];
+    if (!strcmp(name, "lsq_j10")) return plant.fit_jac[elem][2];
+    if (!strcmp(name, "lsq_j11")) return plant.fit_jac[elem][3];
+  }
 
   /* Optimum codes for a3 = -b3 on an ideal DAC */
   if (!strcmp(name, "opt_i") || !strcmp(name, "opt_q")) {
