@@ -21,7 +21,11 @@ def fit_window(x, y):
     """Return r3, rho2 and the residual fraction for one window.
 
     x and y are complex arrays in full-scale units, clipped pairs removed.
+    phi is formed here from x without rounding or phi scale, so the fit is
+    the exact least-squares solution that the fixed-point r3 approximates.
     """
+    if len(x) < 2:
+        return None
     phi = x * np.abs(x) ** 2
     basis = np.stack([x, phi], axis=1)
     coef, _, rank, _ = np.linalg.lstsq(basis, y, rcond=None)
@@ -44,24 +48,43 @@ def fit_window(x, y):
 # File access
 # -----------------------------------------------------------------------------
 def read_pairs(path):
-    """Pairs file: one line per pair, 'window x_i x_q y_i y_q clip'."""
+    """Pairs file: one line per pair, 'window x_i x_q y_i y_q clip'.
+
+    The pairs of one window are contiguous. A sequence number that appears in
+    two runs (the 8-bit number wrapped, or an aborted window shares it) is
+    returned in the second set, because its pairs cannot be told apart.
+    """
     table = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if table.size == 0:
+        return {}, set()
     if table.shape[1] != 6:
         raise ValueError(f"{path}: expected 6 columns, found {table.shape[1]}")
+    starts = np.flatnonzero(np.diff(table[:, 0], prepend=table[0, 0] - 1))
+    ends = np.append(starts[1:], len(table))
     windows = {}
-    for window in np.unique(table[:, 0]):
-        rows = table[(table[:, 0] == window) & (table[:, 5] == 0)]
+    reused = set()
+    for start, end in zip(starts, ends):
+        window = int(table[start, 0])
+        rows = table[start:end]
+        rows = rows[rows[:, 5] == 0]
         x = (rows[:, 1] + 1j * rows[:, 2]) / FULL_SCALE
         y = (rows[:, 3] + 1j * rows[:, 4]) / FULL_SCALE
-        windows[int(window)] = (x, y)
-    return windows
+        if window in windows:
+            reused.add(window)
+        windows[window] = (x, y)
+    return windows, reused
 
 
 def read_results(path):
     """Results file: one line per window, 'window r3_re r3_im rho2' as integers."""
     table = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    if table.size == 0:
+        return {}
     if table.shape[1] < 4:
         raise ValueError(f"{path}: expected 4 columns, found {table.shape[1]}")
+    windows = [int(row[0]) for row in table]
+    if len(set(windows)) != len(windows):
+        raise ValueError(f"{path}: a window number appears twice")
     return {int(row[0]): row[1:4] for row in table}
 
 
@@ -75,11 +98,11 @@ def main():
     parser.add_argument("--lsb", type=float, default=2.0 ** -11,
                         help="r3 per DAC code (LSB-equivalent)")
     parser.add_argument("--tolerance", type=float, default=0.125,
-                        help="allowed r3 error in LSB-equivalents")
+                        help="allowed magnitude of the complex r3 error in LSB-equivalents")
     parser.add_argument("--name", default="accuracy")
     args = parser.parse_args()
 
-    windows = read_pairs(args.pairs)
+    windows, reused = read_pairs(args.pairs)
     if not windows:
         print(f"TEST FAILED {args.name} no windows in {args.pairs}")
         return 1
@@ -101,12 +124,14 @@ def main():
     for window, fit in sorted(fits.items()):
         if window not in results:
             continue
+        if window in reused:
+            failures.append(f"window {window} sequence number used twice in the pairs")
+            continue
         if fit is None:
             failures.append(f"window {window} singular in reference")
             continue
         r3_re, r3_im, _ = results[window]
-        error = max(abs(r3_re * R3_LSB - fit["r3"].real),
-                    abs(r3_im * R3_LSB - fit["r3"].imag)) / args.lsb
+        error = abs(complex(r3_re, r3_im) * R3_LSB - fit["r3"]) / args.lsb
         worst = max(worst, error)
         compared += 1
         if error > args.tolerance:

@@ -111,9 +111,9 @@ static long long fraction(long long n, int v, long long divisor)
   return (long long)(dividend / divisor);
 }
 
-static int r3_component(long long p, long long dd, int s)
+static int r3_component(long long p, long long dd, int exponent)
 {
-  wide_t dividend = shift_wide(p < 0 ? -p : p, 26 + s);
+  wide_t dividend = shift_wide(p < 0 ? -p : p, 26 + exponent);
   long long quotient = (long long)(dividend / dd);
   long long magnitude = (quotient + 1) >> 1;
 
@@ -122,32 +122,64 @@ static int r3_component(long long p, long long dd, int s)
   return (int)(p < 0 ? -magnitude : magnitude);
 }
 
-int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
-                   long long c1_re, long long c1_im, long long c2_re, long long c2_im,
-                   long long py, int det_tau, int resid_max,
-                   int *r3_re, int *r3_im, int *rho2, int *resid)
+typedef struct {
+  long long mantissa;
+  long long low;
+} extended_t;
+
+/* Mantissa of v normalized by k and the 23 bits below it */
+static extended_t extend(long long value, int shift)
+{
+  extended_t result;
+  long long wide = norm(value, shift - MANTISSA);
+
+  result.mantissa = norm(value, shift);
+  result.low = wide - result.mantissa * (1LL << MANTISSA);
+  return result;
+}
+
+static long long wide_prod(extended_t a, extended_t b)
+{
+  return a.mantissa * b.mantissa + (long long)(((wide_t)a.mantissa * b.low) >> MANTISSA) +
+         (long long)(((wide_t)a.low * b.mantissa) >> MANTISSA);
+}
+
+typedef struct {
+  int singular;
+  int poor;
+  int range;
+  int r3_re;
+  int r3_im;
+  int rho2;
+  int resid;
+} fit_t;
+
+/* Every test is evaluated, so that the status order is applied by the caller.
+ * r3 is valid only when the window is neither singular nor out of range. */
+static void fit_window(long long a, long long b_re, long long b_im, long long c,
+                       long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                       long long py, int phi_shift, int det_tau, int resid_max, fit_t *fit)
 {
   long long cross1[2] = {c1_re, c1_im};
   long long cross2[2] = {c2_re, c2_im};
-  int la, lc, s, eg, ec, ep, ed, en, d;
+  int la, lc, s, t, eg, ec, ep, ed, en, ea, u, d;
   long long am, bm_re, bm_im, cm, c1m_re, c1m_im, c2m_re, c2m_im, pm;
+  extended_t ax, bx_re, bx_im, c1x_re, c1x_im, c2x_re, c2x_im;
   long long ac, det, num_re, num_im, den_re, den_im, n1, apy, tac;
-  long long dn, nm_re, nm_im, em_re, em_im, dp, p_re, p_im, dd, q, lm;
+  long long dn, nm_re, nm_im, na_re, na_im, em_re, em_im, dp, p_re, p_im, dd, q, lm;
   long long group[4];
   long long explained;
-  int poor, range;
 
-  *r3_re = 0;
-  *r3_im = 0;
-  *rho2 = 0;
-  *resid = 0;
+  memset(fit, 0, sizeof *fit);
+  fit->singular = 1;
 
   /* normalization */
   if (a == 0 || c == 0)
-    return NSD_RES_SINGULAR;
+    return;
   la = bit_length(a);
   lc = bit_length(c);
   s = (la - lc) >= 0 ? (la - lc) / 2 : -((lc - la + 1) / 2);
+  t = s + phi_shift;
   eg = la - MANTISSA;
   ec = max_int(group_length(cross1, 2), group_length(cross2, 2) + s) - MANTISSA;
   ep = bit_length(py) - MANTISSA;
@@ -162,11 +194,19 @@ int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
   c2m_im = norm(c2_im, ec - s);
   pm = norm(py, ep);
 
-  /* first product pass */
+  ax = extend(a, eg);
+  bx_re = extend(b_re, eg - s);
+  bx_im = extend(b_im, eg - s);
+  c1x_re = extend(c1_re, ec);
+  c1x_im = extend(c1_im, ec);
+  c2x_re = extend(c2_re, ec - s);
+  c2x_im = extend(c2_im, ec - s);
+
+  /* first product pass, num 2^23 finer than den */
   ac = prod(am, cm);
   det = ac - prod(bm_re, bm_re) - prod(bm_im, bm_im);
-  num_re = prod(am, c2m_re) - prod(bm_re, c1m_re) - prod(bm_im, c1m_im);
-  num_im = prod(am, c2m_im) - prod(bm_re, c1m_im) + prod(bm_im, c1m_re);
+  num_re = wide_prod(ax, c2x_re) - wide_prod(bx_re, c1x_re) - wide_prod(bx_im, c1x_im);
+  num_im = wide_prod(ax, c2x_im) - wide_prod(bx_re, c1x_im) + wide_prod(bx_im, c1x_re);
   den_re = prod(cm, c1m_re) - prod(bm_re, c2m_re) + prod(bm_im, c2m_im);
   den_im = prod(cm, c1m_im) - prod(bm_re, c2m_im) - prod(bm_im, c2m_re);
   n1 = prod(c1m_re, c1m_re) + prod(c1m_im, c1m_im);
@@ -175,51 +215,95 @@ int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
 
   /* determinant test */
   if (det <= 0 || det < tac)
-    return NSD_RES_SINGULAR;
+    return;
+  fit->singular = 0;
 
   ed = bit_length(det) - MANTISSA;
   dn = norm(det, ed);
   group[0] = num_re;
   group[1] = num_im;
-  group[2] = den_re;
-  group[3] = den_im;
+  group[2] = den_re * (1LL << MANTISSA);
+  group[3] = den_im * (1LL << MANTISSA);
   en = group_length(group, 4) - MANTISSA;
   nm_re = norm(num_re, en);
   nm_im = norm(num_im, en);
-  em_re = norm(den_re, en);
-  em_im = norm(den_im, en);
+  em_re = norm(den_re, en - MANTISSA);
+  em_im = norm(den_im, en - MANTISSA);
+  ea = group_length(group, 2) - MANTISSA;
+  na_re = norm(num_re, ea);
+  na_im = norm(num_im, ea);
+  u = t + ea - en;
 
   /* second product pass */
   dp = prod(dn, pm);
-  p_re = prod(nm_re, em_re) + prod(nm_im, em_im);
-  p_im = prod(nm_im, em_re) - prod(nm_re, em_im);
+  p_re = prod(na_re, em_re) + prod(na_im, em_im);
+  p_im = prod(na_im, em_re) - prod(na_re, em_im);
   dd = prod(em_re, em_re) + prod(em_im, em_im);
   q = prod(c1m_re, em_re) + prod(c1m_im, em_im) + prod(c2m_re, nm_re) +
       prod(c2m_im, nm_im);
   lm = dp - prod(128LL * resid_max, dp);
-  d = eg + ed + ep - 2 * ec - en;
+  d = eg + ed + ep - 2 * ec - en + MANTISSA;
 
   /* fractions */
-  *rho2 = (int)fraction(n1, 16 + 2 * ec - eg - ep, apy);
-  if (*rho2 > 65535)
-    *rho2 = 65535;
+  fit->rho2 = (int)fraction(n1, 16 + 2 * ec - eg - ep, apy);
+  if (fit->rho2 > 65535)
+    fit->rho2 = 65535;
   explained = fraction(q > 0 ? q : 0, 16 - d, dp);
   explained = 65536 - explained;
-  *resid = (int)(explained < 0 ? 0 : (explained > 65535 ? 65535 : explained));
+  fit->resid = (int)(explained < 0 ? 0 : (explained > 65535 ? 65535 : explained));
 
-  /* poor-fit and range tests */
-  poor = q <= 0 || compare_scaled(q, max_int(-d, 0), lm, max_int(d, 0)) < 0;
-  if (poor)
-    return NSD_RES_RESIDUAL;
-  range = compare_scaled(p_re < 0 ? -p_re : p_re, 2 + s, dd, 0) >= 0 ||
-          compare_scaled(p_im < 0 ? -p_im : p_im, 2 + s, dd, 0) >= 0;
-  if (range)
-    return NSD_RES_RANGE;
+  /* absolute poor-fit and range tests */
+  fit->poor = q <= 0 || compare_scaled(q, max_int(-d, 0), lm, max_int(d, 0)) < 0;
+  fit->range = compare_scaled(p_re < 0 ? -p_re : p_re, 2 + u, dd, 0) >= 0 ||
+               compare_scaled(p_im < 0 ? -p_im : p_im, 2 + u, dd, 0) >= 0;
 
   /* quotient */
-  *r3_re = r3_component(p_re, dd, s);
-  *r3_im = r3_component(p_im, dd, s);
+  if (!fit->range) {
+    fit->r3_re = r3_component(p_re, dd, u);
+    fit->r3_im = r3_component(p_im, dd, u);
+  }
+}
+
+/* Status order of the window: singular, range, block step, poor fit, solved */
+static int window_status(const fit_t *fit, int block_step, int ref_valid, long long ref_limit)
+{
+  if (fit->singular)
+    return NSD_RES_SINGULAR;
+  if (fit->range)
+    return NSD_RES_RANGE;
+  if (block_step)
+    return NSD_RES_BLOCK_STEP;
+  if (fit->poor || (ref_valid && fit->resid > ref_limit))
+    return NSD_RES_RESIDUAL;
   return NSD_RES_OK;
+}
+
+int nsd_loop_solve_ext(long long a, long long b_re, long long b_im, long long c,
+                       long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                       long long py, int phi_shift, int block_step, int det_tau,
+                       int resid_max, int ref_valid, int ref_limit, int *r3_re, int *r3_im,
+                       int *rho2, int *resid)
+{
+  fit_t fit;
+  int status;
+
+  fit_window(a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py, phi_shift, det_tau,
+             resid_max, &fit);
+  status = window_status(&fit, block_step, ref_valid, ref_limit);
+  *r3_re = status == NSD_RES_OK ? fit.r3_re : 0;
+  *r3_im = status == NSD_RES_OK ? fit.r3_im : 0;
+  *rho2 = fit.rho2;
+  *resid = fit.resid;
+  return status;
+}
+
+int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
+                   long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                   long long py, int det_tau, int resid_max,
+                   int *r3_re, int *r3_im, int *rho2, int *resid)
+{
+  return nsd_loop_solve_ext(a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py, 0, 0, det_tau,
+                            resid_max, 0, 0, r3_re, r3_im, rho2, resid);
 }
 
 /* Double-precision solve of the same sums, for tolerance checks.
@@ -445,7 +529,9 @@ static cfg_entry_t cfg_table[] = {
   {"start_q1", 128},       {"start_i2", 128},      {"start_q2", 128},
   {"start_i3", 128},       {"start_q3", 128},      {"enable", 0},
   {"freeze", 0},           {"load_guard", 0},      {"boundary_load_en", 0},
-  {"tx_delay", 0},         {"skew_cmd", 0},        {NULL, 0}
+  {"tx_delay", 0},         {"skew_cmd", 0},        {"conv_filt_log2", 0},
+  {"det_tau", 0},          {"resid_max", 0},       {"resid_ref_log2", 0},
+  {"resid_ref_gain_log2", 0}, {"poor_fit_reseed", 0}, {NULL, 0}
 };
 
 static cfg_entry_t *cfg_find(const char *name)
@@ -492,6 +578,137 @@ static int cfg_mu(const char *name)
 }
 
 /* ============================================================================
+ * Poor-fit reference
+ * ============================================================================ */
+
+typedef struct {
+  int valid;
+  int count;
+  long long sum;
+  long long ref;
+  int poor_run;
+} reference_t;
+
+/* What the solver reads at the start of a window solve */
+typedef struct {
+  int pending;
+  int elem;
+  int cancelled;
+  int valid;
+  long long limit;
+  int shift;
+  int reseed_after;
+  int det_tau;
+  int resid_max;
+} solve_start_t;
+
+static reference_t reference[MAX_ELEMENTS];
+static int reference_count = 1;
+static solve_start_t solve_start;
+
+void nsd_loop_ref_reset(int elements)
+{
+  memset(reference, 0, sizeof reference);
+  memset(&solve_start, 0, sizeof solve_start);
+  reference_count = elements;
+}
+
+/* A clear acts at the next edge and cancels the update of a solve of the
+ * same element that started in this cycle or earlier. */
+void nsd_loop_ref_clear(int elem)
+{
+  memset(&reference[elem], 0, sizeof reference[elem]);
+  if (solve_start.pending && solve_start.elem == elem)
+    solve_start.cancelled = 1;
+}
+
+void nsd_loop_window_start(int elem)
+{
+  const reference_t *r;
+
+  elem %= reference_count;
+  r = &reference[elem];
+  solve_start.pending = 1;
+  solve_start.elem = elem;
+  solve_start.cancelled = 0;
+  solve_start.valid = r->valid;
+  solve_start.limit = r->ref << (int)cfg("resid_ref_gain_log2");
+  solve_start.shift = (int)cfg("resid_ref_log2");
+  solve_start.reseed_after = (int)cfg("poor_fit_reseed");
+  solve_start.det_tau = (int)cfg("det_tau");
+  solve_start.resid_max = (int)cfg("resid_max");
+}
+
+static int reference_update(reference_t *r, int status, int resid, int shift,
+                            int reseed_after)
+{
+  if (status == NSD_RES_OK && !r->valid) {
+    r->sum += resid;
+    r->count++;
+    if (r->count >= (1 << shift)) {
+      r->ref = r->sum >> shift;
+      r->valid = 1;
+    }
+  } else if (status == NSD_RES_OK) {
+    r->sum = r->sum - (r->sum >> shift) + resid;
+    r->ref = r->sum >> shift;
+    r->poor_run = 0;
+  } else if (status == NSD_RES_RESIDUAL && r->valid) {
+    r->poor_run = min_int(r->poor_run + 1, 255);
+    if (reseed_after != 0 && r->poor_run >= reseed_after) {
+      memset(r, 0, sizeof *r);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Result of the solve started last. Returns -1 when no solve of the element
+ * has started. */
+int nsd_loop_window_result(int elem, int phi_shift, int block_step, long long a,
+                           long long b_re, long long b_im, long long c, long long c1_re,
+                           long long c1_im, long long c2_re, long long c2_im,
+                           long long py, int *r3_re, int *r3_im, int *rho2, int *resid,
+                           int *seeding, int *reseed)
+{
+  solve_start_t start = solve_start;
+  int status;
+
+  elem %= reference_count;
+  *seeding = 0;
+  *reseed = 0;
+  if (!start.pending || start.elem != elem)
+    return -1;
+  solve_start.pending = 0;
+
+  status = nsd_loop_solve_ext(a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py, phi_shift,
+                              block_step, start.det_tau, start.resid_max, start.valid,
+                              (int)start.limit, r3_re, r3_im, rho2, resid);
+  *seeding = !start.valid;
+  if (!start.cancelled)
+    *reseed = reference_update(&reference[elem], status, *resid, start.shift,
+                               start.reseed_after);
+  return status;
+}
+
+long long nsd_loop_ref_get(int elem, const char *field)
+{
+  const reference_t *r = &reference[elem];
+
+  if (strcmp(field, "ref") == 0)
+    return r->ref;
+  if (strcmp(field, "valid") == 0)
+    return r->valid;
+  if (strcmp(field, "count") == 0)
+    return r->count;
+  if (strcmp(field, "sum") == 0)
+    return r->sum;
+  if (strcmp(field, "poor_run") == 0)
+    return r->poor_run;
+  abort();
+}
+
+/* ============================================================================
  * Controller
  * ============================================================================ */
 
@@ -499,6 +716,7 @@ typedef struct {
   int code[2];
   int res[2];
   int err[2];
+  int filt[2];
   int jac[4];
   int kinv[4];
   int k_exp;
@@ -533,6 +751,14 @@ static int bank_count = 1;
 
 /* A request stays up until accepted even when its element abandons, so
  * the handshake and the outstanding job are tracked apart. */
+/* Elements whose poor-fit reference the controller clears */
+static int clear_mask;
+
+static void clear_reference(const bank_t *b)
+{
+  clear_mask |= 1 << (int)(b - bank);
+}
+
 static int request_valid;
 static int request_elem;
 static int request_cancel;
@@ -573,6 +799,7 @@ void nsd_loop_ctrl_reset(int elements)
   request_cancel = 0;
   job_outstanding = 0;
   job_cancelled = 0;
+  clear_mask = 0;
 }
 
 static void clear_ident(bank_t *b)
@@ -600,6 +827,7 @@ void nsd_loop_ctrl_enable(int elem)
   b->good_metric = 0;
   b->res[0] = b->res[1] = 0;
   b->err[0] = b->err[1] = 0;
+  b->filt[0] = b->filt[1] = 0;
   clear_ident(b);
   b->mu_log2 = 0;
   b->halve_count = 0;
@@ -614,6 +842,7 @@ void nsd_loop_ctrl_enable(int elem)
   b->trip_count = 0;
   b->force_load = 1;
   b->done_next = 0;
+  clear_reference(b);
   cancel_job(elem);
 }
 
@@ -647,6 +876,7 @@ static void restart_ident(bank_t *b)
   b->res[0] = b->res[1] = 0;
   b->sum[0] = b->sum[1] = 0;
   b->adapt_ref_valid = 0;
+  clear_reference(b);
   b->wd_armed = 0;
   b->wd_run = 0;
   b->adapt_count = 0;
@@ -735,6 +965,7 @@ static void trip(bank_t *b)
   b->code[0] = b->good[0];
   b->code[1] = b->good[1];
   b->res[0] = b->res[1] = 0;
+  b->filt[0] = b->filt[1] = 0;
   b->good_run = 0;
   b->wd_run = 0;
   b->adapt_count = 0;
@@ -742,9 +973,33 @@ static void trip(bank_t *b)
   b->trip_count = min_int(b->trip_count + 1, 15);
   b->alarm = 1;
   b->restore = 1;
+  clear_reference(b);
 }
 
-static int update(bank_t *b, int mode, int r3_re, int r3_im)
+static int filter_shift(int log2n)
+{
+  int excess = max_int(0, log2n - 10);
+
+  return max_int(0, (int)cfg("conv_filt_log2") - excess);
+}
+
+/* Filtered distance from the code the window was measured at */
+static void filter_error(const bank_t *b, int shift, long long *measured)
+{
+  for (int axis = 0; axis < 2; axis++) {
+    long long e = b->err[axis];
+    long long f = b->filt[axis];
+
+    if (!b->adapt_ref_valid)
+      measured[axis] = e;
+    else if (shift == 0)
+      measured[axis] = e;
+    else
+      measured[axis] = f + floor_div(e - f + (1LL << (shift - 1)), shift);
+  }
+}
+
+static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
 {
   int events = NSD_EV_UPDATE;
   int shift = b->k_exp - 5;
@@ -755,6 +1010,8 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
   int good_both = 1;
   int before[2] = {b->code[0], b->code[1]};
   int above, entry, metric_fail, limit_fail;
+  int keff = filter_shift(log2n);
+  long long filtered[2];
   long long metric = metric_of(r3_re, r3_im);
   long long limit, track_limit;
 
@@ -767,6 +1024,7 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
       x = (x + ((wide_t)1 << (-shift - 1))) >> -shift;
     b->err[axis] = (int)sat_signed(x, 21);
   }
+  filter_error(b, keff, filtered);
 
   /* watchdog references and thresholds */
   if (mode == NSD_MODE_ADAPT && !b->adapt_ref_valid) {
@@ -800,7 +1058,7 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
     int low = code_bound(axis, 0);
     int high = code_bound(axis, 1);
     int held = ((code == high && e > 0) || (code == low && e < 0)) && metric <= limit;
-    long long magnitude = e < 0 ? -e : e;
+    long long magnitude = filtered[axis] < 0 ? -filtered[axis] : filtered[axis];
 
     b->held[axis] = held;
     if (!(magnitude <= cfg("good_thresh") || held))
@@ -808,6 +1066,7 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
 
     if ((acc < 0 ? -acc : acc) <= threshold_t) {
       b->res[axis] = (int)acc;
+      b->filt[axis] = (int)filtered[axis];
     } else {
       long long quantum = floor_div(acc + 2048, 12);
       long long step_max = cfg("step_max");
@@ -819,6 +1078,7 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
       residue = residue > threshold_t ? threshold_t : (residue < -threshold_t ? -threshold_t : residue);
       if (next != code)
         b->restore = 0;
+      b->filt[axis] = (int)sat_signed(filtered[axis] - 4096 * (next - code), 21);
       b->code[axis] = (int)next;
       b->res[axis] = (int)residue;
     }
@@ -840,9 +1100,9 @@ static int update(bank_t *b, int mode, int r3_re, int r3_im)
   limit_fail = 0;
   if (mode == NSD_MODE_ADAPT) {
     int needed = cfg("track_count") == 0 ? 1 : (int)cfg("track_count");
-    b->good_run = good_both ? b->good_run + 1 : 0;
-    entry = b->good_run >= needed;
+    b->good_run = good_both ? min_int(b->good_run + 1, 255) : 0;
     b->adapt_count = min_int(b->adapt_count + 1, 255);
+    entry = b->good_run >= needed && b->adapt_count >= (1 << keff);
     limit_fail = cfg("adapt_limit") != 0 && b->adapt_count >= cfg("adapt_limit") && !entry;
     if (entry && !metric_fail) {
       b->good_run = 0;
@@ -903,10 +1163,10 @@ static int measure(bank_t *b, int r3_re, int r3_im)
   return NSD_EV_SUMS;
 }
 
-int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
-                         int r3_re, int r3_im, int k00, int k01, int k10,
-                         int k11, int k_exp, int mode, int obs_elem,
-                         int obs_settled, int fe_next_seq)
+int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
+                       int log2n, int r3_re, int r3_im, int k00, int k01, int k10,
+                       int k11, int k_exp, int mode, int obs_elem, int obs_settled,
+                       int fe_next_seq)
 {
   bank_t *b;
   int writable = obs_settled && elem == obs_elem && elem < bank_count;
@@ -955,9 +1215,10 @@ int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
   if (b->step == NSD_STEP_HOLDOFF) {
     if (b->count > 0)
       b->count--;
-    if (b->count == 0)
-      restart_ident(b);
-    return 0;
+    if (b->count != 0)
+      return 0;
+    restart_ident(b);
+    return NSD_EV_RESTART;
   }
   if (status != NSD_RES_OK)
     return 0;
@@ -968,11 +1229,22 @@ int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
              b->step == NSD_STEP_IDLE);
   if (!running)
     return 0;
+  if (mode != NSD_MODE_IDENTIFY && seeding)
+    return 0;
   if (stale(b, seq))
     return NSD_EV_STALE;
   if (mode == NSD_MODE_IDENTIFY)
     return measure(b, r3_re, r3_im);
-  return update(b, mode, r3_re, r3_im);
+  return update(b, mode, log2n, r3_re, r3_im);
+}
+
+int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
+                         int r3_re, int r3_im, int k00, int k01, int k10,
+                         int k11, int k_exp, int mode, int obs_elem,
+                         int obs_settled, int fe_next_seq)
+{
+  return nsd_loop_ctrl_take(jacobian, status, 0, elem, seq, 10, r3_re, r3_im, k00, k01,
+                            k10, k11, k_exp, mode, obs_elem, obs_settled, fe_next_seq);
 }
 
 int nsd_loop_ctrl_grant(int elem, int fe_next_seq)
@@ -1012,6 +1284,15 @@ int nsd_loop_ctrl_tick(int fe_next_seq)
     }
   }
   return done;
+}
+
+/* Reference clears since the last call, one bit per element */
+int nsd_loop_ctrl_clears(void)
+{
+  int mask = clear_mask;
+
+  clear_mask = 0;
+  return mask;
 }
 
 int nsd_loop_ctrl_job_request(int *elem, int *j00, int *j01, int *j10, int *j11)
@@ -1055,7 +1336,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     "mu_log2", "load_pending", "restore_pending", "alarm", "good_i", "good_q",
     "good_metric", "dac_i", "dac_q", "load_count", "held_i", "held_q",
     "centre_i", "centre_q", "job_outstanding", "good_run", "count",
-    "adapt_ref", "wd_armed", "wd_run", "adapt_count", "trip_count", NULL
+    "adapt_ref", "wd_armed", "wd_run", "adapt_count", "trip_count", "filt_i",
+    "filt_q", NULL
   };
   long long values[] = {
     b->code[0], b->code[1], b->res[0], b->res[1], b->err[0], b->err[1],
@@ -1064,7 +1346,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     load_pending(b) && b->restore, b->alarm, b->good[0], b->good[1],
     b->good_metric, b->dac[0], b->dac[1], b->load_count, b->held[0],
     b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count,
-    b->adapt_ref, b->wd_armed, b->wd_run, b->adapt_count, b->trip_count
+    b->adapt_ref, b->wd_armed, b->wd_run, b->adapt_count, b->trip_count, b->filt[0],
+    b->filt[1]
   };
 
   for (int i = 0; names[i]; i++)

@@ -16,12 +16,13 @@ extern "C" {
  * Result status, element mode and identification step codes
  * ---------------------------------------------------------------------------- */
 enum {
-  NSD_RES_OK       = 0,
-  NSD_RES_SINGULAR = 1,
-  NSD_RES_RANGE    = 2,
-  NSD_RES_RESIDUAL = 3,
-  NSD_RES_JAC_OK   = 4,
-  NSD_RES_JAC_ILL  = 5
+  NSD_RES_OK         = 0,
+  NSD_RES_SINGULAR   = 1,
+  NSD_RES_RANGE      = 2,
+  NSD_RES_RESIDUAL   = 3,
+  NSD_RES_JAC_OK     = 4,
+  NSD_RES_JAC_ILL    = 5,
+  NSD_RES_BLOCK_STEP = 6
 };
 
 enum {
@@ -63,7 +64,8 @@ enum {
   NSD_EV_JOB_REQ    = 1 << 8,
   NSD_EV_ROLLBACK   = 1 << 9,
   NSD_EV_PARK       = 1 << 10,
-  NSD_EV_SAVE       = 1 << 11
+  NSD_EV_SAVE       = 1 << 11,
+  NSD_EV_RESTART    = 1 << 12
 };
 
 /* ----------------------------------------------------------------------------
@@ -74,12 +76,31 @@ int nsd_loop_solve(long long a, long long b_re, long long b_im, long long c,
                    long long py, int det_tau, int resid_max,
                    int *r3_re, int *r3_im, int *rho2, int *resid);
 
+int nsd_loop_solve_ext(long long a, long long b_re, long long b_im, long long c,
+                       long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                       long long py, int phi_shift, int block_step, int det_tau,
+                       int resid_max, int ref_valid, int ref_limit, int *r3_re, int *r3_im,
+                       int *rho2, int *resid);
+
 int nsd_loop_jacobian(int j00, int j01, int j10, int j11, int jac_tau,
                       int *k00, int *k01, int *k10, int *k11, int *k_exp);
 
 double nsd_loop_r3_double(long long a, long long b_re, long long b_im, long long c,
                           long long c1_re, long long c1_im, long long c2_re,
                           long long c2_im, int part);
+
+/* ----------------------------------------------------------------------------
+ * Poor-fit reference and window results in order
+ * ---------------------------------------------------------------------------- */
+void nsd_loop_ref_reset(int elements);
+void nsd_loop_ref_clear(int elem);
+void nsd_loop_window_start(int elem);
+int nsd_loop_window_result(int elem, int phi_shift, int block_step, long long a,
+                           long long b_re, long long b_im, long long c, long long c1_re,
+                           long long c1_im, long long c2_re, long long c2_im,
+                           long long py, int *r3_re, int *r3_im, int *rho2, int *resid,
+                           int *seeding, int *reseed);
+long long nsd_loop_ref_get(int elem, const char *field);
 
 /* ----------------------------------------------------------------------------
  * Window sums for solver stimulus
@@ -105,8 +126,13 @@ int nsd_loop_ctrl_result(int jacobian, int status, int elem, int seq,
                          int r3_re, int r3_im, int k00, int k01, int k10,
                          int k11, int k_exp, int mode, int obs_elem,
                          int obs_settled, int fe_next_seq);
+int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
+                       int log2n, int r3_re, int r3_im, int k00, int k01, int k10,
+                       int k11, int k_exp, int mode, int obs_elem, int obs_settled,
+                       int fe_next_seq);
 int nsd_loop_ctrl_grant(int elem, int fe_next_seq);
 int nsd_loop_ctrl_tick(int fe_next_seq);
+int nsd_loop_ctrl_clears(void);
 int nsd_loop_ctrl_job_request(int *elem, int *j00, int *j01, int *j10,
                               int *j11);
 void nsd_loop_ctrl_job_accept(void);

@@ -192,7 +192,7 @@ module nsd_defence_checker
   localparam int CNT_WINDOWS     = 0;
   localparam int CNT_OUTCOMES    = 1;
 
-  // Tallies: causes 1 to 12, statuses 0 to 5, outcomes, windows
+  // Tallies: causes, solver statuses, outcomes, windows
   localparam int TALLY_STATUS    = CAUSES;
   localparam int TALLY_OUTCOMES  = CAUSES + STATUS_COUNTERS;
   localparam int TALLY_WINDOWS   = TALLY_OUTCOMES + 1;
@@ -471,7 +471,12 @@ module nsd_defence_checker
         tally_pending[TALLY_OUTCOMES]++;
         if (!qual_verdict.accept) tally_pending[int'(qual_verdict.cause)]++;
       end
-      if (solver_result.valid) tally_pending[TALLY_STATUS+int'(solver_result.status)]++;
+      if (solver_result.valid) begin
+        if (int'(solver_result.status) < STATUS_COUNTERS)
+          tally_pending[TALLY_STATUS+int'(solver_result.status)]++;
+        else
+          error($sformatf("solver status %0d has no counter", solver_result.status));
+      end
       if (fe_bus.pair && fe_bus.first) tally_pending[TALLY_WINDOWS]++;
 
       for (int tally = 1; tally < TALLIES; tally++) begin
@@ -494,8 +499,9 @@ module nsd_defence_checker
   assert property (ctrl_event.update |->
                    result_delay[UPDATE_LATENCY-1].valid &&
                    !result_delay[UPDATE_LATENCY-1].jacobian &&
-                   result_delay[UPDATE_LATENCY-1].status == RES_OK)
-  else error("controller update without a RES_OK window result 16 cycles before");
+                   result_delay[UPDATE_LATENCY-1].status == RES_OK &&
+                   !result_delay[UPDATE_LATENCY-1].seeding)
+  else error("controller update without a RES_OK window result out of seeding 16 cycles before");
 
   abort_has_verdict :
   assert property (fe_bus.abort |-> ##ABORT_VERDICT

@@ -14,6 +14,9 @@ package nsd_elem_pkg;
   int unsigned elem_accepts       [ELEMS];
   int unsigned elem_solved        [ELEMS];
   int unsigned elem_poor_fit      [ELEMS];
+  int unsigned elem_block_step    [ELEMS];
+  int unsigned elem_seeding       [ELEMS];
+  int unsigned elem_reseeds       [ELEMS];
   int unsigned elem_updates       [ELEMS];
   int unsigned elem_switches_to   [ELEMS];
   int unsigned elem_alarm_events  [ELEMS];
@@ -52,6 +55,9 @@ package nsd_elem_pkg;
       elem_accepts[e]        = 0;
       elem_solved[e]         = 0;
       elem_poor_fit[e]       = 0;
+      elem_block_step[e]     = 0;
+      elem_seeding[e]        = 0;
+      elem_reseeds[e]        = 0;
       elem_updates[e]        = 0;
       elem_switches_to[e]    = 0;
       elem_alarm_events[e]   = 0;
@@ -173,6 +179,9 @@ module nsd_elem_checker
       if (solver_result.valid && !solver_result.jacobian) begin
         if (solver_result.status == RES_OK) elem_solved[solver_result.tag.elem]++;
         if (solver_result.status == RES_RESIDUAL) elem_poor_fit[solver_result.tag.elem]++;
+        if (solver_result.status == RES_BLOCK_STEP) elem_block_step[solver_result.tag.elem]++;
+        if (solver_result.seeding) elem_seeding[solver_result.tag.elem]++;
+        if (solver_result.reseed) elem_reseeds[solver_result.tag.elem]++;
         if (solver_result.tag.elem == obs_sel) dwell_results++;
         elem_results.push_back('{cycle: cycle, seq: int'(solver_result.tag.seq),
                                  elem: int'(solver_result.tag.elem),

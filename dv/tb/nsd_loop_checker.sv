@@ -25,6 +25,33 @@ package nsd_loop_pkg;
     output int rho2,
     output int resid
   );
+  import "DPI-C" function void nsd_loop_window_start(input int elem);
+  import "DPI-C" function int nsd_loop_window_result(
+    input int     elem,
+    input int     phi_shift,
+    input int     block_step,
+    input longint a,
+    input longint b_re,
+    input longint b_im,
+    input longint c,
+    input longint c1_re,
+    input longint c1_im,
+    input longint c2_re,
+    input longint c2_im,
+    input longint py,
+    output int    r3_re,
+    output int    r3_im,
+    output int    rho2,
+    output int    resid,
+    output int    seeding,
+    output int    reseed
+  );
+  import "DPI-C" function void nsd_loop_ref_reset(input int elements);
+  import "DPI-C" function void nsd_loop_ref_clear(input int elem);
+  import "DPI-C" function longint nsd_loop_ref_get(
+    input int    elem,
+    input string field
+  );
   import "DPI-C" function int nsd_loop_jacobian(
     input int j00,
     input int j01,
@@ -73,6 +100,26 @@ package nsd_loop_pkg;
     input int obs_settled,
     input int fe_next_seq
   );
+  import "DPI-C" function int nsd_loop_ctrl_take(
+    input int jacobian,
+    input int status,
+    input int seeding,
+    input int elem,
+    input int seq,
+    input int log2n,
+    input int r3_re,
+    input int r3_im,
+    input int k00,
+    input int k01,
+    input int k10,
+    input int k11,
+    input int k_exp,
+    input int mode,
+    input int obs_elem,
+    input int obs_settled,
+    input int fe_next_seq
+  );
+  import "DPI-C" function int nsd_loop_ctrl_clears();
   import "DPI-C" function int nsd_loop_ctrl_grant(
     input int elem,
     input int fe_next_seq
@@ -121,6 +168,10 @@ package nsd_loop_pkg;
     int     r3_re;
     int     r3_im;
     int     rho2;
+    int     resid;
+    int     phi_shift;
+    bit     seeding;
+    bit     reseed;
     int     mode;
     real    r3_exact_re;
     real    r3_exact_im;
@@ -137,6 +188,10 @@ package nsd_loop_pkg;
   int unsigned  loop_parks[4];
   int unsigned  loop_saves[4];
   int unsigned  loop_abandons[4];
+  int unsigned  loop_reseeds[4];
+  int unsigned  loop_seeding[4];
+  int unsigned  loop_block_steps[4];
+  int unsigned  loop_ref_clears[4];
   int unsigned  loop_ident_starts[4];
   int unsigned  loop_hold_entries;
   int           loop_hold_worst;
@@ -167,6 +222,10 @@ package nsd_loop_pkg;
       loop_saves[e]        = 0;
       loop_abandons[e]     = 0;
       loop_ident_starts[e] = 0;
+      loop_reseeds[e]      = 0;
+      loop_seeding[e]      = 0;
+      loop_block_steps[e]  = 0;
+      loop_ref_clears[e]   = 0;
     end
   endfunction
 
@@ -197,6 +256,9 @@ module nsd_loop_checker
   input jac_req_t                                ctrl_jac_req,
   input logic                                    solver_jac_ready,
   input result_t                                 solver_result,
+  input logic         [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
+  input logic         [NUM_ELEMENTS-1:0]         solver_ref_valid,
+  input logic         [NUM_ELEMENTS-1:0]         ctrl_solver_ref_clear,
   input logic                                    solver_busy,
   input logic                                    solver_seq_solve_start,
   input mode_e        [NUM_ELEMENTS-1:0]         seq_ctrl_mode,
@@ -232,6 +294,8 @@ module nsd_loop_checker
   localparam int UPDATE_DELAY     = 16;
   localparam int HOLD_MARGIN      = 768;
   localparam int HALF_CODE        = 1 << (CODE_FRAC - 1);
+  localparam int REF_SETTLE       = 1;
+  localparam int RESTART_WINDOW   = 4;
 
   // ---------------------------------------------------------------------------
   // Mismatch reporting
@@ -286,6 +350,12 @@ module nsd_loop_checker
     nsd_loop_cfg_set("freeze", longint'(cfg.freeze));
     nsd_loop_cfg_set("load_guard", longint'(cfg.load_guard));
     nsd_loop_cfg_set("boundary_load_en", longint'(cfg.boundary_load_en));
+    nsd_loop_cfg_set("conv_filt_log2", longint'(cfg.conv_filt_log2));
+    nsd_loop_cfg_set("det_tau", longint'(cfg.det_tau));
+    nsd_loop_cfg_set("resid_max", longint'(cfg.resid_max));
+    nsd_loop_cfg_set("resid_ref_log2", longint'(cfg.resid_ref_log2));
+    nsd_loop_cfg_set("resid_ref_gain_log2", longint'(cfg.resid_ref_gain_log2));
+    nsd_loop_cfg_set("poor_fit_reseed", longint'(cfg.poor_fit_reseed));
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
       nsd_loop_cfg_set($sformatf("start_i%0d", e), longint'(cfg.start_i[e]));
       nsd_loop_cfg_set($sformatf("start_q%0d", e), longint'(cfg.start_q[e]));
@@ -298,6 +368,7 @@ module nsd_loop_checker
   // ---------------------------------------------------------------------------
   snapshot_t snapshots[int];
   bit        accepted[int];
+  bit        block_step[int];
   int        snapshot_codes[int][2];
 
   always @(posedge clk) begin
@@ -307,7 +378,13 @@ module nsd_loop_checker
         snapshot_codes[int'(corr_snap.tag.seq)] = '{int'(dac_i[corr_snap.tag.elem]),
                                                    int'(dac_q[corr_snap.tag.elem])};
       end
-      if (qual_verdict.valid) accepted[int'(qual_verdict.tag.seq)] = qual_verdict.accept;
+      if (qual_verdict.valid) begin
+        accepted[int'(qual_verdict.tag.seq)]   = qual_verdict.accept;
+        block_step[int'(qual_verdict.tag.seq)] = qual_verdict.block_step;
+        if (qual_verdict.block_step && !qual_verdict.accept)
+          mismatch("verdict", $sformatf("window %0d: block step on a rejected window",
+                                        qual_verdict.tag.seq));
+      end
     end
   end
 
@@ -315,15 +392,20 @@ module nsd_loop_checker
   // Solver results
   // ---------------------------------------------------------------------------
   jac_req_t job_request;
+  int       ref_settle;
 
   function automatic void check_window_result();
     snapshot_t snap;
-    int seq;
-    int status;
-    int r3_re;
-    int r3_im;
-    int rho2;
-    int resid;
+    int  seq;
+    int  elem;
+    int  status;
+    int  r3_re;
+    int  r3_im;
+    int  rho2;
+    int  resid;
+    int  seeding;
+    int  reseed;
+    real scale;
 
     seq = int'(solver_result.tag.seq);
     loop_window_results++;
@@ -337,29 +419,52 @@ module nsd_loop_checker
       return;
     end
     snap = snapshots[seq];
-    status = nsd_loop_solve(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re, snap.c1_im,
-                            snap.c2_re, snap.c2_im, snap.py, int'(cfg.det_tau),
-                            int'(cfg.resid_max), r3_re, r3_im, rho2, resid);
+    elem = int'(snap.tag.elem);
+    if (elem >= NUM_ELEMENTS) begin
+      mismatch("result", $sformatf("window %0d of element %0d", seq, elem));
+      return;
+    end
+    status = nsd_loop_window_result(elem, int'(snap.tag.phi_shift), int'(block_step[seq]), snap.a,
+                                    snap.b_re, snap.b_im, snap.c, snap.c1_re, snap.c1_im,
+                                    snap.c2_re, snap.c2_im, snap.py, r3_re, r3_im, rho2, resid,
+                                    seeding, reseed);
+    if (status < 0) begin
+      mismatch("result", $sformatf("result for window %0d without a solve start", seq));
+      return;
+    end
     if (solver_result.status !== res_status_e'(status) ||
         solver_result.r3_re !== R3_W'(r3_re) || solver_result.r3_im !== R3_W'(r3_im) ||
         solver_result.rho2 !== RHO2_W'(rho2) || solver_result.resid !== RHO2_W'(resid) ||
+        solver_result.seeding !== 1'(seeding) || solver_result.reseed !== 1'(reseed) ||
         solver_result.tag !== snap.tag)
       mismatch("solver", $sformatf(
-               "window %0d: status %0d r3 (%0d, %0d) rho2 %0d resid %0d, expected %0d (%0d, %0d) %0d %0d",
+               "window %0d: status %0d r3 (%0d, %0d) rho2 %0d resid %0d seeding %b reseed %b, expected %0d (%0d, %0d) %0d %0d %0d %0d",
                seq, solver_result.status, solver_result.r3_re, solver_result.r3_im,
-               solver_result.rho2, solver_result.resid, status, r3_re, r3_im, rho2, resid),
-               $sformatf("sums %0d %0d %0d %0d %0d %0d %0d %0d %0d", snap.a, $signed(snap.b_re),
-                         $signed(snap.b_im), snap.c, $signed(snap.c1_re), $signed(snap.c1_im),
-                         $signed(snap.c2_re), $signed(snap.c2_im), snap.py));
+               solver_result.rho2, solver_result.resid, solver_result.seeding,
+               solver_result.reseed, status, r3_re, r3_im, rho2, resid, seeding, reseed),
+               $sformatf("element %0d p %0d block step %b reference %0d valid %0d, sums %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                         elem, snap.tag.phi_shift, block_step[seq],
+                         nsd_loop_ref_get(elem, "ref"), nsd_loop_ref_get(elem, "valid"), snap.a,
+                         $signed(snap.b_re), $signed(snap.b_im), snap.c, $signed(snap.c1_re),
+                         $signed(snap.c1_im), $signed(snap.c2_re), $signed(snap.c2_im), snap.py));
+    if (reseed != 0) loop_reseeds[elem]++;
+    if (seeding != 0) loop_seeding[elem]++;
+    if (status == int'(RES_BLOCK_STEP)) loop_block_steps[elem]++;
+
+    // The exact solve works on the integer phi, whose scale p the r3 format removes
+    scale = real'(longint'(1) << snap.tag.phi_shift);
     loop_results.push_back('{
-        cycle: cycle, seq: seq, elem: int'(solver_result.tag.elem),
-        status: int'(solver_result.status), r3_re: int'(solver_result.r3_re),
-        r3_im: int'(solver_result.r3_im), rho2: int'(solver_result.rho2),
-        mode: int'(seq_ctrl_mode[solver_result.tag.elem]),
-        r3_exact_re: nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
-                                        snap.c1_im, snap.c2_re, snap.c2_im, 0),
-        r3_exact_im: nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
-                                        snap.c1_im, snap.c2_re, snap.c2_im, 1),
+        cycle: cycle, seq: seq, elem: elem, status: int'(solver_result.status),
+        r3_re: int'(solver_result.r3_re), r3_im: int'(solver_result.r3_im),
+        rho2: int'(solver_result.rho2), resid: int'(solver_result.resid),
+        phi_shift: int'(snap.tag.phi_shift), seeding: solver_result.seeding,
+        reseed: solver_result.reseed, mode: int'(seq_ctrl_mode[elem]),
+        r3_exact_re: scale * nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c,
+                                                snap.c1_re, snap.c1_im, snap.c2_re,
+                                                snap.c2_im, 0),
+        r3_exact_im: scale * nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c,
+                                                snap.c1_re, snap.c1_im, snap.c2_re,
+                                                snap.c2_im, 1),
         code_i: snapshot_codes[seq][0], code_q: snapshot_codes[seq][1]});
   endfunction
 
@@ -394,6 +499,10 @@ module nsd_loop_checker
   int  rollback_seen[NUM_ELEMENTS];
   int  park_model[NUM_ELEMENTS];
   int  park_seen[NUM_ELEMENTS];
+  int  clear_model[NUM_ELEMENTS];
+  int  clear_seen[NUM_ELEMENTS];
+  int  restart_pending[NUM_ELEMENTS];
+  bit  command_last[NUM_ELEMENTS];
   int  epoch[NUM_ELEMENTS];
   bit  model_live;
   logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_i_last;
@@ -401,17 +510,18 @@ module nsd_loop_checker
 
   function automatic void compare_bank(input int e);
     bank_status_t status;
-    longint expected[18];
-    longint seen[18];
-    string names[18] = '{"code_i", "code_q", "res_i", "res_q", "err_i", "err_q", "j00", "j01",
-                         "j10", "j11", "ident_step", "mu_log2", "alarm", "held_i", "held_q",
-                         "good_i", "good_q", "good_metric"};
+    longint expected[20];
+    longint seen[20];
+    string names[20] = '{"code_i", "code_q", "res_i", "res_q", "err_i", "err_q", "filt_i",
+                         "filt_q", "j00", "j01", "j10", "j11", "ident_step", "mu_log2", "alarm",
+                         "held_i", "held_q", "good_i", "good_q", "good_metric"};
 
     status = ctrl_bank_status[e];
     seen = '{longint'(status.code_i), longint'(status.code_q), longint'(status.res_i),
              longint'(status.res_q), longint'(status.err_i), longint'(status.err_q),
-             longint'(status.jac.j00), longint'(status.jac.j01), longint'(status.jac.j10),
-             longint'(status.jac.j11), longint'(status.ident_step), longint'(status.mu_log2),
+             longint'(status.filt_i), longint'(status.filt_q), longint'(status.jac.j00),
+             longint'(status.jac.j01), longint'(status.jac.j10), longint'(status.jac.j11),
+             longint'(status.ident_step), longint'(status.mu_log2),
              longint'(status.alarm), longint'(status.held_i), longint'(status.held_q),
              longint'(status.good_i), longint'(status.good_q), longint'(status.good_metric)};
     foreach (names[i]) begin
@@ -427,6 +537,9 @@ module nsd_loop_checker
     if (converge_seen[e] != converge_model[e])
       mismatch("converge", $sformatf("element %0d %0d TRACK entries, expected %0d", e,
                                      converge_seen[e], converge_model[e]));
+    if (clear_seen[e] != clear_model[e])
+      mismatch("ref_clear", $sformatf("element %0d %0d reference clears, expected %0d", e,
+                                      clear_seen[e], clear_model[e]));
     if (rollback_seen[e] != rollback_model[e] || park_seen[e] != park_model[e])
       mismatch("trip", $sformatf("element %0d %0d rollbacks and %0d parks, expected %0d and %0d",
                                  e, rollback_seen[e], park_seen[e], rollback_model[e],
@@ -458,18 +571,20 @@ module nsd_loop_checker
         item.mode inside {int'(MODE_ADAPT), int'(MODE_TRACK)})
       return;
 
-    events = nsd_loop_ctrl_result(int'(item.result.jacobian), int'(item.result.status), target,
-                                  int'(item.result.tag.seq), int'(item.result.r3_re),
-                                  int'(item.result.r3_im), int'(item.result.kinv.k00),
-                                  int'(item.result.kinv.k01), int'(item.result.kinv.k10),
-                                  int'(item.result.kinv.k11), int'(item.result.kinv.k_exp),
-                                  item.mode, item.obs_elem, item.settled, item.next_seq);
+    events = nsd_loop_ctrl_take(int'(item.result.jacobian), int'(item.result.status),
+                                int'(item.result.seeding), target, int'(item.result.tag.seq),
+                                int'(item.result.tag.log2n), int'(item.result.r3_re),
+                                int'(item.result.r3_im), int'(item.result.kinv.k00),
+                                int'(item.result.kinv.k01), int'(item.result.kinv.k10),
+                                int'(item.result.kinv.k11), int'(item.result.kinv.k_exp),
+                                item.mode, item.obs_elem, item.settled, item.next_seq);
     if (events[0]) loop_updates++;
     if (events[4]) converge_model[target]++;
     if (events[2]) done_model[target]++;
     if (events[10]) park_model[target]++;
     else if (events[9]) rollback_model[target]++;
     if (events[11]) loop_saves[target]++;
+    if (events[12]) restart_pending[target] = RESTART_WINDOW;
     if (trace)
       $display("loop trace %0d: result elem %0d seq %0d jac %0d status %0d mode %0d r3 %0d %0d events %h code %0d %0d good %0d %0d step %0d",
                cycle, target, item.result.tag.seq, item.result.jacobian, item.result.status,
@@ -480,6 +595,24 @@ module nsd_loop_checker
     bank_check_count[target] = BANK_CHECK_DELAY;
   endfunction
 
+  // The restart after a hold-off comes up to two cycles after its result
+  function automatic bit restart_window(input int e);
+    return restart_pending[e] > 0;
+  endfunction
+
+  function automatic void compare_references();
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      bit     valid;
+      longint reference;
+      valid     = nsd_loop_ref_get(e, "valid") != 0;
+      reference = nsd_loop_ref_get(e, "ref");
+      if (solver_ref_valid[e] !== valid || solver_resid_ref[e] !== RHO2_W'(reference))
+        mismatch("reference", $sformatf("element %0d reference %0d valid %b, expected %0d %b", e,
+                                        solver_resid_ref[e], solver_ref_valid[e], reference,
+                                        valid));
+    end
+  endfunction
+
   function automatic int bits_of(input logic [NUM_ELEMENTS-1:0] value);
     return int'(value);
   endfunction
@@ -488,6 +621,9 @@ module nsd_loop_checker
     if (!rst_n) begin
       nsd_loop_ctrl_reset(NUM_ELEMENTS);
       nsd_loop_seq_reset(NUM_ELEMENTS);
+      nsd_loop_ref_reset(NUM_ELEMENTS);
+      void'(nsd_loop_ctrl_clears());
+      ref_settle = 0;
       model_live = 1'b0;
       snapshots.delete();
       accepted.delete();
@@ -502,15 +638,26 @@ module nsd_loop_checker
         rollback_seen[e]    = 0;
         park_model[e]       = 0;
         park_seen[e]        = 0;
+        clear_model[e]      = 0;
+        clear_seen[e]       = 0;
+        restart_pending[e]  = 0;
+        command_last[e]     = 1'b0;
         epoch[e]            = 0;
       end
     end else begin
       int idle;
       int done;
       int observed;
+      int clears;
+      bit ref_event;
 
       if (!model_live || cfg != model_cfg) sync_cfg();
       model_live = 1'b1;
+
+      // Poor-fit references, away from the cycles that change them
+      ref_event = (solver_result.valid && !solver_result.jacobian) || |ctrl_solver_ref_clear;
+      if (!ref_event && ref_settle == 0) compare_references();
+      ref_settle = ref_event ? REF_SETTLE : (ref_settle > 0 ? ref_settle - 1 : 0);
 
       // Outputs of this cycle against the model's step of the last cycle
       for (int e = 0; e < NUM_ELEMENTS; e++) begin
@@ -579,7 +726,10 @@ module nsd_loop_checker
           mismatch("trip", $sformatf("element %0d rollback and park together", e));
       end
 
-      // Solver results and Jacobian jobs
+      // Solver results and Jacobian jobs. The solver reads its reference in the
+      // start cycle, and a clear in any cycle up to the result cancels the update.
+      if (solver_seq_solve_start) nsd_loop_window_start(int'(corr_snap.tag.elem));
+      for (int e = 0; e < NUM_ELEMENTS; e++) if (ctrl_solver_ref_clear[e]) nsd_loop_ref_clear(e);
       if (solver_jac_ready) begin
         int elem;
         int j[4];
@@ -607,6 +757,24 @@ module nsd_loop_checker
           item.due      = solver_result.jacobian || item.mode == int'(MODE_IDENTIFY) ?
                           1 : UPDATE_DELAY;
           intake.push_back(item);
+        end
+      end
+
+      // Reference clears of the controller, the cycle after a command and with a trip
+      for (int e = 0; e < NUM_ELEMENTS; e++) begin
+        if (ctrl_solver_ref_clear[e] !== (command_last[e] || ctrl_seq_rollback[e] ||
+                                          ctrl_seq_park[e]) && !restart_window(e))
+          mismatch("ref_clear", $sformatf("element %0d reference clear %b after command %b, trip %b",
+                                          e, ctrl_solver_ref_clear[e], command_last[e],
+                                          ctrl_seq_rollback[e] || ctrl_seq_park[e]));
+        command_last[e] = seq_ctrl_enable[e] || seq_ctrl_ident_start[e];
+        if (restart_pending[e] > 0) restart_pending[e]--;
+        if (ctrl_solver_ref_clear[e]) begin
+          if (restart_window(e) && !ctrl_seq_rollback[e] && !ctrl_seq_park[e])
+            restart_pending[e] = 0;
+          clear_seen[e]++;
+          loop_ref_clears[e]++;
+          if (trace) $display("loop trace %0d: elem %0d reference clear", cycle, e);
         end
       end
 
@@ -641,6 +809,8 @@ module nsd_loop_checker
       while (intake.size() != 0 && intake[0].due <= 0) apply_result(intake.pop_front());
       done = nsd_loop_ctrl_tick(int'(fe_status.next_seq));
       for (int e = 0; e < NUM_ELEMENTS; e++) if (done[e]) done_model[e]++;
+      clears = nsd_loop_ctrl_clears();
+      for (int e = 0; e < NUM_ELEMENTS; e++) if (clears[e]) clear_model[e]++;
 
       // Bank contents once an update has landed
       for (int e = 0; e < NUM_ELEMENTS; e++) begin
@@ -765,6 +935,9 @@ bind nsd_core nsd_loop_checker #(
   .ctrl_jac_req             (ctrl_jac_req),
   .solver_jac_ready         (solver_jac_ready),
   .solver_result            (solver_result),
+  .solver_resid_ref         (solver_resid_ref),
+  .solver_ref_valid         (solver_ref_valid),
+  .ctrl_solver_ref_clear    (ctrl_solver_ref_clear),
   .solver_busy              (solver_busy),
   .solver_seq_solve_start   (u_sequencer.solver_seq_solve_start),
   .seq_ctrl_mode            (seq_ctrl_mode),
