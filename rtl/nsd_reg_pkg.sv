@@ -313,22 +313,22 @@ package nsd_reg_pkg;
   localparam int RESET_JAC_TAU          = 'h1000;
   localparam int RESET_CODE_MIN         = 0;
   localparam int RESET_CODE_MAX         = 255;
-  localparam int RESET_STEP_MAX         = 8;
+  localparam int RESET_STEP_MAX         = 15;
   localparam int RESET_DELTA_LOG2       = 2;
   localparam int RESET_IDENT_AVG_LOG2   = 2;
   localparam int RESET_MU_ADAPT_LOG2    = 0;
-  localparam int RESET_MU_TRACK_LOG2    = 4;
+  localparam int RESET_MU_TRACK_LOG2    = 6;
   localparam int RESET_MU_HALVE_UPDATES = 4;
-  localparam int RESET_TRACK_HYST       = 'h400;
-  localparam int RESET_GOOD_THRESH      = 'h0800;
+  localparam int RESET_TRACK_HYST       = 'h600;
+  localparam int RESET_GOOD_THRESH      = 'h0C00;
   localparam int RESET_TRACK_COUNT      = 4;
   localparam int RESET_SAVE_COUNT       = 8;
   localparam int RESET_IDENT_HOLDOFF    = 16;
   localparam int RESET_WD_GAIN_LOG2     = 2;
-  localparam int RESET_WD_COUNT         = 4;
-  localparam int RESET_ADAPT_LIMIT      = 64;
+  localparam int RESET_WD_COUNT         = 8;
+  localparam int RESET_ADAPT_LIMIT      = 200;
   localparam int RESET_TRIP_LIMIT       = 3;
-  localparam int RESET_WD_FLOOR         = 'h0000_0100;
+  localparam int RESET_WD_FLOOR         = 'h0001_0000;
   localparam int RESET_START_CODE       = 128;
   localparam int RESET_DWELL_RESULTS    = 8;
   localparam int RESET_DWELL_WINDOWS    = 32;
@@ -341,7 +341,7 @@ package nsd_reg_pkg;
   localparam int RESET_RESID_REF_LOG2   = 3;
   localparam int RESET_RESID_REF_GAIN_LOG2 = 2;
   localparam int RESET_POOR_FIT_RESEED  = 16;
-  localparam int RESET_CONV_FILT_LOG2   = 5;
+  localparam int RESET_CONV_FILT_LOG2   = 6;
 
   // verilog_format: on
 
