@@ -191,12 +191,14 @@ module nsd_defence_checker
   localparam int COUNT_LAG       = 4;
   localparam int CNT_WINDOWS     = 0;
   localparam int CNT_OUTCOMES    = 1;
+  localparam int CNT_RESEEDS     = int'(REG_CNT_RESEEDS - REG_CNT_WINDOWS) / 2;
 
-  // Tallies: causes, solver statuses, outcomes, windows
+  // Tallies: causes, solver statuses, outcomes, windows, reseeds
   localparam int TALLY_STATUS    = CAUSES;
   localparam int TALLY_OUTCOMES  = CAUSES + STATUS_COUNTERS;
   localparam int TALLY_WINDOWS   = TALLY_OUTCOMES + 1;
-  localparam int TALLIES         = TALLY_WINDOWS + 1;
+  localparam int TALLY_RESEEDS   = TALLY_WINDOWS + 1;
+  localparam int TALLIES         = TALLY_RESEEDS + 1;
 
   longint edge_count;
 
@@ -434,6 +436,7 @@ module nsd_defence_checker
     if (tally < TALLY_STATUS) return cause_count[tally];
     if (tally < TALLY_OUTCOMES) return status_count[tally-TALLY_STATUS];
     if (tally == TALLY_OUTCOMES) return event_count[CNT_OUTCOMES];
+    if (tally == TALLY_RESEEDS) return event_count[CNT_RESEEDS];
     return event_count[CNT_WINDOWS];
   endfunction
 
@@ -478,6 +481,8 @@ module nsd_defence_checker
           error($sformatf("solver status %0d has no counter", solver_result.status));
       end
       if (fe_bus.pair && fe_bus.first) tally_pending[TALLY_WINDOWS]++;
+      if (solver_result.valid && !solver_result.jacobian && solver_result.reseed)
+        tally_pending[TALLY_RESEEDS]++;
 
       for (int tally = 1; tally < TALLIES; tally++) begin
         tally_age[tally] = tally_pending[tally] == 0 ? 0 : tally_age[tally] + 1;
