@@ -28,6 +28,8 @@
 #define S1_CYCLE      2   /* slot processed in the framer */
 #define CLOSE_DECIDE  5   /* overrun decided with the release of t + 5 */
 #define VERDICT_DELAY 8
+#define LOOK_DELAY    7   /* look-ahead end to verdict */
+#define BLOCK_LOG2MAX 6
 
 /* ---------------------------------------------------------------------------
  * Types
@@ -35,17 +37,17 @@
 typedef struct {
   int dc_en, dc_shift, rail_margin, tx_delay, guard_on, guard_off, settle_cycles, win_log2;
   int pwr_min, pwr_max, papr_min, papr_max, clip_frac, hist_shift, occ_bin, occ_min, gain_tol,
-      gap_floor;
+      gap_floor, block_tol;
 } cfg_t;
 
 typedef struct {
   int valid;
   int raw[RAILS];
-  int tx, win, elem, event;
+  int tx, win, elem, event, look;
 } port_t;
 
 typedef struct {
-  int pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
+  int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
   int x_re, x_im, y_re, y_im, x_pow, y_pow;
 } fe_entry_t;
 
@@ -61,35 +63,59 @@ typedef struct {
   int64_t a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py;
 } sums_t;
 
+/* Block test of one window, then its look-ahead block */
 typedef struct {
-  int     tag;
-  int     limit_mask;
-  stats_t stats;
-  int     tail_seen;
-  int     tail_mask;
-  int64_t due;
-  int     overrun_known;
-  int     overrun;
+  int     length;
+  int     position;
+  int64_t sum_x, sum_y;
+  int     has_ratio;
+  int     ratio;
+  int     fail;
+  int     dev;
+  int     gap_floor, tol;
+} block_test_t;
+
+typedef struct {
+  int     active;
+  int     done;
+  int     count;
+  int64_t sum_x, sum_y;
+} look_t;
+
+typedef struct {
+  int          tag;
+  int          limit_mask;
+  stats_t      stats;
+  int          tail_seen;
+  int          tail_mask;
+  int64_t      due;
+  int          overrun_known;
+  int          overrun;
+  int          phi_sat;
+  block_test_t block;
+  look_t       look;
 } closed_t;
 
 typedef struct {
   int64_t cycle;
   int     tag;
+  int     phi_sat;
   sums_t  sums;
 } pending_close_t;
 
 typedef struct {
   int     valid;
   int64_t cycle;
-  int     accept, cause, mask, tag;
+  int     accept, block_step, cause, mask, tag;
   int     closed;
+  int     block_dev;
   stats_t stats;
 } verdict_event_t;
 
 typedef struct {
   int     valid;
   int64_t cycle;
-  int     overrun, tag;
+  int     overrun, phi_sat, tag;
 } close_event_t;
 
 /* ---------------------------------------------------------------------------
@@ -103,6 +129,7 @@ static struct {
   int     delay_prev;
   int     delay_now;
   int64_t last_win;
+  int     look_next;
   port_t  port[HISTORY];
 
   /* front end */
@@ -117,6 +144,10 @@ static struct {
   int     tail_active;
   int     tail_left;
   int     tail_tag;
+  int     open_peak;
+  int     scale_valid;
+  int     scale_peak;
+  int     scale_elem;
 
   fe_entry_t   fe_sched[SCHEDULE];
   tail_entry_t tail_sched[SCHEDULE];
@@ -130,6 +161,8 @@ static struct {
   int      clip_pair;
   int      occ_count;
   int64_t  seg_x[SEGMENTS], seg_y[SEGMENTS];
+  block_test_t block;
+  int      block_dev_now;
   int      hist[HIST_BINS];
   int      hist_pending;
   int64_t  hist_pending_cycle;
@@ -146,6 +179,7 @@ static struct {
 
   /* correlation */
   sums_t          acc;
+  int             acc_phi_sat;
   pending_close_t closes[WAITING];
   int             close_count;
   close_event_t   close_now;
@@ -182,11 +216,14 @@ int nsd_obs_errors(void) { return m.errors; }
 /* ---------------------------------------------------------------------------
  * Helpers
  * --------------------------------------------------------------------------- */
-static int tag_make(int seq, int elem, int log2n) {
-  return ((seq & 0xFF) << 7) | ((elem & 0x3) << 5) | (log2n & 0x1F);
+static int tag_make(int seq, int elem, int log2n, int phi_shift) {
+  return ((seq & 0xFF) << OBS_TAG_SEQ_LSB) | ((elem & 0x3) << OBS_TAG_ELEM_LSB) |
+         ((log2n & 0x1F) << OBS_TAG_LOG2N_LSB) | ((phi_shift & 0x7) << OBS_TAG_PHI_SHIFT_LSB);
 }
 
-static int tag_log2n(int tag) { return tag & 0x1F; }
+static int tag_log2n(int tag) { return (tag >> OBS_TAG_LOG2N_LSB) & 0x1F; }
+static int tag_phi_shift(int tag) { return (tag >> OBS_TAG_PHI_SHIFT_LSB) & 0x7; }
+static int tag_seq(int tag) { return (tag >> OBS_TAG_SEQ_LSB) & 0xFF; }
 
 static int sign10(int value) {
   value &= 0x3FF;
@@ -239,6 +276,10 @@ static void clear_state(void) {
   m.tail_active = 0;
   m.tail_left = 0;
   m.tail_tag = 0;
+  m.open_peak = 0;
+  m.scale_valid = 0;
+  m.scale_peak = 0;
+  m.scale_elem = 0;
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
   memset(m.tail_sched, 0, sizeof(m.tail_sched));
   m.q_index = 0;
@@ -247,6 +288,7 @@ static void clear_state(void) {
   m.waiting_count = 0;
   memset(m.verdicts, 0, sizeof(m.verdicts));
   memset(&m.stats_now, 0, sizeof(m.stats_now));
+  m.block_dev_now = 0;
   m.stats_pending = 0;
   m.close_count = 0;
   memset(&m.close_now, 0, sizeof(m.close_now));
@@ -291,6 +333,10 @@ void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay
 
 void nsd_obs_cfg_hold(int tlm_hold) { m.tlm_hold = tlm_hold & 1; }
 
+void nsd_obs_cfg_block(int block_tol) { m.cfg.block_tol = block_tol & 0xFF; }
+
+void nsd_obs_look(int look_en) { m.look_next = look_en & 1; }
+
 int nsd_obs_hist(int bin) { return bin >= 0 && bin < HIST_BINS ? m.hist_copy[bin] : -1; }
 
 void nsd_obs_cfg_qualifier(int pwr_min, int pwr_max, int papr_min, int papr_max, int clip_frac,
@@ -315,6 +361,15 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
   event.halt = halt;
   event.tag = tag;
   return event;
+}
+
+/* ---------------------------------------------------------------------------
+ * Phi scale of a new window
+ * --------------------------------------------------------------------------- */
+static int phi_shift_at_open(int elem) {
+  if (!m.scale_valid || m.scale_peak == 0 || m.scale_elem != elem) return 0;
+  int exponent = 31 - __builtin_clz((unsigned)m.scale_peak);
+  return clamp_int((49 - 3 * exponent) >> 1, 0, 7);
 }
 
 /* ---------------------------------------------------------------------------
@@ -401,7 +456,8 @@ static void frontend_slot(int64_t slot) {
   switch (action) {
     case OPEN: {
       int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
-      m.open_tag = tag_make(m.next_seq, control->elem, log2n);
+      m.open_tag = tag_make(m.next_seq, control->elem, log2n, phi_shift_at_open(control->elem));
+      m.open_peak = 0;
       m.open_guard = m.cfg.guard_off;
       m.next_seq = (m.next_seq + 1) & 0xFF;
       m.open = 1;
@@ -436,8 +492,8 @@ static void frontend_slot(int64_t slot) {
     default: break;
   }
 
-  if (entry.pair) {
-    entry.tag = m.open_tag;
+  entry.service = in_service && (control->look || win_d);
+  if (entry.service) {
     entry.rail_hit = rail_hit;
     entry.clip = rail_hit != 0;
     entry.x_re = corrected[0];
@@ -446,6 +502,19 @@ static void frontend_slot(int64_t slot) {
     entry.y_im = corrected[3];
     entry.x_pow = entry.x_re * entry.x_re + entry.x_im * entry.x_im;
     entry.y_pow = entry.y_re * entry.y_re + entry.y_im * entry.y_im;
+  }
+  if (entry.pair) {
+    entry.tag = m.open_tag;
+    if (!entry.clip && entry.x_pow > m.open_peak) m.open_peak = entry.x_pow;
+  }
+
+  /* Peak and element that set the next window's phi scale */
+  if (entry.last) {
+    m.scale_valid = 1;
+    m.scale_peak = m.open_peak;
+    m.scale_elem = (m.open_tag >> OBS_TAG_ELEM_LSB) & 0x3;
+  } else if (entry.abort_flag) {
+    m.scale_valid = 0;
   }
 
   int64_t out_cycle = slot + FE_LATENCY;
@@ -462,7 +531,7 @@ static int lowest_cause(int mask) {
   return OBS_CAUSE_NONE;
 }
 
-static void schedule_verdict(int64_t due, int mask, int tag, int closed, const stats_t *stats) {
+static void schedule_verdict(int64_t due, int mask, int tag, const closed_t *closed) {
   for (int k = 0; k < WAITING * 2; k++) {
     verdict_event_t *v = &m.verdicts[k];
     if (v->valid && v->cycle == due) {
@@ -479,8 +548,14 @@ static void schedule_verdict(int64_t due, int mask, int tag, int closed, const s
     v->cause = lowest_cause(mask);
     v->accept = mask == 0;
     v->tag = tag;
-    v->closed = closed;
-    if (stats) v->stats = *stats;
+    v->closed = closed != NULL;
+    v->block_step = 0;
+    v->block_dev = 0;
+    if (closed) {
+      v->stats = closed->stats;
+      v->block_step = v->accept && closed->block.fail;
+      v->block_dev = clamp_int(closed->block.dev, -128, 127);
+    }
     return;
   }
   model_error("verdict schedule full");
@@ -490,9 +565,10 @@ static void schedule_verdict(int64_t due, int mask, int tag, int closed, const s
 static void flush_waiting(void) {
   while (m.waiting_count > 0) {
     closed_t *w = &m.waiting[0];
-    if (!w->tail_seen || !w->overrun_known) return;
-    int mask = w->limit_mask | w->tail_mask | (w->overrun ? 1 << OBS_CAUSE_OVERRUN : 0);
-    schedule_verdict(w->due, mask, w->tag, 1, &w->stats);
+    if (!w->tail_seen || !w->overrun_known || !w->look.done) return;
+    int mask = w->limit_mask | w->tail_mask | (w->overrun ? 1 << OBS_CAUSE_OVERRUN : 0) |
+               (w->phi_sat ? 1 << OBS_CAUSE_PHI_SAT : 0);
+    schedule_verdict(w->due, mask, w->tag, w);
     memmove(&m.waiting[0], &m.waiting[1], sizeof(closed_t) * (size_t)(m.waiting_count - 1));
     m.waiting_count--;
   }
@@ -501,7 +577,18 @@ static void flush_waiting(void) {
 /* ---------------------------------------------------------------------------
  * Qualifier and correlation engine: one fe_bus entry
  * --------------------------------------------------------------------------- */
-static int64_t round_phi(int64_t cube) { return floor_shift(cube + 4096, 13); }
+#define PHI_MAX 32767
+#define PHI_MIN (-32768)
+
+/* phi = round(cube * 2^-(13 - p)), ties toward plus infinity, saturated */
+static int64_t round_phi(int64_t cube, int shift, int *saturated) {
+  int64_t phi = floor_shift(cube * ((int64_t)1 << shift) + 4096, 13);
+  if (phi > PHI_MAX || phi < PHI_MIN) {
+    *saturated = 1;
+    return phi > PHI_MAX ? PHI_MAX : PHI_MIN;
+  }
+  return phi;
+}
 
 static void limit_tests(closed_t *w) {
   const cfg_t *c = &m.qcfg;
@@ -539,7 +626,73 @@ static void limit_tests(closed_t *w) {
   w->stats.gain_dev_max = clamp_int(worst, -128, 127);
 }
 
+/* ---------------------------------------------------------------------------
+ * Short-block gain test and look-ahead block
+ * --------------------------------------------------------------------------- */
+/* The first comparison of largest magnitude is kept */
+static void block_compare(block_test_t *b, int dev) {
+  if (abs(dev) > b->tol) b->fail = 1;
+  if (abs(dev) > abs(b->dev)) b->dev = dev;
+}
+
+static void block_start(block_test_t *b, int log2n) {
+  int shift = log2n - 3 < BLOCK_LOG2MAX ? log2n - 3 : BLOCK_LOG2MAX;
+  memset(b, 0, sizeof(*b));
+  b->length = 1 << shift;
+  b->gap_floor = m.qcfg.gap_floor;
+  b->tol = m.qcfg.block_tol;
+}
+
+static void block_pair(block_test_t *b, const fe_entry_t *e) {
+  if (!e->clip) {
+    b->sum_x += e->x_pow;
+    b->sum_y += e->y_pow;
+  }
+  if (++b->position < b->length) return;
+
+  if (b->sum_x >= (int64_t)b->gap_floor * b->length) {
+    int ratio = lg(b->sum_y) - lg(b->sum_x);
+    if (b->has_ratio) block_compare(b, ratio - b->ratio);
+    b->ratio = ratio;
+    b->has_ratio = 1;
+  }
+  b->position = 0;
+  b->sum_x = b->sum_y = 0;
+}
+
+/* One fe_bus entry for the look-ahead of a closed window; the verdict follows
+ * the entry that ends it by LOOK_DELAY cycles */
+static void look_entry(closed_t *w, int64_t cycle, const fe_entry_t *e) {
+  look_t       *a = &w->look;
+  block_test_t *b = &w->block;
+  int           ended = !e->service;
+
+  if (e->service) {
+    a->count++;
+    if (!e->clip) {
+      a->sum_x += e->x_pow;
+      a->sum_y += e->y_pow;
+    }
+    ended = a->count == b->length || e->last || e->abort_flag;
+  }
+  if (!ended) return;
+
+  int least = b->length / 4 > 2 ? b->length / 4 : 2;
+  if (a->count >= least && a->sum_x >= (int64_t)b->gap_floor * a->count && b->has_ratio)
+    block_compare(b, lg(a->sum_y) - lg(a->sum_x) - b->ratio);
+  a->active = 0;
+  a->done = 1;
+  if (cycle + LOOK_DELAY > w->due) w->due = cycle + LOOK_DELAY;
+}
+
+/* ---------------------------------------------------------------------------
+ * Qualifier and correlation engine: one fe_bus entry
+ * --------------------------------------------------------------------------- */
 static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *tail) {
+  /* Look-ahead of an earlier close, before this entry can close another window */
+  for (int k = 0; k < m.waiting_count; k++)
+    if (m.waiting[k].look.active) look_entry(&m.waiting[k], cycle, e);
+
   if (e->pair) {
     if (e->first) {
       m.qcfg = m.cfg;
@@ -553,6 +706,8 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       memset(m.seg_y, 0, sizeof(m.seg_y));
       memset(m.hist, 0, sizeof(m.hist));
       memset(&m.acc, 0, sizeof(m.acc));
+      m.acc_phi_sat = 0;
+      block_start(&m.block, tag_log2n(e->tag));
     }
 
     /* qualifier statistics */
@@ -565,6 +720,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
     m.q_index++;
     for (int rail = 0; rail < RAILS; rail++)
       if (e->rail_hit & (1 << rail)) m.clip_rail[rail]++;
+    block_pair(&m.block, e);
     if (e->clip) {
       m.clip_pair++;
     } else {
@@ -580,8 +736,9 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
 
       /* correlation terms */
       int64_t xr = e->x_re, xi = e->x_im, yr = e->y_re, yi = e->y_im;
-      int64_t pr = round_phi(xr * e->x_pow);
-      int64_t pi = round_phi(xi * e->x_pow);
+      int     shift = tag_phi_shift(e->tag);
+      int64_t pr = round_phi(xr * e->x_pow, shift, &m.acc_phi_sat);
+      int64_t pi = round_phi(xi * e->x_pow, shift, &m.acc_phi_sat);
       m.acc.a += e->x_pow;
       m.acc.b_re += xr * pr + xi * pi;
       m.acc.b_im += xr * pi - xi * pr;
@@ -602,6 +759,8 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
         w->tag = e->tag;
         w->due = cycle + VERDICT_DELAY;
         limit_tests(w);
+        w->block = m.block;
+        w->look.active = 1;
 
         /* Statistics are published in cycle t + 8, ahead of a late verdict */
         m.stats_staged = w->stats;
@@ -615,12 +774,13 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
         pending_close_t *p = &m.closes[m.close_count++];
         p->cycle = cycle;
         p->tag = e->tag;
+        p->phi_sat = m.acc_phi_sat;
         p->sums = m.acc;
       }
     }
   }
 
-  if (e->abort_flag) schedule_verdict(cycle + VERDICT_DELAY, 1 << e->abort_cause, e->tag, 0, NULL);
+  if (e->abort_flag) schedule_verdict(cycle + VERDICT_DELAY, 1 << e->abort_cause, e->tag, NULL);
 
   /* Tail event of the oldest closed window still waiting for one */
   if (tail->valid) {
@@ -655,11 +815,13 @@ static void correlation_close(int64_t cycle, int release) {
     m.close_next.valid = 1;
     m.close_next.cycle = cycle + 1;
     m.close_next.overrun = overrun;
+    m.close_next.phi_sat = p.phi_sat;
     m.close_next.tag = p.tag;
     for (int k = 0; k < m.waiting_count; k++) {
       if (m.waiting[k].tag == p.tag && !m.waiting[k].overrun_known) {
         m.waiting[k].overrun_known = 1;
         m.waiting[k].overrun = overrun;
+        m.waiting[k].phi_sat = p.phi_sat;
         break;
       }
     }
@@ -724,7 +886,9 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   memset(&m.fe_sched[k % SCHEDULE], 0, sizeof(fe_entry_t));
   memset(&m.tail_sched[k % SCHEDULE], 0, sizeof(tail_entry_t));
 
-  m.close_now = m.close_next;
+  /* corr_close keeps its fields between reports */
+  if (m.close_next.valid) m.close_now = m.close_next;
+  else m.close_now.valid = 0;
   memset(&m.close_next, 0, sizeof(m.close_next));
 
   memset(&m.out_verdict, 0, sizeof(m.out_verdict));
@@ -732,6 +896,7 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
     verdict_event_t *v = &m.verdicts[n];
     if (v->valid && v->cycle == k) {
       m.out_verdict = *v;
+      if (v->closed) m.block_dev_now = v->block_dev;
       v->valid = 0;
     } else if (v->valid && v->cycle < k) {
       model_error("verdict missed its cycle");
@@ -785,6 +950,7 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   p->elem = elem & 3;
   if (p->win && p->elem >= m.elements) model_error("window enable for an element outside the build");
   p->event = (blank_start | dac_load) & 1;
+  p->look = m.look_next;
 
   if (p->win) m.last_win = k;
   m.delay_prev = m.delay_now;
@@ -812,8 +978,10 @@ int nsd_obs_fe(int *pair, int *first, int *last, int *clip, int *rail_hit, int *
   *y_im = e->y_im;
   *x_pow = e->x_pow;
   *y_pow = e->y_pow;
-  return e->pair || e->abort_flag;
+  return e->pair || e->abort_flag || e->service;
 }
+
+int nsd_obs_service(void) { return m.out_fe.service; }
 
 int nsd_obs_tail(int *ok, int *halt, int *tag) {
   *ok = m.out_tail.ok;
@@ -846,6 +1014,12 @@ void nsd_obs_stats(int *tag, int *pwr_x, int *pwr_y, int *peak_x, int *clip_rail
   *occ_count = s->occ_count;
   *gain_dev_max = s->gain_dev_max;
 }
+
+int nsd_obs_block_step(void) { return m.out_verdict.block_step; }
+
+int nsd_obs_block_dev_max(void) { return m.block_dev_now; }
+
+int nsd_obs_phi_sat(void) { return m.close_now.phi_sat; }
 
 int nsd_obs_close(int *overrun, int *tag) {
   *overrun = m.close_now.overrun;
@@ -890,7 +1064,7 @@ int nsd_obs_window(int *open, int *count, int *log2n, int *seq, int *tail_left) 
   *open = m.open;
   *count = m.count;
   *log2n = tag_log2n(m.open_tag);
-  *seq = (m.open_tag >> 7) & 0xFF;
+  *seq = tag_seq(m.open_tag);
   *tail_left = m.tail_active ? m.tail_left : 0;
   return m.open;
 }

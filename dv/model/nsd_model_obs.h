@@ -28,7 +28,19 @@ enum {
   OBS_CAUSE_POWER_HIGH = 9,
   OBS_CAUSE_PAPR_LOW   = 10,
   OBS_CAUSE_PAPR_HIGH  = 11,
-  OBS_CAUSE_OCCUPANCY  = 12
+  OBS_CAUSE_OCCUPANCY  = 12,
+  OBS_CAUSE_PHI_SAT    = 13
+};
+
+/* ---------------------------------------------------------------------------
+ * Window tag, packed as win_tag_t of the shared package
+ * --------------------------------------------------------------------------- */
+enum {
+  OBS_TAG_PHI_SHIFT_LSB = 0,
+  OBS_TAG_LOG2N_LSB     = 3,
+  OBS_TAG_ELEM_LSB      = 8,
+  OBS_TAG_SEQ_LSB       = 10,
+  OBS_TAG_BITS          = 18
 };
 
 /* ---------------------------------------------------------------------------
@@ -38,6 +50,7 @@ void nsd_obs_init(int elements, int log2n_low);
 void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay,
                           int guard_on, int guard_off, int settle_cycles, int win_log2);
 void nsd_obs_cfg_hold(int tlm_hold);
+void nsd_obs_cfg_block(int block_tol);
 void nsd_obs_cfg_qualifier(int pwr_min, int pwr_max, int papr_min, int papr_max,
                            int clip_frac, int hist_shift, int occ_bin, int occ_min,
                            int gain_tol, int gap_floor);
@@ -45,6 +58,8 @@ void nsd_obs_cfg_qualifier(int pwr_min, int pwr_max, int papr_min, int papr_max,
 /* ---------------------------------------------------------------------------
  * One clock cycle: inputs of the cycle, then the outputs it predicts
  * --------------------------------------------------------------------------- */
+/* Look-ahead enable of the next nsd_obs_step */
+void nsd_obs_look(int look_en);
 void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int obs_q,
                   int tx_en, int win_en, int elem, int blank_start, int dac_load,
                   int snap_release);
@@ -52,12 +67,16 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
 int nsd_obs_fe(int *pair, int *first, int *last, int *clip, int *rail_hit, int *abort_flag,
                int *abort_cause, int *tag, int *x_re, int *x_im, int *y_re, int *y_im,
                int *x_pow, int *y_pow);
+int nsd_obs_service(void);
 int nsd_obs_tail(int *ok, int *halt, int *tag);
 int nsd_obs_verdict(int *accept, int *cause, int *cause_mask, int *tag);
 void nsd_obs_stats(int *tag, int *pwr_x, int *pwr_y, int *peak_x, int *clip_rail0,
                    int *clip_rail1, int *clip_rail2, int *clip_rail3, int *clip_pair,
                    int *occ_count, int *gain_dev_max);
+int nsd_obs_block_step(void);
+int nsd_obs_block_dev_max(void);
 int nsd_obs_close(int *overrun, int *tag);
+int nsd_obs_phi_sat(void);
 void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, int *open,
                     int *tail_pending, int *next_seq);
 int nsd_obs_snap(int *tag, long long *a, long long *b_re, long long *b_im, long long *c,

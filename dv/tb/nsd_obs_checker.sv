@@ -23,6 +23,7 @@ module nsd_obs_checker
     input logic                           seq_fe_win_en,
     input logic        [      ELEM_W-1:0] seq_fe_elem,
     input logic                           seq_fe_blank_start,
+    input logic                           seq_fe_look_en,
     input sample_bus_t                    fe_bus,
     input tail_event_t                    fe_tail,
     input fe_status_t                     fe_status,
@@ -37,6 +38,36 @@ module nsd_obs_checker
     input snapshot_t                      corr_snap,
     input logic                           solver_corr_release
 );
+
+  // ---------------------------------------------------------------------------
+  // Model calls of this revision
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void nsd_obs_cfg_block(input int block_tol);
+  import "DPI-C" function void nsd_obs_look(input int look_en);
+  import "DPI-C" function int nsd_obs_service();
+  import "DPI-C" function int nsd_obs_block_step();
+  import "DPI-C" function int nsd_obs_block_dev_max();
+  import "DPI-C" function int nsd_obs_phi_sat();
+
+  // The model packs a tag as win_tag_t with these field positions
+  localparam int TAG_BITS = 18;
+  localparam int TAG_PHI_SHIFT_LSB = 0;
+  localparam int TAG_LOG2N_LSB = TAG_PHI_SHIFT_LSB + PHI_SHIFT_W;
+  localparam int TAG_ELEM_LSB = TAG_LOG2N_LSB + LOG2N_W;
+  localparam int TAG_SEQ_LSB = TAG_ELEM_LSB + ELEM_W;
+
+  if ($bits(win_tag_t) != TAG_BITS || TAG_SEQ_LSB + SEQ_W != TAG_BITS) begin : g_tag_layout
+    $error("win_tag_t no longer matches the tag packing of the observation model");
+  end
+
+  function automatic win_tag_t model_tag(input int value);
+    win_tag_t tag;
+    tag.seq       = SEQ_W'(value >> TAG_SEQ_LSB);
+    tag.elem      = ELEM_W'(value >> TAG_ELEM_LSB);
+    tag.log2n     = LOG2N_W'(value >> TAG_LOG2N_LSB);
+    tag.phi_shift = PHI_SHIFT_W'(value >> TAG_PHI_SHIFT_LSB);
+    return tag;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -68,16 +99,26 @@ module nsd_obs_checker
     else mismatch(unit, field, expected, seen);
   endfunction
 
+  // Field by field, so that a report names the field that differs
+  function automatic void check_tag(input string unit, input string field, input int expected,
+                                    input win_tag_t seen);
+    win_tag_t tag = model_tag(expected);
+    check(unit, {field, ".seq"}, longint'(tag.seq), longint'(seen.seq));
+    check(unit, {field, ".elem"}, longint'(tag.elem), longint'(seen.elem));
+    check(unit, {field, ".log2n"}, longint'(tag.log2n), longint'(seen.log2n));
+    check(unit, {field, ".phi_shift"}, longint'(tag.phi_shift), longint'(seen.phi_shift));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Model outputs of the current cycle
   // ---------------------------------------------------------------------------
-  int fe_present, fe_pair, fe_first, fe_last, fe_clip, fe_rail_hit, fe_abort, fe_abort_cause;
+  int fe_service, fe_pair, fe_first, fe_last, fe_clip, fe_rail_hit, fe_abort, fe_abort_cause;
   int fe_tag, fe_x_re, fe_x_im, fe_y_re, fe_y_im, fe_x_pow, fe_y_pow;
   int tail_valid, tail_ok, tail_halt, tail_tag;
-  int v_valid, v_accept, v_cause, v_mask, v_tag;
+  int v_valid, v_accept, v_block_step, v_cause, v_mask, v_tag;
   int s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3;
-  int s_clip_pair, s_occ_count, s_gain_dev;
-  int c_valid, c_overrun, c_tag;
+  int s_clip_pair, s_occ_count, s_gain_dev, s_block_dev;
+  int c_valid, c_overrun, c_phi_sat, c_tag;
   int n_valid, n_tag;
   int st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail, st_next_seq;
   int b_fe, b_qual, b_corr;
@@ -92,6 +133,7 @@ module nsd_obs_checker
                           int'(value.occ_bin), int'(value.occ_min), int'(value.gain_tol),
                           int'(value.gap_floor));
     nsd_obs_cfg_hold(int'(value.tlm_hold));
+    nsd_obs_cfg_block(int'(value.block_tol));
   endfunction
 
   function automatic longint wide(input logic [ACC_W-1:0] value, input bit is_signed);
@@ -102,14 +144,17 @@ module nsd_obs_checker
   // Every compared field
   // ---------------------------------------------------------------------------
   function automatic void compare();
-    // Front end bus
+    // Front end bus, every field in every cycle, because unused fields are 0
+    check("front end", "fe_bus.service", fe_service, fe_bus.service);
     check("front end", "fe_bus.pair", fe_pair, fe_bus.pair);
     check("front end", "fe_bus.abort", fe_abort, fe_bus.abort);
-    if (fe_present != 0) begin
+    if (rst_n === 1'b1) begin
       check("front end", "fe_bus.first", fe_first, fe_bus.first);
       check("front end", "fe_bus.last", fe_last, fe_bus.last);
       check("front end", "fe_bus.abort_cause", fe_abort_cause, fe_bus.abort_cause);
-      check("front end", "fe_bus.tag", fe_tag, fe_bus.tag);
+      check_tag("front end", "fe_bus.tag", fe_tag, fe_bus.tag);
+      check("front end", "fe_bus.clip", fe_clip, fe_bus.clip);
+      check("front end", "fe_bus.rail_hit", fe_rail_hit, fe_bus.rail_hit);
       check("front end", "fe_bus.x.re", fe_x_re, fe_bus.x.re);
       check("front end", "fe_bus.x.im", fe_x_im, fe_bus.x.im);
       check("front end", "fe_bus.y.re", fe_y_re, fe_bus.y.re);
@@ -117,16 +162,12 @@ module nsd_obs_checker
       check("front end", "fe_bus.x_pow", fe_x_pow, fe_bus.x_pow);
       check("front end", "fe_bus.y_pow", fe_y_pow, fe_bus.y_pow);
     end
-    if (fe_pair != 0) begin
-      check("front end", "fe_bus.clip", fe_clip, fe_bus.clip);
-      check("front end", "fe_bus.rail_hit", fe_rail_hit, fe_bus.rail_hit);
-    end
 
     check("front end", "fe_tail.valid", tail_valid, fe_tail.valid);
     if (tail_valid != 0) begin
       check("front end", "fe_tail.ok", tail_ok, fe_tail.ok);
       check("front end", "fe_tail.halt", tail_halt, fe_tail.halt);
-      check("front end", "fe_tail.tag", tail_tag, fe_tail.tag);
+      check_tag("front end", "fe_tail.tag", tail_tag, fe_tail.tag);
     end
 
     if (rst_n === 1'b1) begin
@@ -145,15 +186,17 @@ module nsd_obs_checker
     check("correlation", "corr_seq_busy", b_corr, corr_seq_busy);
 
     // Correlation close report and snapshot
+    // The report fields hold between reports
     check("correlation", "corr_close.valid", c_valid, corr_close.valid);
-    if (c_valid != 0) begin
+    if (rst_n === 1'b1) begin
       check("correlation", "corr_close.overrun", c_overrun, corr_close.overrun);
-      check("correlation", "corr_close.tag", c_tag, corr_close.tag);
+      check("correlation", "corr_close.phi_sat", c_phi_sat, corr_close.phi_sat);
+      check_tag("correlation", "corr_close.tag", c_tag, corr_close.tag);
     end
 
     check("correlation", "corr_snap_valid", n_valid, corr_snap_valid);
     if (n_valid != 0) begin
-      check("correlation", "corr_snap.tag", n_tag, corr_snap.tag);
+      check_tag("correlation", "corr_snap.tag", n_tag, corr_snap.tag);
       check("correlation", "corr_snap.a", n_a, wide(corr_snap.a, 1'b0));
       check("correlation", "corr_snap.b_re", n_b_re, wide(corr_snap.b_re, 1'b1));
       check("correlation", "corr_snap.b_im", n_b_im, wide(corr_snap.b_im, 1'b1));
@@ -169,14 +212,15 @@ module nsd_obs_checker
     check("qualifier", "qual_verdict.valid", v_valid, qual_verdict.valid);
     if (v_valid != 0) begin
       check("qualifier", "qual_verdict.accept", v_accept, qual_verdict.accept);
+      check("qualifier", "qual_verdict.block_step", v_block_step, qual_verdict.block_step);
       check("qualifier", "qual_verdict.cause", v_cause, qual_verdict.cause);
       check("qualifier", "qual_verdict.cause_mask", v_mask, qual_verdict.cause_mask);
-      check("qualifier", "qual_verdict.tag", v_tag, qual_verdict.tag);
+      check_tag("qualifier", "qual_verdict.tag", v_tag, qual_verdict.tag);
     end
 
     // Statistics of the last closed window
     if (rst_n === 1'b1) begin
-      check("qualifier", "qual_stats.tag", s_tag, qual_stats.tag);
+      check_tag("qualifier", "qual_stats.tag", s_tag, qual_stats.tag);
       check("qualifier", "qual_stats.pwr_x", s_pwr_x, qual_stats.pwr_x);
       check("qualifier", "qual_stats.pwr_y", s_pwr_y, qual_stats.pwr_y);
       check("qualifier", "qual_stats.peak_x", s_peak_x, qual_stats.peak_x);
@@ -187,6 +231,7 @@ module nsd_obs_checker
       check("qualifier", "qual_stats.clip_pair", s_clip_pair, qual_stats.clip_pair);
       check("qualifier", "qual_stats.occ_count", s_occ_count, qual_stats.occ_count);
       check("qualifier", "qual_stats.gain_dev_max", s_gain_dev, qual_stats.gain_dev_max);
+      check("qualifier", "qual_stats.block_dev_max", s_block_dev, qual_stats.block_dev_max);
     end
 
   endfunction
@@ -201,12 +246,13 @@ module nsd_obs_checker
       cfg_known = 1'b1;
     end
 
+    nsd_obs_look(int'(seq_fe_look_en === 1'b1));
     nsd_obs_step(int'(rst_n === 1'b1), int'(adc_valid === 1'b1), int'(ref_i), int'(ref_q),
                  int'(obs_i), int'(obs_q), int'(tx_en === 1'b1), int'(seq_fe_win_en === 1'b1),
                  int'(seq_fe_elem), int'(seq_fe_blank_start === 1'b1), int'(|dac_load),
                  int'(solver_corr_release === 1'b1));
 
-    fe_present = nsd_obs_fe(
+    void'(nsd_obs_fe(
       fe_pair,
       fe_first,
       fe_last,
@@ -221,12 +267,16 @@ module nsd_obs_checker
       fe_y_im,
       fe_x_pow,
       fe_y_pow
-    );
+    ));
+    fe_service = nsd_obs_service();
     tail_valid = nsd_obs_tail(tail_ok, tail_halt, tail_tag);
     v_valid = nsd_obs_verdict(v_accept, v_cause, v_mask, v_tag);
+    v_block_step = nsd_obs_block_step();
     nsd_obs_stats(s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3,
                   s_clip_pair, s_occ_count, s_gain_dev);
+    s_block_dev = nsd_obs_block_dev_max();
     c_valid = nsd_obs_close(c_overrun, c_tag);
+    c_phi_sat = nsd_obs_phi_sat();
     nsd_obs_busy(b_fe, b_qual, b_corr);
     nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
                    st_next_seq);
@@ -239,19 +289,20 @@ module nsd_obs_checker
 
     // Scoreboard
     if (v_valid != 0) begin
-      if (obs_verdicts != 0 && (v_tag >> 7) != ((obs_last_seq + 1) & 8'hFF)) obs_seq_breaks++;
+      win_tag_t verdict_tag = model_tag(v_tag);
+      if (obs_verdicts != 0 && verdict_tag.seq != SEQ_W'(obs_last_seq + 1)) obs_seq_breaks++;
       if (obs_last_verdict_cycle >= 0 &&
-          longint'(cycle) - obs_last_verdict_cycle == longint'(1) << (v_tag & 5'h1F)) begin
+          longint'(cycle) - obs_last_verdict_cycle == longint'(1) << verdict_tag.log2n) begin
         obs_back_to_back++;
       end
       obs_last_verdict_cycle = longint'(cycle);
-      obs_cause_by_seq[v_tag>>7] = v_cause;
+      obs_cause_by_seq[verdict_tag.seq] = v_cause;
       obs_last_accept = v_accept;
       obs_last_cause = v_cause;
       obs_last_mask = v_mask;
       obs_last_tag = v_tag;
       obs_verdicts++;
-      obs_last_seq = v_tag >> 7;
+      obs_last_seq = int'(verdict_tag.seq);
       if (v_accept != 0) obs_accepts++;
       obs_cause_count[v_cause]++;
       if (v_mask == (1 << v_cause)) obs_only_count[v_cause]++;
@@ -267,10 +318,12 @@ module nsd_obs_checker
   // ---------------------------------------------------------------------------
   // Bins count in the coverage data, one per value
   covergroup verdict_cg @(posedge clk iff (rst_n === 1'b1 && qual_verdict.valid === 1'b1));
-    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_OCCUPANCY]};}
+    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_PHI_SAT]};}
     alone : coverpoint qual_verdict.cause iff (qual_verdict.cause_mask == cause_mask_t'(1) << qual_verdict.cause) {
-      bins value[] = {[CAUSE_ABORT : CAUSE_OCCUPANCY]};
+      bins value[] = {[CAUSE_ABORT : CAUSE_PHI_SAT]};
     }
+    block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
+    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {[0 : 7]};}
     element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
     length: coverpoint qual_verdict.tag.log2n {
       bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
@@ -363,6 +416,7 @@ bind nsd_core nsd_obs_checker #(
     .seq_fe_win_en      (seq_fe_win_en),
     .seq_fe_elem        (seq_fe_elem),
     .seq_fe_blank_start (seq_fe_blank_start),
+    .seq_fe_look_en     (seq_fe_look_en),
     .fe_bus             (fe_bus),
     .fe_tail            (fe_tail),
     .fe_status          (fe_status),
