@@ -29,11 +29,13 @@ module nsd_coef_ctrl_tb;
   import "DPI-C" function void nsd_loop_ctrl_enable(input int elem);
   import "DPI-C" function void nsd_loop_ctrl_ident_start(input int elem);
   import "DPI-C" function void nsd_loop_ctrl_abandon(input int elem);
-  import "DPI-C" function int nsd_loop_ctrl_result(
+  import "DPI-C" function int nsd_loop_ctrl_take(
     input int jacobian,
     input int status,
+    input int seeding,
     input int elem,
     input int seq,
+    input int log2n,
     input int r3_re,
     input int r3_im,
     input int k00,
@@ -51,6 +53,7 @@ module nsd_coef_ctrl_tb;
     input int fe_next_seq
   );
   import "DPI-C" function int nsd_loop_ctrl_tick(input int fe_next_seq);
+  import "DPI-C" function int nsd_loop_ctrl_clears();
   import "DPI-C" function int nsd_loop_ctrl_job_request(
     output int elem,
     output int j00,
@@ -83,6 +86,7 @@ module nsd_coef_ctrl_tb;
   localparam int      EV_ROLLBACK    = 1 << 9;
   localparam int      EV_PARK        = 1 << 10;
   localparam int      EVENT_KINDS    = 7;
+  localparam int      CLEAR_SETTLE   = 4;
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -116,6 +120,7 @@ module nsd_coef_ctrl_tb;
   bank_status_t [ELEMENTS-1:0]           ctrl_bank_status;
   logic [ELEMENTS-1:0][EVENT_CNT_W-1:0]  ctrl_load_count;
   ctrl_event_t                           ctrl_event;
+  logic [ELEMENTS-1:0]                   ctrl_solver_ref_clear;
 
   nsd_coef_ctrl #(
     .NUM_ELEMENTS(ELEMENTS)
@@ -148,7 +153,8 @@ module nsd_coef_ctrl_tb;
     .dac_load                (dac_load),
     .ctrl_bank_status        (ctrl_bank_status),
     .ctrl_load_count         (ctrl_load_count),
-    .ctrl_event              (ctrl_event)
+    .ctrl_event              (ctrl_event),
+    .ctrl_solver_ref_clear   (ctrl_solver_ref_clear)
   );
 
   // ---------------------------------------------------------------------------
@@ -257,6 +263,7 @@ module nsd_coef_ctrl_tb;
     nsd_loop_cfg_set("save_count", longint'(cfg.save_count));
     nsd_loop_cfg_set("adapt_limit", longint'(cfg.adapt_limit));
     nsd_loop_cfg_set("trip_limit", longint'(cfg.trip_limit));
+    nsd_loop_cfg_set("conv_filt_log2", longint'(cfg.conv_filt_log2));
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
       nsd_loop_cfg_set($sformatf("start_i%0d", e), longint'(cfg.start_i[e]));
       nsd_loop_cfg_set($sformatf("start_q%0d", e), longint'(cfg.start_q[e]));
@@ -295,6 +302,8 @@ module nsd_coef_ctrl_tb;
   int dut_events[ELEMENTS][EVENT_KINDS];
   int model_events[ELEMENTS][EVENT_KINDS];
   int loads_seen[ELEMENTS];
+  int dut_clears[ELEMENTS];
+  int model_clears[ELEMENTS];
   bit stale_checked;
   bit job_solver_on;
   int updates_seen;
@@ -345,6 +354,7 @@ module nsd_coef_ctrl_tb;
              ctrl_bank_status[e].code_q > cfg.code_max_q))
           fail($sformatf("element %0d code outside its bounds", e));
         if (dac_load[e]) loads_seen[e]++;
+        if (ctrl_solver_ref_clear[e]) dut_clears[e]++;
       end
       if (ctrl_event.update) begin
         dut_events[ctrl_event.elem][event_index(EV_UPDATE)]++;
@@ -358,8 +368,11 @@ module nsd_coef_ctrl_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       int done;
+      int clears;
       done = nsd_loop_ctrl_tick(int'(fe_next_seq));
       for (int e = 0; e < ELEMENTS; e++) if (done[e]) count_model(e, EV_IDENT_DONE);
+      clears = nsd_loop_ctrl_clears();
+      for (int e = 0; e < ELEMENTS; e++) if (clears[e]) model_clears[e]++;
     end
   end
 
@@ -414,6 +427,8 @@ module nsd_coef_ctrl_tb;
   // Drivers
   // ---------------------------------------------------------------------------
   semaphore result_lock;
+  int       result_log2n;
+  bit       result_seeding;
 
   // One result pulse, applied to the model in the cycle the DUT takes it
   task automatic send_result(input bit jacobian, input res_status_e status,
@@ -431,6 +446,8 @@ module nsd_coef_ctrl_tb;
     solver_result.status         = status;
     solver_result.tag.elem       = elem;
     solver_result.tag.seq        = seq;
+    solver_result.tag.log2n      = LOG2N_W'(result_log2n);
+    solver_result.seeding        = !jacobian && result_seeding;
     solver_result.r3_re          = R3_W'(r3_re);
     solver_result.r3_im          = R3_W'(r3_im);
     solver_result.kinv.k00       = K_W'(k[0]);
@@ -440,10 +457,11 @@ module nsd_coef_ctrl_tb;
     solver_result.kinv.k_exp     = K_EXP_W'(k_exp);
     @(posedge clk);
     target = jacobian ? job_target() : int'(elem);
-    events = nsd_loop_ctrl_result(int'(jacobian), int'(status), int'(elem), int'(seq), r3_re,
-                                  r3_im, k[0], k[1], k[2], k[3], k_exp,
-                                  int'(seq_ctrl_mode[target]), int'(seq_ctrl_obs_elem),
-                                  int'(seq_ctrl_obs_settled), int'(fe_next_seq));
+    events = nsd_loop_ctrl_take(int'(jacobian), int'(status),
+                                int'(!jacobian && result_seeding), int'(elem), int'(seq),
+                                result_log2n, r3_re, r3_im, k[0], k[1], k[2], k[3], k_exp,
+                                int'(seq_ctrl_mode[target]), int'(seq_ctrl_obs_elem),
+                                int'(seq_ctrl_obs_settled), int'(fe_next_seq));
     count_model(target, events);
     @(negedge clk);
     solver_result = '0;
@@ -552,9 +570,12 @@ module nsd_coef_ctrl_tb;
   task automatic compare_all(input string where);
     int errors_before;
 
+    // Holding the result lock keeps a Jacobian result from landing in the
+    // model before the design has taken it.
+    result_lock.get(1);
     errors_before = errors;
     while (ctrl_seq_busy) @(posedge clk);
-    @(negedge clk);
+    repeat (CLEAR_SETTLE) @(negedge clk);
     for (int e = 0; e < ELEMENTS; e++) begin
       bank_status_t status;
       status = ctrl_bank_status[e];
@@ -564,6 +585,8 @@ module nsd_coef_ctrl_tb;
       compare_field(e, "res_q", longint'(status.res_q));
       compare_field(e, "err_i", longint'(status.err_i));
       compare_field(e, "err_q", longint'(status.err_q));
+      compare_field(e, "filt_i", longint'(status.filt_i));
+      compare_field(e, "filt_q", longint'(status.filt_q));
       compare_field(e, "j00", longint'(status.jac.j00));
       compare_field(e, "j01", longint'(status.jac.j01));
       compare_field(e, "j10", longint'(status.jac.j10));
@@ -595,6 +618,9 @@ module nsd_coef_ctrl_tb;
           fail($sformatf("ctrl_seq_jac_pending %0d, expected %0d", ctrl_seq_jac_pending,
                          job_wanted));
       end
+      if (dut_clears[e] != model_clears[e])
+        fail($sformatf("element %0d %0d reference clears, expected %0d", e, dut_clears[e],
+                       model_clears[e]));
       if (loads_seen[e] != int'(ctrl_load_count[e]))
         fail($sformatf("element %0d %0d dac_load pulses, load count %0d", e, loads_seen[e],
                        ctrl_load_count[e]));
@@ -606,6 +632,7 @@ module nsd_coef_ctrl_tb;
       end
     end
     if (errors != errors_before) $display("mismatch %s", where);
+    result_lock.put(1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -640,7 +667,10 @@ module nsd_coef_ctrl_tb;
 
   task automatic start_test();
     nsd_loop_ctrl_reset(ELEMENTS);
+    void'(nsd_loop_ctrl_clears());
     sync_cfg();
+    result_log2n   = LOG2N_MIN;
+    result_seeding = 1'b0;
     job_solver_on = 1'b1;
     seq_ctrl_obs_elem = '0;
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
@@ -650,7 +680,9 @@ module nsd_coef_ctrl_tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     for (int e = 0; e < ELEMENTS; e++) begin
-      loads_seen[e] = 0;
+      loads_seen[e]   = 0;
+      dut_clears[e]   = 0;
+      model_clears[e] = 0;
       for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
@@ -902,9 +934,12 @@ module nsd_coef_ctrl_tb;
       fail("controller output active in reset");
     rst_n = 1'b1;
     nsd_loop_ctrl_reset(ELEMENTS);
+    void'(nsd_loop_ctrl_clears());
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
     for (int e = 0; e < ELEMENTS; e++) begin
-      loads_seen[e] = 0;
+      loads_seen[e]   = 0;
+      dut_clears[e]   = 0;
+      model_clears[e] = 0;
       for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
@@ -1137,6 +1172,209 @@ module nsd_coef_ctrl_tb;
       fail("element parked with trip_limit 0");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Filtered convergence judgement
+  // ---------------------------------------------------------------------------
+  // Filter exponents and window sizes at random, so that keff takes every
+  // value, and the switch between sizes in mid-run
+  task automatic test_filter();
+    int sizes[7] = '{4, 10, 11, 12, 13, 14, 16};
+
+    for (int run = 0; run < 8; run++) begin
+      start_test();
+      cfg.conv_filt_log2   = 3'(run);
+      cfg.good_thresh      = 16'($urandom_range(4096, 1024));
+      cfg.track_count      = 8'($urandom_range(4));
+      cfg.mu_halve_updates = 8'(4);
+      cfg.mu_track_log2    = 3'(6);
+      cfg.step_max         = 4'(15);
+      cfg.adapt_limit      = 8'(0);
+      sync_cfg();
+      plant_set(real'(1 << 15), real'($urandom_range(360)), 1'b0,
+                real'($urandom_range(200, 60)) + 0.45, real'($urandom_range(200, 60)) + 0.1,
+                $urandom_range(1500));
+      result_log2n = sizes[$urandom_range(6)];
+      enable_element(0);
+      identify(0);
+      for (int i = 0; i < 60; i++) begin
+        if (i % 20 == 19) result_log2n = sizes[$urandom_range(6)];
+        adapt(0, 1);
+      end
+    end
+  endtask
+
+  // Seeding results identify but never update
+  task automatic test_seeding();
+    int first;
+
+    start_test();
+    cfg.good_thresh    = 16'h0C00;
+    cfg.conv_filt_log2 = 3'd2;
+    sync_cfg();
+    plant_set(real'(1 << 15), 20.0, 1'b0, 150.3, 110.6, 100);
+    enable_element(0);
+    result_seeding = 1'b1;
+    identify(0);
+    compare_all("identification from seeding results");
+    first = updates_of(0);
+    for (int i = 0; i < 12; i++) begin
+      if (ctrl_seq_load_pending[0]) grant_pending();
+      send_window(0);
+      compare_all($sformatf("seeding window %0d", i));
+    end
+    if (updates_of(0) != first) fail("a seeding result was applied as an update");
+    result_seeding = 1'b0;
+    adapt(0, 6);
+    if (updates_of(0) == first) fail("no update after seeding ended");
+
+    // seeding results in TRACK
+    adapt(0, 60);
+    if (seq_ctrl_mode[0] != MODE_TRACK) fail("element did not reach TRACK");
+    first = updates_of(0);
+    result_seeding = 1'b1;
+    adapt(0, 8);
+    result_seeding = 1'b0;
+    if (updates_of(0) != first) fail("a seeding result was applied in TRACK");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  // The plant has 1/512 full-scale r3 per code (2^15 in J units) and one LSB
+  // of r3 noise is 2^11 r3 units. gauss_noise(rms) has a deviation of 2 rms.
+  localparam int R3_PER_CODE = 1 << 11;
+
+  function automatic void reset_cfg();
+    cfg.code_min_i       = CODE_W'(nsd_reg_pkg::RESET_CODE_MIN);
+    cfg.code_max_i       = CODE_W'(nsd_reg_pkg::RESET_CODE_MAX);
+    cfg.code_min_q       = CODE_W'(nsd_reg_pkg::RESET_CODE_MIN);
+    cfg.code_max_q       = CODE_W'(nsd_reg_pkg::RESET_CODE_MAX);
+    cfg.step_max         = 4'(nsd_reg_pkg::RESET_STEP_MAX);
+    cfg.delta_log2       = 3'(nsd_reg_pkg::RESET_DELTA_LOG2);
+    cfg.ident_avg_log2   = 3'(nsd_reg_pkg::RESET_IDENT_AVG_LOG2);
+    cfg.mu_adapt_log2    = 3'(nsd_reg_pkg::RESET_MU_ADAPT_LOG2);
+    cfg.mu_track_log2    = 3'(nsd_reg_pkg::RESET_MU_TRACK_LOG2);
+    cfg.mu_halve_updates = 8'(nsd_reg_pkg::RESET_MU_HALVE_UPDATES);
+    cfg.track_hyst       = 11'(nsd_reg_pkg::RESET_TRACK_HYST);
+    cfg.good_thresh      = 16'(nsd_reg_pkg::RESET_GOOD_THRESH);
+    cfg.track_count      = 8'(nsd_reg_pkg::RESET_TRACK_COUNT);
+    cfg.conv_filt_log2   = 3'(nsd_reg_pkg::RESET_CONV_FILT_LOG2);
+    cfg.save_count       = 8'(nsd_reg_pkg::RESET_SAVE_COUNT);
+    cfg.ident_holdoff    = 8'(nsd_reg_pkg::RESET_IDENT_HOLDOFF);
+    cfg.wd_floor         = METRIC_W'(nsd_reg_pkg::RESET_WD_FLOOR);
+    cfg.wd_gain_log2     = 4'(nsd_reg_pkg::RESET_WD_GAIN_LOG2);
+    cfg.wd_count         = 8'(nsd_reg_pkg::RESET_WD_COUNT);
+    cfg.adapt_limit      = 8'(nsd_reg_pkg::RESET_ADAPT_LIMIT);
+    cfg.trip_limit       = 4'(nsd_reg_pkg::RESET_TRIP_LIMIT);
+    for (int e = 0; e < MAX_ELEMENTS; e++) begin
+      cfg.start_i[e] = CODE_W'(nsd_reg_pkg::RESET_START_CODE);
+      cfg.start_q[e] = CODE_W'(nsd_reg_pkg::RESET_START_CODE);
+    end
+    sync_cfg();
+  endfunction
+
+  function automatic bit at_floor(input int elem, input real opt_i, input real opt_q);
+    real di;
+    real dq;
+
+    di = real'(dac_i[elem]) - opt_i;
+    dq = real'(dac_q[elem]) - opt_q;
+    return di <= 0.5 && di >= -0.5 && dq <= 0.5 && dq >= -0.5;
+  endfunction
+
+  // From mid-scale to optima 50 codes away at N = 16,384 (0.5 LSB of noise)
+  task automatic test_reset_converge();
+    int worst;
+
+    worst = 0;
+    for (int run = 0; run < 8; run++) begin
+      real angle;
+      real opt_i;
+      real opt_q;
+      int  first;
+      int  reached;
+
+      start_test();
+      reset_cfg();
+      angle = 45.0 * run + 10.0;
+      opt_i = 128.0 + 50.0 * $cos(angle * 3.14159265358979 / 180.0);
+      opt_q = 128.0 + 50.0 * $sin(angle * 3.14159265358979 / 180.0);
+      plant_set(real'(1 << 15), real'($urandom_range(360)), 1'b0, opt_i, opt_q,
+                R3_PER_CODE / 4);
+      result_log2n = 14;
+      enable_element(0);
+      identify(0);
+      first = updates_of(0);
+      reached = -1;
+      for (int i = 0; i < 40 && reached < 0; i++) begin
+        if (ctrl_seq_load_pending[0]) grant_pending();
+        if (at_floor(0, opt_i, opt_q)) reached = updates_of(0) - first;
+        else adapt(0, 1);
+      end
+      $display("%s: optimum %.2f %.2f, %0d updates to the half-LSB floor", test_name, opt_i,
+               opt_q, reached);
+      if (reached < 0) fail($sformatf("optimum %.2f %.2f never reached", opt_i, opt_q));
+      else if (reached > worst) worst = reached;
+    end
+    $display("%s: worst %0d updates to the half-LSB floor (target 10)", test_name, worst);
+    if (worst > 10) fail($sformatf("%0d updates to the half-LSB floor, target 10", worst));
+  endtask
+
+  // Clean data at N = 1,024 and 16,384 and error noise of -15 to -9 dBFS:
+  // no trip, TRACK reached, at most one code change per 64 windows in TRACK
+  task automatic test_reset_clean();
+    int sizes[2]  = '{10, 14};
+    real sigma[3] = '{4.0, 2.0, 1.0};
+
+    foreach (sizes[n]) begin
+      foreach (sigma[level]) begin
+        int  changes[$];
+        int  code_i;
+        int  code_q;
+        int  worst;
+        int  windows;
+        real noise;
+
+        start_test();
+        reset_cfg();
+        noise = sigma[level] / real'(1 << ((sizes[n] - 10) / 2));
+        plant_set(real'(1 << 15), 30.0, 1'b0, 131.45, 126.4, int'(noise * R3_PER_CODE / 2.0));
+        result_log2n = sizes[n];
+        enable_element(0);
+        identify(0);
+        windows = 0;
+        for (int i = 0; i < 500; i++) begin
+          if (ctrl_seq_load_pending[0]) grant_pending();
+          code_i = int'(ctrl_bank_status[0].code_i);
+          code_q = int'(ctrl_bank_status[0].code_q);
+          adapt(0, 1);
+          if (seq_ctrl_mode[0] == MODE_TRACK) begin
+            windows++;
+            if (int'(ctrl_bank_status[0].code_i) != code_i ||
+                int'(ctrl_bank_status[0].code_q) != code_q)
+              changes.push_back(windows);
+          end
+        end
+        worst = 0;
+        foreach (changes[i]) begin
+          int count;
+          count = 0;
+          foreach (changes[j]) if (changes[j] >= changes[i] && changes[j] < changes[i] + 64) count++;
+          if (count > worst) worst = count;
+        end
+        $display("%s: N = 2^%0d, error noise %.2f LSB: %0d trips, %0d TRACK windows, at most %0d code changes in 64",
+                 test_name, sizes[n], noise, trips_seen(0), windows, worst);
+        if (trips_seen(0) != 0) fail($sformatf("N = 2^%0d noise %.2f: %0d trips", sizes[n], noise,
+                                               trips_seen(0)));
+        if (windows == 0) fail($sformatf("N = 2^%0d noise %.2f: no TRACK", sizes[n], noise));
+        if (worst > 1 && sigma[level] <= 2.0)
+          fail($sformatf("N = 2^%0d noise %.2f: %0d code changes in 64 windows", sizes[n], noise,
+                         worst));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1147,6 +1385,8 @@ module nsd_coef_ctrl_tb;
     updates_seen = 0;
     worst_residual = 0;
     result_lock = new(1);
+    result_log2n = LOG2N_MIN;
+    result_seeding = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctrl_ident";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
@@ -1179,6 +1419,10 @@ module nsd_coef_ctrl_tb;
       "ctrl_wd_adapt":    test_wd_adapt();
       "ctrl_wd_park":     test_wd_park();
       "ctrl_wd_no_park":  test_wd_no_park();
+      "ctrl_filter":      test_filter();
+      "ctrl_seeding":     test_seeding();
+      "ctrl_reset_converge": test_reset_converge();
+      "ctrl_reset_clean": test_reset_clean();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
