@@ -16,7 +16,7 @@ module nsd_solver
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // The join needs the sequence number and the accept flag only.
+    // The join needs the sequence number, accept and block_step only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  verdict_t  qual_verdict,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,15 +30,10 @@ module nsd_solver
     output result_t solver_result,
     output logic    solver_busy,
 
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NUM_ELEMENTS-1:0]              ctrl_solver_ref_clear,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
     output logic [NUM_ELEMENTS-1:0]              solver_ref_valid
 );
-
-  assign solver_resid_ref = '0;
-  assign solver_ref_valid = '0;
 
   typedef enum logic [4:0] {
     ST_IDLE         = 5'd0,
@@ -61,11 +56,12 @@ module nsd_solver
   } state_e;
 
   typedef enum logic [2:0] {
-    GROUP_DET     = 3'd0,
-    GROUP_NUM_DEN = 3'd1,
-    GROUP_JAC     = 3'd2,
-    GROUP_JAC_DET = 3'd3,
-    GROUP_KINV    = 3'd4
+    GROUP_DET       = 3'd0,
+    GROUP_NUM_DEN   = 3'd1,
+    GROUP_NUM_ALONE = 3'd2,
+    GROUP_JAC       = 3'd3,
+    GROUP_JAC_DET   = 3'd4,
+    GROUP_KINV      = 3'd5
   } group_e;
 
   state_e               state_q;
@@ -74,15 +70,19 @@ module nsd_solver
   div_e                 div_kind_q;
   logic   [INDEX_W-1:0] index_q;
   logic                 issue_done_q;
+  logic                 group_shift;
+
+  assign group_shift = (state_q == ST_GROUP_SHIFT);
 
   // ---------------------------------------------------------------------------
   // Verdict and snapshot join
   // ---------------------------------------------------------------------------
-  logic                 solver_idle;
-  logic                 snap_in_use;
-  logic                 start_window;
-  logic                 start_job;
-  logic                 accept_pending;
+  logic solver_idle;
+  logic snap_in_use;
+  logic start_window;
+  logic start_job;
+  logic accept_pending;
+  logic pending_block_step;
 
   assign solver_idle = (state_q == ST_IDLE);
   assign snap_in_use = (state_q == ST_W_LENGTH) || (state_q == ST_W_EXPONENT) ||
@@ -93,6 +93,7 @@ module nsd_solver
       .rst_n              (rst_n),
       .verdict_valid      (qual_verdict.valid),
       .verdict_accept     (qual_verdict.accept),
+      .verdict_block_step (qual_verdict.block_step),
       .verdict_seq        (qual_verdict.tag.seq),
       .snap_valid         (corr_snap_valid),
       .snap_seq           (corr_snap.tag.seq),
@@ -103,7 +104,8 @@ module nsd_solver
       .join_start_window  (start_window),
       .join_start_job     (start_job),
       .join_release       (solver_corr_release),
-      .join_accept_pending(accept_pending)
+      .join_accept_pending(accept_pending),
+      .join_block_step    (pending_block_step)
   );
 
   assign solver_jac_ready = start_job;
@@ -121,17 +123,78 @@ module nsd_solver
   logic signed [MANT_W-1:0] norm_c2_re;
   logic signed [MANT_W-1:0] norm_c2_im;
   logic signed [MANT_W-1:0] norm_py;
-  logic signed [ EXP_W-1:0] phi_shift;
+  logic signed [MANT_W-1:0] norm_a_low;
+  logic signed [MANT_W-1:0] norm_b_re_low;
+  logic signed [MANT_W-1:0] norm_b_im_low;
+  logic signed [MANT_W-1:0] norm_c1_re_low;
+  logic signed [MANT_W-1:0] norm_c1_im_low;
+  logic signed [MANT_W-1:0] norm_c2_re_low;
+  logic signed [MANT_W-1:0] norm_c2_im_low;
+  logic signed [ EXP_W-1:0] column_shift;
   logic signed [ EXP_W-1:0] gram_exp;
   logic signed [ EXP_W-1:0] cross_exp;
   logic signed [ EXP_W-1:0] py_exp;
   logic                     gram_zero;
 
   nsd_solver_norm u_norm (
+      .clk              (clk),
+      .length_en        (state_q == ST_W_LENGTH),
+      .exponent_en      (state_q == ST_W_EXPONENT),
+      .corr_snap        (corr_snap),
+      .norm_a           (norm_a),
+      .norm_b_re        (norm_b_re),
+      .norm_b_im        (norm_b_im),
+      .norm_c           (norm_c),
+      .norm_c1_re       (norm_c1_re),
+      .norm_c1_im       (norm_c1_im),
+      .norm_c2_re       (norm_c2_re),
+      .norm_c2_im       (norm_c2_im),
+      .norm_py          (norm_py),
+      .norm_a_low       (norm_a_low),
+      .norm_b_re_low    (norm_b_re_low),
+      .norm_b_im_low    (norm_b_im_low),
+      .norm_c1_re_low   (norm_c1_re_low),
+      .norm_c1_im_low   (norm_c1_im_low),
+      .norm_c2_re_low   (norm_c2_re_low),
+      .norm_c2_im_low   (norm_c2_im_low),
+      .norm_column_shift(column_shift),
+      .norm_gram_exp    (gram_exp),
+      .norm_cross_exp   (cross_exp),
+      .norm_py_exp      (py_exp),
+      .norm_gram_zero   (gram_zero)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Operands and products
+  // ---------------------------------------------------------------------------
+  micro_op_t                          current_op;
+  logic signed [      MANT_W-1:0]     operand_a;
+  logic signed [      MANT_W-1:0]     operand_b;
+  logic                               pass_finished;
+  sum_t        [        SUMS-1:0]     sums;
+  logic signed [       NUM_W-1:0]     num_wide_re;
+  logic signed [       NUM_W-1:0]     num_wide_im;
+  logic signed [      MANT_W-1:0]     group_out        [4];
+  logic signed [      MANT_W-1:0]     jac_j00;
+  logic signed [      MANT_W-1:0]     jac_j01;
+  logic signed [      MANT_W-1:0]     jac_j10;
+  logic signed [      MANT_W-1:0]     jac_j11;
+  logic        [      MANT_W-1:0]     det_mantissa;
+  logic        [      MANT_W-1:0]     quotient;
+
+  nsd_solver_program u_program (
+      .pass    (pass_q),
+      .index   (index_q),
+      .micro_op(current_op)
+  );
+
+  nsd_solver_operands u_operands (
       .clk           (clk),
-      .length_en     (state_q == ST_W_LENGTH),
-      .exponent_en   (state_q == ST_W_EXPONENT),
-      .corr_snap     (corr_snap),
+      .sample_cfg    (start_window || start_job),
+      .cfg_det_tau   (cfg.det_tau),
+      .cfg_resid_max (cfg.resid_max),
+      .cfg_jac_tau   (cfg.jac_tau),
+      .load_window   (state_q == ST_W_MANTISSA),
       .norm_a        (norm_a),
       .norm_b_re     (norm_b_re),
       .norm_b_im     (norm_b_im),
@@ -141,210 +204,95 @@ module nsd_solver
       .norm_c2_re    (norm_c2_re),
       .norm_c2_im    (norm_c2_im),
       .norm_py       (norm_py),
-      .norm_phi_shift(phi_shift),
-      .norm_gram_exp (gram_exp),
-      .norm_cross_exp(cross_exp),
-      .norm_py_exp   (py_exp),
-      .norm_gram_zero(gram_zero)
+      .norm_a_low    (norm_a_low),
+      .norm_b_re_low (norm_b_re_low),
+      .norm_b_im_low (norm_b_im_low),
+      .norm_c1_re_low(norm_c1_re_low),
+      .norm_c1_im_low(norm_c1_im_low),
+      .norm_c2_re_low(norm_c2_re_low),
+      .norm_c2_im_low(norm_c2_im_low),
+      .load_job      (start_job),
+      .job_jac       (ctrl_jac_req.jac),
+      .load_jac      (group_shift && (group_q == GROUP_JAC)),
+      .load_det      (group_shift && ((group_q == GROUP_DET) || (group_q == GROUP_JAC_DET))),
+      .load_num_den  (group_shift && (group_q == GROUP_NUM_DEN)),
+      .load_num_alone(group_shift && (group_q == GROUP_NUM_ALONE)),
+      .group_out0    (group_out[0]),
+      .group_out1    (group_out[1]),
+      .group_out2    (group_out[2]),
+      .group_out3    (group_out[3]),
+      .load_recip    ((state_q == ST_DIV_FINISH) && (div_kind_q == DIV_RECIP)),
+      .recip_negative(sums[SUM_DET] < 0),
+      .recip         (quotient),
+      .sum_ac        (MANT_W'(sums[SUM_AC])),
+      .sum_dp        (MANT_W'(sums[SUM_DP])),
+      .select_a      (current_op.a),
+      .select_b      (current_op.b),
+      .operand_a     (operand_a),
+      .operand_b     (operand_b),
+      .operands_j00  (jac_j00),
+      .operands_j01  (jac_j01),
+      .operands_j10  (jac_j10),
+      .operands_j11  (jac_j11),
+      .operands_det  (det_mantissa)
   );
 
-  // ---------------------------------------------------------------------------
-  // Mantissas and thresholds
-  // ---------------------------------------------------------------------------
-  // A, B and C hold j00, j01, j10 and j11 during a Jacobian job.
-  logic signed [MANT_W-1:0] mant_a_q;
-  logic signed [MANT_W-1:0] mant_b_re_q;
-  logic signed [MANT_W-1:0] mant_b_im_q;
-  logic signed [MANT_W-1:0] mant_c_q;
-  logic signed [MANT_W-1:0] mant_c1_re_q;
-  logic signed [MANT_W-1:0] mant_c1_im_q;
-  logic signed [MANT_W-1:0] mant_c2_re_q;
-  logic signed [MANT_W-1:0] mant_c2_im_q;
-  logic signed [MANT_W-1:0] mant_py_q;
-  logic signed [MANT_W-1:0] mant_det_q;
-  logic signed [MANT_W-1:0] mant_num_re_q;
-  logic signed [MANT_W-1:0] mant_num_im_q;
-  logic signed [MANT_W-1:0] mant_den_re_q;
-  logic signed [MANT_W-1:0] mant_den_im_q;
-  logic signed [MANT_W-1:0] mant_recip_q;
-  logic signed [MANT_W-1:0] mant_recip_neg_q;
-  logic        [      15:0] det_tau_q;
-  logic        [      15:0] resid_max_q;
-  logic        [      15:0] jac_tau_q;
-
-  logic signed [ SUM_W-1:0] sum_q            [SUMS];
-  logic signed [MANT_W-1:0] group_out        [   4];
-  logic        [MANT_W-1:0] quotient;
-
-  always_ff @(posedge clk) begin
-    if (start_window || start_job) begin
-      det_tau_q   <= cfg.det_tau;
-      resid_max_q <= cfg.resid_max;
-      jac_tau_q   <= cfg.jac_tau;
-    end
-
-    if (state_q == ST_W_MANTISSA) begin
-      mant_a_q     <= norm_a;
-      mant_b_re_q  <= norm_b_re;
-      mant_b_im_q  <= norm_b_im;
-      mant_c_q     <= norm_c;
-      mant_c1_re_q <= norm_c1_re;
-      mant_c1_im_q <= norm_c1_im;
-      mant_c2_re_q <= norm_c2_re;
-      mant_c2_im_q <= norm_c2_im;
-      mant_py_q    <= norm_py;
-    end else if (start_job) begin
-      mant_a_q    <= ctrl_jac_req.jac.j00;
-      mant_b_re_q <= ctrl_jac_req.jac.j01;
-      mant_b_im_q <= ctrl_jac_req.jac.j10;
-      mant_c_q    <= ctrl_jac_req.jac.j11;
-    end else if ((state_q == ST_GROUP_SHIFT) && (group_q == GROUP_JAC)) begin
-      mant_a_q    <= group_out[0];
-      mant_b_re_q <= group_out[1];
-      mant_b_im_q <= group_out[2];
-      mant_c_q    <= group_out[3];
-    end
-
-    if ((state_q == ST_GROUP_SHIFT) && ((group_q == GROUP_DET) || (group_q == GROUP_JAC_DET))) begin
-      mant_det_q <= group_out[0];
-    end
-
-    if ((state_q == ST_GROUP_SHIFT) && (group_q == GROUP_NUM_DEN)) begin
-      mant_num_re_q <= group_out[0];
-      mant_num_im_q <= group_out[1];
-      mant_den_re_q <= group_out[2];
-      mant_den_im_q <= group_out[3];
-    end
-
-    if ((state_q == ST_DIV_FINISH) && (div_kind_q == DIV_RECIP)) begin
-      mant_recip_q     <= sum_q[SUM_DET][SUM_W-1] ? -signed'(quotient) : signed'(quotient);
-      mant_recip_neg_q <= sum_q[SUM_DET][SUM_W-1] ? signed'(quotient) : -signed'(quotient);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Multiplier and product accumulation
-  // ---------------------------------------------------------------------------
-  micro_op_t                current_op;
-  logic                     mul_in_valid;
-  logic signed [MANT_W-1:0] mul_in_a;
-  logic signed [MANT_W-1:0] mul_in_b;
-  logic                     mul_out_valid;
-  op_tag_t                  mul_out_tag;
-  // Bits below the product shift are dropped by the truncation rule.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [      47:0] mul_out_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nsd_solver_program u_program (
-      .pass    (pass_q),
-      .index   (index_q),
-      .micro_op(current_op)
+  nsd_solver_accumulate u_accumulate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        ((state_q == ST_PASS) && !issue_done_q && current_op.issue),
+      .operand_a    (operand_a),
+      .operand_b    (operand_b),
+      .issue_tag    (current_op.tag),
+      .pass_finished(pass_finished),
+      .sums         (sums),
+      .num_wide_re  (num_wide_re),
+      .num_wide_im  (num_wide_im)
   );
-
-  assign mul_in_valid = (state_q == ST_PASS) && !issue_done_q && current_op.issue;
-
-  function automatic logic signed [MANT_W-1:0] operand(input operand_e select);
-    case (select)
-      OP_ZERO:      return '0;
-      OP_A:         return mant_a_q;
-      OP_B_RE:      return mant_b_re_q;
-      OP_B_IM:      return mant_b_im_q;
-      OP_C:         return mant_c_q;
-      OP_C1_RE:     return mant_c1_re_q;
-      OP_C1_IM:     return mant_c1_im_q;
-      OP_C2_RE:     return mant_c2_re_q;
-      OP_C2_IM:     return mant_c2_im_q;
-      OP_PY:        return mant_py_q;
-      OP_DET:       return mant_det_q;
-      OP_NUM_RE:    return mant_num_re_q;
-      OP_NUM_IM:    return mant_num_im_q;
-      OP_DEN_RE:    return mant_den_re_q;
-      OP_DEN_IM:    return mant_den_im_q;
-      OP_RECIP:     return mant_recip_q;
-      OP_RECIP_NEG: return mant_recip_neg_q;
-      OP_DET_TAU:   return signed'({1'b0, det_tau_q, 7'b0});
-      OP_RESID_MAX: return signed'({1'b0, resid_max_q, 7'b0});
-      OP_JAC_TAU:   return signed'({1'b0, jac_tau_q, 7'b0});
-      OP_SUM_AC:    return MANT_W'(sum_q[SUM_AC]);
-      OP_SUM_DP:    return MANT_W'(sum_q[SUM_DP]);
-      default:      return '0;
-    endcase
-  endfunction
-
-  assign mul_in_a = operand(current_op.a);
-  assign mul_in_b = operand(current_op.b);
-
-  nsd_mul24 #(
-      .TAG_W(TAG_W)
-  ) u_mul24 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (mul_in_valid),
-      .in_a       (mul_in_a),
-      .in_b       (mul_in_b),
-      .in_tag     (current_op.tag),
-      .out_valid  (mul_out_valid),
-      .out_product(mul_out_product),
-      .out_tag    (mul_out_tag)
-  );
-
-  // Operands stay within 2^23 in magnitude. The one product that reaches
-  // 2^46, a square of -2^23, saturates so that every product fits 24 bits.
-  logic signed [SUM_W-1:0] product_term;
-  logic signed [SUM_W-1:0] signed_term;
-  logic                    pass_finished;
-  logic                    product_full;
-
-  assign product_full = !mul_out_product[47] && mul_out_product[46];
-  assign product_term  = product_full ? SUM_W'(24'sh7fffff)
-                                      : SUM_W'(signed'(mul_out_product[47:PROD_SHIFT]));
-  assign signed_term = mul_out_tag.sub ? -product_term : product_term;
-  assign pass_finished = mul_out_valid && mul_out_tag.last;
-
-  always_ff @(posedge clk) begin
-    if (mul_out_valid) begin
-      if (mul_out_tag.load) begin
-        sum_q[mul_out_tag.dst] <= signed_term;
-      end else begin
-        sum_q[mul_out_tag.dst] <= sum_q[mul_out_tag.dst] + signed_term;
-      end
-      if (mul_out_tag.copy) begin
-        sum_q[mul_out_tag.copy_dst] <= signed_term;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Group normalizer
   // ---------------------------------------------------------------------------
-  logic signed [SUM_W-1:0] group_in  [4];
+  // The denominator joins the wide numerator 23 bits up, where the numerator's
+  // extra fraction bits sit.
+  logic signed [NUM_W-1:0] group_in  [4];
   logic signed [EXP_W-1:0] group_top;
   logic signed [EXP_W-1:0] group_exp;
 
   always_comb begin
-    group_in[0] = sum_q[SUM_NUM_RE];
-    group_in[1] = sum_q[SUM_NUM_IM];
-    group_in[2] = sum_q[SUM_DEN_RE];
-    group_in[3] = sum_q[SUM_DEN_IM];
+    group_in[0] = widen_sum(sums[SUM_NUM_RE]);
+    group_in[1] = widen_sum(sums[SUM_NUM_IM]);
+    group_in[2] = widen_sum(sums[SUM_DEN_RE]);
+    group_in[3] = widen_sum(sums[SUM_DEN_IM]);
     group_top   = EXP_W'(MANT_TOP);
     case (group_q)
       GROUP_DET: begin
-        group_in[0] = sum_q[SUM_DET];
+        group_in[0] = widen_sum(sums[SUM_DET]);
         group_in[1] = '0;
         group_in[2] = '0;
         group_in[3] = '0;
       end
-      GROUP_NUM_DEN: ;
+      GROUP_NUM_DEN: begin
+        group_in[0] = num_wide_re;
+        group_in[1] = num_wide_im;
+        group_in[2] = widen_sum(sums[SUM_DEN_RE]) <<< LOW_W;
+        group_in[3] = widen_sum(sums[SUM_DEN_IM]) <<< LOW_W;
+      end
+      GROUP_NUM_ALONE: begin
+        group_in[0] = num_wide_re;
+        group_in[1] = num_wide_im;
+        group_in[2] = '0;
+        group_in[3] = '0;
+      end
       GROUP_JAC: begin
-        group_in[0] = SUM_W'(mant_a_q);
-        group_in[1] = SUM_W'(mant_b_re_q);
-        group_in[2] = SUM_W'(mant_b_im_q);
-        group_in[3] = SUM_W'(mant_c_q);
+        group_in[0] = NUM_W'(jac_j00);
+        group_in[1] = NUM_W'(jac_j01);
+        group_in[2] = NUM_W'(jac_j10);
+        group_in[3] = NUM_W'(jac_j11);
         group_top   = EXP_W'(JAC_TOP);
       end
       GROUP_JAC_DET: begin
-        group_in[0] = signed'(sum_magnitude(sum_q[SUM_DET]));
+        group_in[0] = signed'(NUM_W'(sum_magnitude(sums[SUM_DET])));
         group_in[1] = '0;
         group_in[2] = '0;
         group_in[3] = '0;
@@ -374,25 +322,33 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   logic signed [EXP_W-1:0] det_exp_q;
   logic signed [EXP_W-1:0] num_den_exp_q;
+  logic signed [EXP_W-1:0] num_alone_exp_q;
   logic signed [EXP_W-1:0] jac_exp_q;
   logic signed [EXP_W-1:0] jac_det_exp_q;
   logic signed [EXP_W-1:0] kinv_shift_q;
   logic signed [EXP_W-1:0] fit_exp_q;
   logic signed [EXP_W-1:0] fit_exp;
+  logic signed [EXP_W-1:0] r3_exp;
   logic signed [EXP_W-1:0] kinv_exp;
+  win_tag_t                tag_q;
+  logic                    jacobian_q;
 
-  assign fit_exp  = gram_exp + det_exp_q + py_exp - (cross_exp <<< 1) - num_den_exp_q;
+  assign fit_exp = gram_exp + det_exp_q + py_exp - (cross_exp <<< 1) - num_den_exp_q +
+                   EXP_W'(LOW_W);
+  assign r3_exp = column_shift + signed'(EXP_W'(tag_q.phi_shift)) + num_alone_exp_q -
+                  num_den_exp_q;
   assign kinv_exp = kinv_shift_q - EXP_W'(KINV_BIAS) - jac_det_exp_q - jac_exp_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == ST_GROUP_SHIFT) begin
+    if (group_shift) begin
       case (group_q)
-        GROUP_DET:     det_exp_q <= group_exp;
-        GROUP_NUM_DEN: num_den_exp_q <= group_exp;
-        GROUP_JAC:     jac_exp_q <= group_exp;
-        GROUP_JAC_DET: jac_det_exp_q <= group_exp;
-        GROUP_KINV:    kinv_shift_q <= group_exp;
-        default:       ;
+        GROUP_DET:       det_exp_q <= group_exp;
+        GROUP_NUM_DEN:   num_den_exp_q <= group_exp;
+        GROUP_NUM_ALONE: num_alone_exp_q <= group_exp;
+        GROUP_JAC:       jac_exp_q <= group_exp;
+        GROUP_JAC_DET:   jac_det_exp_q <= group_exp;
+        GROUP_KINV:      kinv_shift_q <= group_exp;
+        default:         ;
       endcase
     end
     if (state_q == ST_W_TEST) begin
@@ -410,32 +366,117 @@ module nsd_solver
   nsd_solver_fit u_fit (
       .clk         (clk),
       .test_en     (state_q == ST_W_TEST),
-      .fit_q       (sum_q[SUM_Q]),
-      .fit_lm      (unsigned'(sum_q[SUM_LM][SUM_W-2:0])),
+      .fit_q       (sums[SUM_Q]),
+      .fit_lm      (unsigned'(sums[SUM_LM][SUM_W-2:0])),
       .fit_exp     (fit_exp),
-      .p_re        (sum_q[SUM_P_RE]),
-      .p_im        (sum_q[SUM_P_IM]),
-      .den_power   (unsigned'(sum_q[SUM_DD][SUM_W-2:0])),
-      .phi_shift   (phi_shift),
+      .p_re        (sums[SUM_P_RE]),
+      .p_im        (sums[SUM_P_IM]),
+      .den_power   (unsigned'(sums[SUM_DD][SUM_W-2:0])),
+      .r3_exp      (r3_exp),
       .fit_none    (fit_none),
       .poor_fit    (poor_fit),
       .out_of_range(out_of_range)
   );
 
   // ---------------------------------------------------------------------------
+  // Poor-fit reference
+  // ---------------------------------------------------------------------------
+  logic                   ref_valid;
+  logic [REF_LIMIT_W-1:0] ref_limit;
+  logic                   ref_reseed_due;
+  logic                   ref_valid_q;
+  logic [REF_LIMIT_W-1:0] ref_limit_q;
+  logic                   reseed_due_q;
+  logic                   block_step_q;
+  logic [            2:0] filter_log2_q;
+  logic [            7:0] reseed_count_q;
+  res_status_e            status_q;
+  logic [     RHO2_W-1:0] resid_q;
+
+  nsd_solver_reference #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_reference (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_solver_ref_clear(ctrl_solver_ref_clear),
+      .solve_start          (start_window),
+      .solve_elem           (corr_snap.tag.elem),
+      .solve_gain_log2      (cfg.resid_ref_gain_log2),
+      .solve_reseed         (cfg.poor_fit_reseed),
+      .start_valid          (ref_valid),
+      .start_limit          (ref_limit),
+      .start_reseed_due     (ref_reseed_due),
+      .result_write         ((state_q == ST_RESULT) && !jacobian_q),
+      .result_status        (status_q),
+      .result_resid         (resid_q),
+      .result_filter_log2   (filter_log2_q),
+      .result_reseed        (reseed_count_q),
+      .solver_resid_ref     (solver_resid_ref),
+      .solver_ref_valid     (solver_ref_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q    <= 1'b0;
+      ref_limit_q    <= '0;
+      reseed_due_q   <= 1'b0;
+      block_step_q   <= 1'b0;
+      filter_log2_q  <= '0;
+      reseed_count_q <= '0;
+    end else if (start_window) begin
+      ref_valid_q    <= ref_valid;
+      ref_limit_q    <= ref_limit;
+      reseed_due_q   <= ref_reseed_due;
+      block_step_q   <= pending_block_step;
+      filter_log2_q  <= cfg.resid_ref_log2;
+      reseed_count_q <= cfg.poor_fit_reseed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  localparam logic [MANT_W-1:0] FRAC_ONE = 24'h010000;
+  localparam logic [MANT_W-1:0] FRAC_LAST = 24'h00ffff;
+
   logic        singular;
   logic        jac_ill;
   logic        kinv_exp_bad;
-  res_status_e window_status;
+  res_status_e judged_status;
+  logic [RHO2_W-1:0] resid_value;
+  logic        resid_poor;
+  res_status_e resid_status;
 
-  assign singular = (sum_q[SUM_DET] <= 0) || (sum_q[SUM_DET] < sum_q[SUM_TAC]);
-  assign jac_ill = (sum_q[SUM_DET] == 0) || (sum_magnitude(
-      sum_q[SUM_DET]
-  ) < unsigned'(sum_q[SUM_TAC]));
+  assign singular = (sums[SUM_DET] <= 0) || (sums[SUM_DET] < sums[SUM_TAC]);
+  assign jac_ill = (sums[SUM_DET] == 0) ||
+                   (sum_magnitude(sums[SUM_DET]) < unsigned'(sums[SUM_TAC]));
   assign kinv_exp_bad = (kinv_exp < -EXP_W'(32)) || (kinv_exp > EXP_W'(31));
-  assign window_status = poor_fit ? RES_RESIDUAL : (out_of_range ? RES_RANGE : RES_OK);
+
+  always_comb begin
+    judged_status = RES_OK;
+    if (out_of_range) begin
+      judged_status = RES_RANGE;
+    end else if (block_step_q) begin
+      judged_status = RES_BLOCK_STEP;
+    end else if (poor_fit) begin
+      judged_status = RES_RESIDUAL;
+    end
+  end
+
+  // The reference test needs the 16-bit residual, so it is made as the
+  // residual quotient finishes and before any r3 quotient starts.
+  always_comb begin
+    if (quotient > FRAC_ONE) begin
+      resid_value = '0;
+    end else if (quotient == '0) begin
+      resid_value = RHO2_W'(FRAC_LAST);
+    end else begin
+      resid_value = RHO2_W'(FRAC_ONE - quotient);
+    end
+  end
+
+  assign resid_poor   = ref_valid_q && (REF_LIMIT_W'(resid_value) > ref_limit_q);
+  assign resid_status = ((status_q == RES_OK) && resid_poor) ? RES_RESIDUAL : status_q;
 
   // ---------------------------------------------------------------------------
   // Quotients
@@ -451,29 +492,29 @@ module nsd_solver
     div_denom = '0;
     case (div_kind_q)
       DIV_RHO2: begin
-        div_numer = unsigned'(sum_q[SUM_N1]);
+        div_numer = unsigned'(sums[SUM_N1]);
         div_shift = EXP_W'(16) + (cross_exp <<< 1) - gram_exp - py_exp;
-        div_denom = MANT_W'(unsigned'(sum_q[SUM_APY]));
+        div_denom = MANT_W'(unsigned'(sums[SUM_APY]));
       end
       DIV_RESID: begin
-        div_numer = fit_none ? '0 : unsigned'(sum_q[SUM_Q]);
+        div_numer = fit_none ? '0 : unsigned'(sums[SUM_Q]);
         div_shift = EXP_W'(16) - fit_exp_q;
-        div_denom = MANT_W'(unsigned'(sum_q[SUM_DP]));
+        div_denom = MANT_W'(unsigned'(sums[SUM_DP]));
       end
       DIV_R3_RE: begin
-        div_numer = sum_magnitude(sum_q[SUM_P_RE]);
-        div_shift = EXP_W'(26) + phi_shift;
-        div_denom = MANT_W'(unsigned'(sum_q[SUM_DD]));
+        div_numer = sum_magnitude(sums[SUM_P_RE]);
+        div_shift = EXP_W'(26) + r3_exp;
+        div_denom = MANT_W'(unsigned'(sums[SUM_DD]));
       end
       DIV_R3_IM: begin
-        div_numer = sum_magnitude(sum_q[SUM_P_IM]);
-        div_shift = EXP_W'(26) + phi_shift;
-        div_denom = MANT_W'(unsigned'(sum_q[SUM_DD]));
+        div_numer = sum_magnitude(sums[SUM_P_IM]);
+        div_shift = EXP_W'(26) + r3_exp;
+        div_denom = MANT_W'(unsigned'(sums[SUM_DD]));
       end
       DIV_RECIP: begin
         div_numer = SUM_W'(unsigned'(1));
         div_shift = EXP_W'(RECIP_EXP);
-        div_denom = unsigned'(mant_det_q);
+        div_denom = det_mantissa;
       end
       default: ;
     endcase
@@ -495,8 +536,6 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  res_status_e status_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= ST_IDLE;
@@ -562,6 +601,10 @@ module nsd_solver
               group_q <= GROUP_NUM_DEN;
             end
             GROUP_NUM_DEN: begin
+              state_q <= ST_GROUP_LENGTH;
+              group_q <= GROUP_NUM_ALONE;
+            end
+            GROUP_NUM_ALONE: begin
               state_q      <= ST_PASS;
               pass_q       <= PASS_W2;
               index_q      <= '0;
@@ -600,7 +643,7 @@ module nsd_solver
               div_kind_q <= DIV_RESID;
             end
             DIV_RESID: begin
-              state_q    <= (status_q == RES_OK) ? ST_DIV_PREPARE : ST_RESULT;
+              state_q    <= (resid_status == RES_OK) ? ST_DIV_PREPARE : ST_RESULT;
               div_kind_q <= DIV_R3_RE;
             end
             DIV_R3_RE: begin
@@ -635,24 +678,17 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  win_tag_t                 tag_q;
-  logic                     jacobian_q;
+  localparam logic [MANT_W:0] R3_MAX = 25'h07fffff;
+
   logic signed [  R3_W-1:0] r3_re_q;
   logic signed [  R3_W-1:0] r3_im_q;
   logic        [RHO2_W-1:0] rho2_q;
-  logic        [RHO2_W-1:0] resid_q;
   kmat_t                    kinv_q;
   logic        [  MANT_W:0] rounded;
   logic signed [  R3_W-1:0] r3_value;
-  logic        [RHO2_W-1:0] resid_value;
 
-  localparam logic [MANT_W:0] R3_MAX = 25'h07fffff;
-  localparam logic [MANT_W-1:0] FRAC_ONE = 24'h010000;
-  localparam logic [MANT_W-1:0] FRAC_LAST = 24'h00ffff;
-
-  assign rounded     = ({1'b0, quotient} + (MANT_W + 1)'(unsigned'(1))) >> 1;
-  assign r3_value    = (rounded > R3_MAX) ? signed'(R3_W'(R3_MAX)) : signed'(R3_W'(rounded));
-  assign resid_value = RHO2_W'(FRAC_ONE - quotient);
+  assign rounded  = ({1'b0, quotient} + (MANT_W + 1)'(unsigned'(1))) >> 1;
+  assign r3_value = (rounded > R3_MAX) ? signed'(R3_W'(R3_MAX)) : signed'(R3_W'(rounded));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -667,7 +703,8 @@ module nsd_solver
     end else begin
       if (start_window || start_job) begin
         status_q   <= start_job ? RES_JAC_OK : RES_OK;
-        tag_q      <= start_job ? '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0, phi_shift: '0} : corr_snap.tag;
+        tag_q      <= start_job ? '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0, phi_shift: '0}
+                                : corr_snap.tag;
         jacobian_q <= start_job;
         r3_re_q    <= '0;
         r3_im_q    <= '0;
@@ -680,7 +717,10 @@ module nsd_solver
         status_q <= RES_SINGULAR;
       end
       if (state_q == ST_W_JUDGE) begin
-        status_q <= window_status;
+        status_q <= judged_status;
+      end
+      if ((state_q == ST_DIV_FINISH) && (div_kind_q == DIV_RESID)) begin
+        status_q <= resid_status;
       end
       if (((state_q == ST_J_TEST) && jac_ill) || ((state_q == ST_J_EXPONENT) && kinv_exp_bad)) begin
         status_q <= RES_JAC_ILL;
@@ -689,23 +729,15 @@ module nsd_solver
       if (state_q == ST_DIV_FINISH) begin
         case (div_kind_q)
           DIV_RHO2:  rho2_q <= (quotient > FRAC_LAST) ? RHO2_W'(FRAC_LAST) : RHO2_W'(quotient);
-          DIV_RESID: begin
-            if (quotient > FRAC_ONE) begin
-              resid_q <= '0;
-            end else if (quotient == '0) begin
-              resid_q <= RHO2_W'(FRAC_LAST);
-            end else begin
-              resid_q <= resid_value;
-            end
-          end
-          DIV_R3_RE: r3_re_q <= sum_q[SUM_P_RE][SUM_W-1] ? -r3_value : r3_value;
-          DIV_R3_IM: r3_im_q <= sum_q[SUM_P_IM][SUM_W-1] ? -r3_value : r3_value;
+          DIV_RESID: resid_q <= resid_value;
+          DIV_R3_RE: r3_re_q <= sums[SUM_P_RE][SUM_W-1] ? -r3_value : r3_value;
+          DIV_R3_IM: r3_im_q <= sums[SUM_P_IM][SUM_W-1] ? -r3_value : r3_value;
           DIV_RECIP: ;
           default:   ;
         endcase
       end
 
-      if ((state_q == ST_GROUP_SHIFT) && (group_q == GROUP_KINV)) begin
+      if (group_shift && (group_q == GROUP_KINV)) begin
         kinv_q.k00 <= K_W'(group_out[0]);
         kinv_q.k01 <= K_W'(group_out[1]);
         kinv_q.k10 <= K_W'(group_out[2]);
@@ -725,6 +757,8 @@ module nsd_solver
     solver_result          = '0;
     solver_result.valid    = (state_q == ST_RESULT);
     solver_result.jacobian = jacobian_q;
+    solver_result.seeding  = !jacobian_q && !ref_valid_q;
+    solver_result.reseed   = !jacobian_q && reseed_due_q && (status_q == RES_RESIDUAL);
     solver_result.status   = status_q;
     solver_result.tag      = tag_q;
     solver_result.r3_re    = r3_re_q;

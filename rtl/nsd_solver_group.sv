@@ -10,10 +10,10 @@ module nsd_solver_group
 
     input logic                    length_en,
     input logic signed [EXP_W-1:0] top,
-    input logic signed [SUM_W-1:0] in0,
-    input logic signed [SUM_W-1:0] in1,
-    input logic signed [SUM_W-1:0] in2,
-    input logic signed [SUM_W-1:0] in3,
+    input logic signed [NUM_W-1:0] in0,
+    input logic signed [NUM_W-1:0] in1,
+    input logic signed [NUM_W-1:0] in2,
+    input logic signed [NUM_W-1:0] in3,
 
     output logic signed [MANT_W-1:0] out0,
     output logic signed [MANT_W-1:0] out1,
@@ -25,28 +25,36 @@ module nsd_solver_group
   // ---------------------------------------------------------------------------
   // Group length
   // ---------------------------------------------------------------------------
-  logic        [LEN_W-1:0] length01;
-  logic        [LEN_W-1:0] length23;
-  logic        [LEN_W-1:0] length;
-  logic signed [EXP_W-1:0] group_exp_q;
+  logic        [NUM_LEN_W-1:0] length0;
+  logic        [NUM_LEN_W-1:0] length1;
+  logic        [NUM_LEN_W-1:0] length2;
+  logic        [NUM_LEN_W-1:0] length3;
+  logic        [NUM_LEN_W-1:0] length01;
+  logic        [NUM_LEN_W-1:0] length23;
+  logic        [NUM_LEN_W-1:0] length;
+  logic signed [    EXP_W-1:0] group_exp_q;
 
-  assign length01 = (sum_length(in0) > sum_length(in1)) ? sum_length(in0) : sum_length(in1);
-  assign length23 = (sum_length(in2) > sum_length(in3)) ? sum_length(in2) : sum_length(in3);
+  assign length0  = num_length(in0);
+  assign length1  = num_length(in1);
+  assign length2  = num_length(in2);
+  assign length3  = num_length(in3);
+  assign length01 = (length0 > length1) ? length0 : length1;
+  assign length23 = (length2 > length3) ? length2 : length3;
   assign length   = (length01 > length23) ? length01 : length23;
 
   always_ff @(posedge clk) begin
     if (length_en) begin
-      group_exp_q <= to_exp(length) - top;
+      group_exp_q <= signed'(EXP_W'(length)) - top;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Mantissas
   // ---------------------------------------------------------------------------
-  assign out0      = sum_shift(in0, group_exp_q);
-  assign out1      = sum_shift(in1, group_exp_q);
-  assign out2      = sum_shift(in2, group_exp_q);
-  assign out3      = sum_shift(in3, group_exp_q);
+  assign out0      = num_shift(in0, group_exp_q);
+  assign out1      = num_shift(in1, group_exp_q);
+  assign out2      = num_shift(in2, group_exp_q);
+  assign out3      = num_shift(in3, group_exp_q);
   assign group_exp = group_exp_q;
 
 endmodule

@@ -11,6 +11,7 @@ module nsd_solver_join
 
     input logic             verdict_valid,
     input logic             verdict_accept,
+    input logic             verdict_block_step,
     input logic [SEQ_W-1:0] verdict_seq,
     input logic             snap_valid,
     input logic [SEQ_W-1:0] snap_seq,
@@ -22,11 +23,13 @@ module nsd_solver_join
     output logic join_start_window,
     output logic join_start_job,
     output logic join_release,
-    output logic join_accept_pending
+    output logic join_accept_pending,
+    output logic join_block_step
 );
 
   logic             pending_valid_q;
   logic             pending_accept_q;
+  logic             pending_block_step_q;
   logic [SEQ_W-1:0] pending_seq_q;
   logic             release_q;
   logic             job_turn_q;
@@ -60,13 +63,15 @@ module nsd_solver_join
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid_q  <= 1'b0;
-      pending_accept_q <= 1'b0;
-      pending_seq_q    <= '0;
+      pending_valid_q      <= 1'b0;
+      pending_accept_q     <= 1'b0;
+      pending_block_step_q <= 1'b0;
+      pending_seq_q        <= '0;
     end else if (verdict_valid && !discard) begin
-      pending_valid_q  <= 1'b1;
-      pending_accept_q <= verdict_accept;
-      pending_seq_q    <= verdict_seq;
+      pending_valid_q      <= 1'b1;
+      pending_accept_q     <= verdict_accept;
+      pending_block_step_q <= verdict_block_step;
+      pending_seq_q        <= verdict_seq;
     end else if (join_start_window || reject_ready || stale) begin
       pending_valid_q <= 1'b0;
     end
@@ -91,5 +96,6 @@ module nsd_solver_join
 
   assign join_release        = release_q;
   assign join_accept_pending = pending_valid_q && pending_accept_q;
+  assign join_block_step     = pending_block_step_q;
 
 endmodule

@@ -21,6 +21,10 @@ package nsd_solver_pkg;
   localparam int INDEX_W = 5;
   localparam int WIDE_W = 48;
   localparam int FRAC_LIMIT = 17;
+  localparam int NUM_W = 50;
+  localparam int LOW_W = 23;
+  localparam int NUM_LEN_W = 6;
+  localparam int REF_LIMIT_W = 23;
 
   // ---------------------------------------------------------------------------
   // Micro-operations
@@ -54,8 +58,19 @@ package nsd_solver_pkg;
     OP_RESID_MAX = 5'd18,
     OP_JAC_TAU   = 5'd19,
     OP_SUM_AC    = 5'd20,
-    OP_SUM_DP    = 5'd21
+    OP_SUM_DP    = 5'd21,
+    OP_A_LO      = 5'd22,
+    OP_B_RE_LO   = 5'd23,
+    OP_B_IM_LO   = 5'd24,
+    OP_C1_RE_LO  = 5'd25,
+    OP_C1_IM_LO  = 5'd26,
+    OP_C2_RE_LO  = 5'd27,
+    OP_C2_IM_LO  = 5'd28,
+    OP_NUM_A_RE  = 5'd29,
+    OP_NUM_A_IM  = 5'd30
   } operand_e;
+
+  localparam int OPERANDS = 32;
 
   // The Jacobian job reuses AC for the Frobenius norm, DET for det(J), TAC
   // for its threshold and the NUM and DEN sums for the scaled adjugate.
@@ -79,13 +94,20 @@ package nsd_solver_pkg;
 
   localparam int SUMS = 15;
 
+  typedef logic signed [SUM_W-1:0] sum_t;
+
   // copy also loads the product into copy_dst, which starts a second sum.
+  // wide sends the product to the numerator accumulator that dst names
+  // (SUM_NUM_RE or SUM_NUM_IM), whole for the full product and otherwise
+  // its upper bits.
   typedef struct packed {
     sum_e dst;
     logic sub;
     logic load;
     logic copy;
     sum_e copy_dst;
+    logic wide;
+    logic whole;
     logic last;
   } op_tag_t;
 
@@ -120,16 +142,27 @@ package nsd_solver_pkg;
     end
   endfunction
 
-  function automatic logic signed [MANT_W-1:0] sum_shift(input logic signed [SUM_W-1:0] value,
+  function automatic logic [NUM_LEN_W-1:0] num_length(input logic signed [NUM_W-1:0] value);
+    logic [NUM_W-1:0] magnitude;
+    magnitude  = unsigned'(value) ^ {NUM_W{value[NUM_W-1]}};
+    num_length = '0;
+    for (int i = 0; i < NUM_W; i++) begin
+      if (magnitude[i]) begin
+        num_length = NUM_LEN_W'(unsigned'(i + 1));
+      end
+    end
+  endfunction
+
+  function automatic logic signed [MANT_W-1:0] num_shift(input logic signed [NUM_W-1:0] value,
                                                          input logic signed [EXP_W-1:0] amount);
     // Only the low mantissa bits are kept, the caller has bounded the rest.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [SUM_W-1:0] shifted;
+    logic signed [NUM_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     if (amount >= 0) begin
-      shifted = (amount >= EXP_W'(SUM_W)) ? signed'({SUM_W{value[SUM_W-1]}}) : value >>> amount;
+      shifted = (amount >= EXP_W'(NUM_W)) ? signed'({NUM_W{value[NUM_W-1]}}) : value >>> amount;
     end else begin
-      shifted = (-amount >= EXP_W'(MANT_W)) ? signed'(SUM_W'(0)) : value <<< (-amount);
+      shifted = (-amount >= EXP_W'(MANT_W)) ? signed'(NUM_W'(0)) : value <<< (-amount);
     end
     return MANT_W'(shifted);
   endfunction
@@ -140,6 +173,10 @@ package nsd_solver_pkg;
 
   function automatic logic signed [EXP_W-1:0] to_exp(input logic [LEN_W-1:0] length);
     return signed'(EXP_W'(length));
+  endfunction
+
+  function automatic logic signed [NUM_W-1:0] widen_sum(input logic signed [SUM_W-1:0] value);
+    return NUM_W'(value);
   endfunction
 
 endpackage
