@@ -5,7 +5,9 @@
 
 module nsd_solver_sva
   import nsd_pkg::*;
-(
+#(
+    parameter int NUM_ELEMENTS = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,6 +23,10 @@ module nsd_solver_sva
     input result_t   solver_result,
     input logic      solver_busy,
 
+    input logic [NUM_ELEMENTS-1:0]              ctrl_solver_ref_clear,
+    input logic [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
+    input logic [NUM_ELEMENTS-1:0]              solver_ref_valid,
+
     input logic             start_window,
     input logic             start_job,
     input logic             join_discard,
@@ -34,9 +40,9 @@ module nsd_solver_sva
   // ---------------------------------------------------------------------------
   localparam int AGE_W = 8;
 
-  localparam logic [AGE_W-1:0] LAT_OK = 8'd112;
-  localparam logic [AGE_W-1:0] LAT_TESTED = 8'd80;
-  localparam logic [AGE_W-1:0] LAT_SINGULAR = 8'd27;
+  localparam logic [AGE_W-1:0] LAT_OK = 8'd126;
+  localparam logic [AGE_W-1:0] LAT_TESTED = 8'd94;
+  localparam logic [AGE_W-1:0] LAT_SINGULAR = 8'd39;
   localparam logic [AGE_W-1:0] LAT_ZERO = 8'd4;
   localparam logic [AGE_W-1:0] LAT_JOB = 8'd43;
   localparam logic [AGE_W-1:0] LAT_JOB_ILL = 8'd15;
@@ -56,6 +62,19 @@ module nsd_solver_sva
   win_tag_t              tag_q;
   logic     [ELEM_W-1:0] elem_q;
   logic     [ SEQ_W-1:0] seq_gap;
+  logic                  start_ref_valid_q;
+  logic                  ref_valid_at_start;
+
+  localparam logic [ELEM_W-1:0] ELEM_MASK = ELEM_W'(NUM_ELEMENTS - 1);
+
+  always_comb begin
+    ref_valid_at_start = 1'b0;
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      if ((corr_snap.tag.elem & ELEM_MASK) == ELEM_W'(unsigned'(e))) begin
+        ref_valid_at_start = solver_ref_valid[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,8 +83,10 @@ module nsd_solver_sva
       age_q         <= '0;
       tag_q         <= '0;
       elem_q        <= '0;
+      start_ref_valid_q <= 1'b0;
     end else begin
       if (start_window || start_job) begin
+        start_ref_valid_q <= ref_valid_at_start;
         running_q     <= 1'b1;
         running_job_q <= start_job;
         age_q         <= AGE_ONE;
@@ -126,7 +147,8 @@ module nsd_solver_sva
   else $error("window result tag differs from the snapshot tag");
 
   assert property (solver_result.valid && !solver_result.jacobian |->
-                   solver_result.status inside {RES_OK, RES_SINGULAR, RES_RANGE, RES_RESIDUAL})
+                   solver_result.status inside {RES_OK, RES_SINGULAR, RES_RANGE, RES_RESIDUAL,
+                                                RES_BLOCK_STEP})
   else $error("window result with a job status");
 
   assert property (solver_result.valid && !solver_result.jacobian && solver_result.status != RES_OK |->
@@ -143,7 +165,7 @@ module nsd_solver_sva
   else $error("window solve latency differs from %0d", LAT_OK);
 
   assert property (solver_result.valid && !solver_result.jacobian &&
-                   solver_result.status inside {RES_RANGE, RES_RESIDUAL} |->
+                   solver_result.status inside {RES_RANGE, RES_RESIDUAL, RES_BLOCK_STEP} |->
                    age_q == (LAT_TESTED))
   else $error("tested window latency differs from %0d", LAT_TESTED);
 
@@ -151,6 +173,30 @@ module nsd_solver_sva
                    solver_result.status == RES_SINGULAR |->
                    age_q == (LAT_SINGULAR) || age_q == (LAT_ZERO))
   else $error("singular window latency differs from %0d and %0d", LAT_SINGULAR, LAT_ZERO);
+
+  // ---------------------------------------------------------------------------
+  // Poor-fit reference
+  // ---------------------------------------------------------------------------
+  assert property (solver_result.valid && !solver_result.jacobian |->
+                   solver_result.seeding == !start_ref_valid_q)
+  else $error("seeding differs from the reference state at the solve start");
+
+  assert property (solver_result.valid && solver_result.reseed |->
+                   !solver_result.jacobian && !solver_result.seeding &&
+                   solver_result.status == RES_RESIDUAL)
+  else $error("reseed on a result that is not a judged poor fit");
+
+  assert property (solver_result.valid && solver_result.jacobian |->
+                   !solver_result.seeding && !solver_result.reseed)
+  else $error("reference flags on a job result");
+
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_reference
+    assert property (!solver_ref_valid[e] |-> solver_resid_ref[e] == '0)
+    else $error("element %0d reference not zero while it collects", e);
+
+    assert property (ctrl_solver_ref_clear[e] |=> !solver_ref_valid[e])
+    else $error("element %0d reference valid after a clear", e);
+  end
 
   // ---------------------------------------------------------------------------
   // Job results
@@ -196,6 +242,9 @@ module nsd_solver_sva
   cover property (solver_result.valid && solver_result.status == RES_SINGULAR);
   cover property (solver_result.valid && solver_result.status == RES_RANGE);
   cover property (solver_result.valid && solver_result.status == RES_RESIDUAL);
+  cover property (solver_result.valid && solver_result.status == RES_BLOCK_STEP);
+  cover property (solver_result.valid && solver_result.seeding);
+  cover property (solver_result.valid && solver_result.reseed);
   cover property (solver_result.valid && solver_result.status == RES_JAC_OK);
   cover property (solver_result.valid && solver_result.status == RES_JAC_ILL);
   cover property (pending_accept && running_q);
@@ -205,7 +254,9 @@ module nsd_solver_sva
 
 endmodule
 
-bind nsd_solver nsd_solver_sva u_solver_sva (
+bind nsd_solver nsd_solver_sva #(
+    .NUM_ELEMENTS(NUM_ELEMENTS)
+) u_solver_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .qual_verdict       (qual_verdict),
@@ -216,6 +267,9 @@ bind nsd_solver nsd_solver_sva u_solver_sva (
     .solver_jac_ready   (solver_jac_ready),
     .solver_result      (solver_result),
     .solver_busy        (solver_busy),
+    .ctrl_solver_ref_clear(ctrl_solver_ref_clear),
+    .solver_resid_ref   (solver_resid_ref),
+    .solver_ref_valid   (solver_ref_valid),
     .start_window       (start_window),
     .start_job          (start_job),
     .join_discard       (u_join.discard),
