@@ -3,13 +3,15 @@
 // Unit testbench of the solver against the loop model
 // =============================================================================
 
-module nsd_solver_tb;
+module nsd_solver_tb #(
+    parameter int ELEMENTS = 4
+);
   import nsd_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
-  import "DPI-C" function int nsd_loop_solve(
+  import "DPI-C" function int nsd_loop_solve_ext(
     input longint a,
     input longint b_re,
     input longint b_im,
@@ -19,12 +21,48 @@ module nsd_solver_tb;
     input longint c2_re,
     input longint c2_im,
     input longint py,
+    input int phi_shift,
+    input int block_step,
     input int det_tau,
     input int resid_max,
+    input int ref_valid,
+    input int ref_limit,
     output int r3_re,
     output int r3_im,
     output int rho2,
     output int resid
+  );
+
+  import "DPI-C" function int nsd_solver_stim_window(
+    input int seed,
+    input int log2n,
+    input real amplitude,
+    input real r3_re,
+    input real r3_im,
+    input real snr_db,
+    input int phi_shift,
+    output longint a,
+    output longint b_re,
+    output longint b_im,
+    output longint c,
+    output longint c1_re,
+    output longint c1_im,
+    output longint c2_re,
+    output longint c2_im,
+    output longint py
+  );
+
+  import "DPI-C" function real nsd_solver_stim_r3(
+    input longint a,
+    input longint b_re,
+    input longint b_im,
+    input longint c,
+    input longint c1_re,
+    input longint c1_im,
+    input longint c2_re,
+    input longint c2_im,
+    input int phi_shift,
+    input int part
   );
 
   import "DPI-C" function int nsd_loop_jacobian(
@@ -38,18 +76,6 @@ module nsd_solver_tb;
     output int k10,
     output int k11,
     output int k_exp
-  );
-
-  import "DPI-C" function real nsd_loop_r3_double(
-    input longint a,
-    input longint b_re,
-    input longint b_im,
-    input longint c,
-    input longint c1_re,
-    input longint c1_im,
-    input longint c2_re,
-    input longint c2_im,
-    input int part
   );
 
   import "DPI-C" function void nsd_loop_window(
@@ -87,6 +113,9 @@ module nsd_solver_tb;
   localparam int      KIND_TWO_LEVEL = 2;
   localparam int      KIND_UNIFORM   = 3;
 
+  localparam int      REF_SUM_MAX    = (1 << 23) - 1;
+  localparam real     EIGHTH         = 0.125;
+
   // ---------------------------------------------------------------------------
   // Expected results
   // ---------------------------------------------------------------------------
@@ -100,7 +129,23 @@ module nsd_solver_tb;
     longint      ready;
     real         r3_re_ref;
     real         r3_im_ref;
+    bit          seeding;
+    bit          reseed;
+    bit          cancel;
+    int          element;
+    int          filter_log2;
+    int          reseed_after;
+    bit          absolute_poor;
   } window_expect_t;
+
+  // Poor-fit reference of one element, the testbench's own copy
+  typedef struct {
+    bit     valid;
+    int     count;
+    longint sum;
+    int     value;
+    int     poor_run;
+  } reference_t;
 
   typedef struct {
     logic [ELEM_W-1:0] elem;
@@ -127,19 +172,27 @@ module nsd_solver_tb;
   logic      solver_jac_ready;
   result_t   solver_result;
   logic      solver_busy;
+  logic [ELEMENTS-1:0]             ctrl_solver_ref_clear;
+  logic [ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref;
+  logic [ELEMENTS-1:0]             solver_ref_valid;
 
-  nsd_solver dut (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .cfg                (cfg),
-    .qual_verdict       (qual_verdict),
-    .corr_snap_valid    (corr_snap_valid),
-    .corr_snap          (corr_snap),
-    .solver_corr_release(solver_corr_release),
-    .ctrl_jac_req       (ctrl_jac_req),
-    .solver_jac_ready   (solver_jac_ready),
-    .solver_result      (solver_result),
-    .solver_busy        (solver_busy)
+  nsd_solver #(
+    .NUM_ELEMENTS(ELEMENTS)
+  ) dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg                  (cfg),
+    .qual_verdict         (qual_verdict),
+    .corr_snap_valid      (corr_snap_valid),
+    .corr_snap            (corr_snap),
+    .solver_corr_release  (solver_corr_release),
+    .ctrl_jac_req         (ctrl_jac_req),
+    .solver_jac_ready     (solver_jac_ready),
+    .solver_result        (solver_result),
+    .solver_busy          (solver_busy),
+    .ctrl_solver_ref_clear(ctrl_solver_ref_clear),
+    .solver_resid_ref     (solver_resid_ref),
+    .solver_ref_valid     (solver_ref_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -183,17 +236,97 @@ module nsd_solver_tb;
   bit             job_running;
   real            worst_ref_error;
   logic [SEQ_W-1:0] next_seq;
+  reference_t     references[ELEMENTS];
+  bit             hold_clear;
+  int             seeding_results;
+  int             reseed_results;
+  int             reference_poor;
+  int             absolute_poor;
+  int             block_results;
+  int             cancelled_results;
+  int             reseed_values[4] = '{3, 1, 255, 0};
 
   // ---------------------------------------------------------------------------
   // Result monitor
   // ---------------------------------------------------------------------------
+  // A result's write lands before a clear of the same cycle, as in the design.
   always @(posedge clk) begin
     if (rst_n && solver_result.valid) begin
       if (!solver_busy) fail("solver_busy low in the result cycle");
       if (solver_result.jacobian) check_job();
       else check_window();
     end
+    if (rst_n) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        if (ctrl_solver_ref_clear[e]) reference_clear(e);
+      end
+    end
   end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        if (solver_ref_valid[e] !== references[e].valid ||
+            solver_resid_ref[e] !== RHO2_W'(references[e].value))
+          fail($sformatf("element %0d reference valid %b value %0d, expected %b and %0d", e,
+                         solver_ref_valid[e], solver_resid_ref[e], references[e].valid,
+                         references[e].value));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  function automatic int element_of(input win_tag_t tag);
+    return int'(tag.elem) % ELEMENTS;
+  endfunction
+
+  function automatic void reference_reset();
+    foreach (references[e]) references[e] = '{valid: 1'b0, count: 0, sum: 0, value: 0, poor_run: 0};
+  endfunction
+
+  // A clear cancels the write of a window of that element still in the solver
+  function automatic void reference_clear(input int element);
+    references[element] = '{valid: 1'b0, count: 0, sum: 0, value: 0, poor_run: 0};
+    foreach (window_queue[i])
+      if (window_queue[i].element == element) window_queue[i].cancel = 1'b1;
+  endfunction
+
+  function automatic int scaled_reference(input longint sum, input int filter_log2);
+    longint value;
+
+    value = sum >>> filter_log2;
+    return (value > 65535) ? 65535 : int'(value);
+  endfunction
+
+  function automatic void reference_update(input window_expect_t item);
+    reference_t state;
+
+    if (item.cancel) begin
+      cancelled_results++;
+      return;
+    end
+    state = references[item.element];
+    if (item.status == RES_OK && !state.valid) begin
+      state.sum += item.resid;
+      state.count++;
+      if (state.count >= (1 << item.filter_log2)) begin
+        state.valid = 1'b1;
+        state.value = scaled_reference(state.sum, item.filter_log2);
+      end
+    end else if (item.status == RES_OK) begin
+      state.sum      = state.sum - (state.sum >>> item.filter_log2) + item.resid;
+      state.value    = scaled_reference(state.sum, item.filter_log2);
+      state.poor_run = 0;
+    end else if (item.status == RES_RESIDUAL && state.valid) begin
+      if (state.poor_run < 255) state.poor_run++;
+      if (item.reseed_after != 0 && state.poor_run >= item.reseed_after)
+        state = '{valid: 1'b0, count: 0, sum: 0, value: 0, poor_run: 0};
+    end
+    if (state.sum > REF_SUM_MAX) fail($sformatf("reference sum %0d out of range", state.sum));
+    references[item.element] = state;
+  endfunction
 
   function automatic void check_window();
     window_expect_t expect_item;
@@ -223,6 +356,18 @@ module nsd_solver_tb;
                      solver_result.rho2, solver_result.resid, expect_item.rho2,
                      expect_item.resid));
     if (solver_result.kinv !== '0) fail("kinv not zero in a window result");
+    if (solver_result.seeding !== expect_item.seeding || solver_result.reseed !== expect_item.reseed)
+      fail($sformatf("seq %0d seeding %b reseed %b, expected %b and %b", expect_item.tag.seq,
+                     solver_result.seeding, solver_result.reseed, expect_item.seeding,
+                     expect_item.reseed));
+    if (expect_item.seeding) seeding_results++;
+    if (expect_item.reseed) reseed_results++;
+    if (expect_item.status == RES_BLOCK_STEP) block_results++;
+    if (expect_item.status == RES_RESIDUAL) begin
+      if (expect_item.absolute_poor) absolute_poor++;
+      else reference_poor++;
+    end
+    reference_update(expect_item);
     if (expect_item.status == RES_OK) begin
       real error;
       error = r3_error(solver_result.r3_re, expect_item.r3_re_ref);
@@ -299,10 +444,11 @@ module nsd_solver_tb;
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
-  task automatic send_verdict(input win_tag_t tag, input bit accept);
+  task automatic send_verdict(input win_tag_t tag, input bit accept, input bit block_step = 1'b0);
     @(negedge clk);
     qual_verdict.valid      = 1'b1;
     qual_verdict.accept     = accept;
+    qual_verdict.block_step = accept && block_step;
     qual_verdict.cause      = accept ? CAUSE_NONE : CAUSE_POWER_LOW;
     qual_verdict.cause_mask = accept ? '0 : cause_mask_t'(1 << CAUSE_POWER_LOW);
     qual_verdict.tag        = tag;
@@ -310,35 +456,63 @@ module nsd_solver_tb;
     qual_verdict = '0;
   endtask
 
-  // The expected result is formed from the sums the DUT sees
-  function automatic res_status_e expect_window(input snapshot_t snap);
+  // The expected result is formed from the sums the DUT sees and from the
+  // element's reference as it stands when the solve starts.
+  function automatic res_status_e expect_window(input snapshot_t snap, input bit block_step,
+                                                input longint ready);
     window_expect_t item;
+    reference_t state;
     int status;
+    int limit;
+    int r3_re, r3_im, rho2, resid;
 
-    status = nsd_loop_solve(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re, snap.c1_im,
-                            snap.c2_re, snap.c2_im, snap.py, int'(cfg.det_tau),
-                            int'(cfg.resid_max), item.r3_re, item.r3_im, item.rho2, item.resid);
-    item.status    = res_status_e'(status);
+    item.element      = element_of(snap.tag);
+    state             = references[item.element];
+    limit             = state.value << cfg.resid_ref_gain_log2;
+    item.filter_log2  = int'(cfg.resid_ref_log2);
+    item.reseed_after = int'(cfg.poor_fit_reseed);
+    status = nsd_loop_solve_ext(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re, snap.c1_im,
+                                snap.c2_re, snap.c2_im, snap.py, int'(snap.tag.phi_shift),
+                                int'(block_step), int'(cfg.det_tau), int'(cfg.resid_max),
+                                int'(state.valid), limit, item.r3_re, item.r3_im, item.rho2,
+                                item.resid);
+    item.status  = res_status_e'(status);
+    item.seeding = !state.valid;
+    item.reseed  = state.valid && item.status == RES_RESIDUAL && item.reseed_after != 0 &&
+                   ((state.poor_run < 255 ? state.poor_run + 1 : 255) >= item.reseed_after);
+    item.cancel  = 1'b0;
+    item.absolute_poor = 1'b0;
+    if (item.status == RES_RESIDUAL) begin
+      status = nsd_loop_solve_ext(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re, snap.c1_im,
+                                  snap.c2_re, snap.c2_im, snap.py, int'(snap.tag.phi_shift),
+                                  0, int'(cfg.det_tau), int'(cfg.resid_max), 0, 0, r3_re,
+                                  r3_im, rho2, resid);
+      item.absolute_poor = (status == RES_RESIDUAL);
+    end
     item.tag       = snap.tag;
-    item.ready     = cycle;
-    item.r3_re_ref = nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
-                                        snap.c1_im, snap.c2_re, snap.c2_im, 0);
-    item.r3_im_ref = nsd_loop_r3_double(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
-                                        snap.c1_im, snap.c2_re, snap.c2_im, 1);
+    item.ready     = ready;
+    item.r3_re_ref = nsd_solver_stim_r3(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
+                                        snap.c1_im, snap.c2_re, snap.c2_im,
+                                        int'(snap.tag.phi_shift), 0);
+    item.r3_im_ref = nsd_solver_stim_r3(snap.a, snap.b_re, snap.b_im, snap.c, snap.c1_re,
+                                        snap.c1_im, snap.c2_re, snap.c2_im,
+                                        int'(snap.tag.phi_shift), 1);
     window_queue.push_back(item);
     return item.status;
   endfunction
 
   // One window: snapshot and verdict in either order, then wait for release
+  // The expectation is formed at the release, which follows the solve start
+  // and so every earlier result.
   task automatic run_window(input snapshot_t snap, input bit accept, input bit verdict_first,
-                            input int gap, input int intent = -1);
+                            input int gap, input int intent = -1, input bit block_step = 1'b0);
     longint present;
     res_status_e status;
     res_status_e wanted;
     longint deadline;
 
     if (verdict_first) begin
-      send_verdict(snap.tag, accept);
+      send_verdict(snap.tag, accept, block_step);
       repeat (gap) @(negedge clk);
       @(negedge clk);
       corr_snap_valid = 1'b1;
@@ -348,16 +522,9 @@ module nsd_solver_tb;
       corr_snap_valid = 1'b1;
       corr_snap       = snap;
       repeat (gap) @(negedge clk);
-      send_verdict(snap.tag, accept);
+      send_verdict(snap.tag, accept, block_step);
     end
     present = cycle;
-    if (accept) begin
-      status = expect_window(snap);
-      wanted = res_status_e'(intent);
-      if (intent >= 0 && status != wanted)
-        fail($sformatf("seq %0d model status %s where the window calls for %s", snap.tag.seq,
-                       status.name(), wanted.name()));
-    end
 
     deadline = cycle + SOLVE_LIMIT + JOB_LIMIT + 8;
     forever begin
@@ -367,6 +534,13 @@ module nsd_solver_tb;
         fail($sformatf("seq %0d snapshot never released", snap.tag.seq));
         break;
       end
+    end
+    if (accept) begin
+      status = expect_window(snap, block_step, present);
+      wanted = res_status_e'(intent);
+      if (intent >= 0 && status != wanted)
+        fail($sformatf("seq %0d model status %s where the window calls for %s", snap.tag.seq,
+                       status.name(), wanted.name()));
     end
     if (!accept && cycle - present > RELEASE_LIMIT)
       fail($sformatf("rejected seq %0d released after %0d cycles", snap.tag.seq,
@@ -411,12 +585,54 @@ module nsd_solver_tb;
   task automatic window(input int log2n, input int kind, input real amplitude,
                         input real r3_re, input real r3_im, input real snr_db,
                         input real step_db = 0.0, input int step_pairs = 0,
-                        input bit accept = 1'b1, input int intent = -1);
+                        input bit accept = 1'b1, input int intent = -1,
+                        input bit block_step = 1'b0, input int element = -1);
     snapshot_t snap;
 
     snap = make_snapshot($urandom(), log2n, kind, amplitude, r3_re, r3_im, snr_db, step_db,
                          step_pairs);
-    run_window(snap, accept, $urandom_range(1) == 1, $urandom_range(8), intent);
+    if (element >= 0) snap.tag.elem = ELEM_W'(element);
+    run_window(snap, accept, $urandom_range(1) == 1, $urandom_range(8), intent, block_step);
+  endtask
+
+  // Window at phi scale p, or at the front end's choice from its own peak when
+  // p is negative
+  function automatic snapshot_t make_scaled_snapshot(input int log2n, input real amplitude,
+                                                     input real r3_re, input real r3_im,
+                                                     input real snr_db, input int phi_shift);
+    snapshot_t snap;
+    longint a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py;
+    int used;
+
+    used = nsd_solver_stim_window($urandom(), log2n, amplitude, r3_re, r3_im, snr_db, phi_shift,
+                                  a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py);
+    snap.tag   = '{seq: next_seq, elem: ELEM_W'($urandom_range(3)), log2n: LOG2N_W'(log2n),
+                   phi_shift: PHI_SHIFT_W'(used)};
+    snap.a     = a[ACC_W-1:0];
+    snap.b_re  = b_re[ACC_W-1:0];
+    snap.b_im  = b_im[ACC_W-1:0];
+    snap.c     = c[ACC_W-1:0];
+    snap.c1_re = c1_re[ACC_W-1:0];
+    snap.c1_im = c1_im[ACC_W-1:0];
+    snap.c2_re = c2_re[ACC_W-1:0];
+    snap.c2_im = c2_im[ACC_W-1:0];
+    snap.py    = py[ACC_W-1:0];
+    next_seq++;
+    return snap;
+  endfunction
+
+  // Clear pulse of the elements in mask, on top of a held clear
+  task automatic clear_references(input logic [ELEMENTS-1:0] mask);
+    @(negedge clk);
+    ctrl_solver_ref_clear = mask | (hold_clear ? '1 : '0);
+    @(negedge clk);
+    ctrl_solver_ref_clear = hold_clear ? '1 : '0;
+  endtask
+
+  task automatic set_hold_clear(input bit on);
+    @(negedge clk);
+    hold_clear            = on;
+    ctrl_solver_ref_clear = on ? '1 : '0;
   endtask
 
   // Jacobian job: request held until ready, expected K from the model
@@ -689,6 +905,7 @@ module nsd_solver_tb;
       ctrl_jac_req    = '0;
       window_queue.delete();
       job_queue.delete();
+      reference_reset();
       repeat (3) @(negedge clk);
       if (solver_result.valid || solver_corr_release || solver_jac_ready || solver_busy)
         fail("solver output active in reset");
@@ -701,14 +918,164 @@ module nsd_solver_tb;
       qual_verdict.valid  = 1'b1;
       qual_verdict.accept = 1'b1;
       qual_verdict.tag    = snap.tag;
-      void'(expect_window(snap));
       @(negedge clk);
       qual_verdict = '0;
       while (!solver_corr_release) @(posedge clk);
+      void'(expect_window(snap, 1'b0, cycle));
       @(negedge clk);
       corr_snap_valid = 1'b0;
       drain();
     end
+  endtask
+
+  // Phi scales 0 to 7 at weak and strong input, and the front end's own choice
+  task automatic test_phi_scale();
+    real amplitudes[7] = '{0.03, 0.05, 0.07, 0.10, 0.15, 0.25, 0.40};
+    snapshot_t snap;
+
+    foreach (amplitudes[i]) begin
+      for (int phi_shift = -1; phi_shift < 8; phi_shift++) begin
+        for (int k = 0; k < 2; k++) begin
+          snap = make_scaled_snapshot($urandom_range(14, 12), amplitudes[i], uniform(-0.3, 0.3),
+                                      uniform(-0.3, 0.3), uniform(30.0, 45.0), phi_shift);
+          run_window(snap, 1'b1, $urandom_range(1) == 1, $urandom_range(8));
+        end
+      end
+    end
+    drain();
+    if (status_count[RES_OK] < 60)
+      fail($sformatf("only %0d solved windows", status_count[RES_OK]));
+    if (worst_ref_error > EIGHTH)
+      fail($sformatf("r3 %.4f LSB-equivalent from the double-precision solve, limit 1/8",
+                     worst_ref_error));
+  endtask
+
+  // Block-step verdicts against every other status
+  task automatic test_block_step();
+    cfg.resid_ref_log2 = 3'd2;
+    cfg.resid_max      = 16'd128;
+    for (int i = 0; i < 8; i++) begin
+      window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 35.0, 0.0, 0, 1'b1, RES_BLOCK_STEP, 1'b1);
+      window(12, KIND_CONSTANT, 0.3, 0.2, -0.1, 40.0, 0.0, 0, 1'b1, RES_SINGULAR, 1'b1);
+      window(12, KIND_GAUSS, 0.06, 20.0, 0.0, 60.0, 0.0, 0, 1'b1, RES_RANGE, 1'b1);
+      window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 35.0, 6.0, 20, 1'b1, RES_BLOCK_STEP, 1'b1);
+      window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 35.0, 0.0, 0, 1'b1, -1, 1'b0);
+      window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 35.0, 0.0, 0, 1'b0, -1, 1'b1);
+    end
+    drain();
+    if (block_results == 0) fail("no block-step result");
+  endtask
+
+  // Seeds of 2^r solved windows for r = 0 to 4, poor fits in between
+  task automatic test_ref_seed();
+    cfg.resid_max = 16'd128;
+    for (int r = 0; r < 5; r++) begin
+      cfg.resid_ref_log2 = 3'(r);
+      clear_references('1);
+      for (int i = 0; i < ((1 << r) + (1 << r) / 4 + 4) * 4; i++) begin
+        if (i % 5 == 2)
+          window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 35.0, 6.0, 20, 1'b1, RES_RESIDUAL, 1'b0, i % 4);
+        else
+          window($urandom_range(12, 10), KIND_GAUSS, 0.3, 0.1, 0.0, uniform(32.0, 38.0), 0.0, 0,
+                 1'b1, -1, 1'b0, i % 4);
+      end
+      drain();
+    end
+    if (seeding_results == 0) fail("no seeding result");
+    for (int e = 0; e < ELEMENTS; e++)
+      if (!references[e].valid) fail($sformatf("element %0d reference never seeded", e));
+  endtask
+
+  // Filter after the seed, with the noise level moving
+  task automatic test_ref_filter();
+    cfg.resid_max = 16'd65535;
+    for (int r = 1; r < 8; r += 3) begin
+      cfg.resid_ref_log2      = 3'(r);
+      cfg.resid_ref_gain_log2 = 3'd3;
+      clear_references('1);
+      for (int i = 0; i < (1 << r) * ELEMENTS + 40; i++)
+        window($urandom_range(12, 10), KIND_GAUSS, 0.3, uniform(-0.2, 0.2), 0.0,
+               uniform(28.0, 45.0));
+      drain();
+    end
+  endtask
+
+  // Both sides of min(resid_max, ref * 2^lambda_r)
+  task automatic test_ref_limit();
+    for (int gain = 0; gain < 4; gain++) begin
+      cfg.resid_ref_gain_log2 = 3'(gain);
+      cfg.resid_ref_log2      = 3'd2;
+
+      // clean reference well below the limit, so the reference binds
+      cfg.resid_max = 16'd65535;
+      clear_references('1);
+      for (int i = 0; i < 4 * ELEMENTS; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 42.0);
+      for (int i = 0; i < 12; i++)
+        window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 42.0, uniform(1.0, 6.0), $urandom_range(100, 1));
+
+      // noisy reference above the limit, so the limit binds
+      cfg.resid_max = 16'd400;
+      clear_references('1);
+      for (int i = 0; i < 4 * ELEMENTS; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 26.0);
+      cfg.resid_max = 16'd128;
+      for (int i = 0; i < 12; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, uniform(24.0, 30.0));
+      drain();
+    end
+    if (reference_poor == 0 || absolute_poor == 0)
+      fail($sformatf("poor fits by the reference %0d and by the limit %0d, both must occur",
+                     reference_poor, absolute_poor));
+  endtask
+
+  // Consecutive poor fits reseed, a solved window restarts the count, 0 never reseeds
+  task automatic test_ref_reseed();
+    cfg.resid_max           = 16'd65535;
+    cfg.resid_ref_log2      = 3'd2;
+    cfg.resid_ref_gain_log2 = 3'd1;
+    foreach (reseed_values[i]) begin
+      cfg.poor_fit_reseed = 8'(reseed_values[i]);
+      clear_references('1);
+      for (int i = 0; i < 4; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 0.0, 0, 1'b1, -1, 1'b0, 1);
+      for (int i = 0; i < 2; i++) window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 6.0, 20, 1'b1, -1, 1'b0, 1);
+      window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 0.0, 0, 1'b1, -1, 1'b0, 1);
+      for (int i = 0; i < 10; i++) window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 6.0, 20, 1'b1, -1, 1'b0, 1);
+      for (int i = 0; i < 6; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 0.0, 0, 1'b1, -1, 1'b0, 1);
+      drain();
+    end
+    if (reseed_results == 0) fail("no reseed result");
+  endtask
+
+  // Clears at idle and in mid-solve, one element at a time or several
+  task automatic test_ref_clear();
+    snapshot_t snap;
+    int element;
+
+    cfg.resid_ref_log2 = 3'd1;
+    cfg.resid_max      = 16'd128;
+    for (int i = 0; i < 160; i++) begin
+      snap = make_snapshot($urandom(), $urandom_range(12, 10), KIND_GAUSS, 0.3, 0.1, 0.0,
+                           uniform(30.0, 40.0), ($urandom_range(5) == 0) ? 6.0 : 0.0, 20);
+      element = element_of(snap.tag);
+      case ($urandom_range(3))
+        0: begin
+          clear_references(ELEMENTS'($urandom()));
+          run_window(snap, 1'b1, 1'b0, $urandom_range(4));
+        end
+        1: begin
+          fork
+            run_window(snap, 1'b1, 1'b0, $urandom_range(4));
+            begin
+              while (!solver_corr_release) @(posedge clk);
+              repeat ($urandom_range(140)) @(posedge clk);
+              clear_references(($urandom_range(1) == 1) ? ELEMENTS'(1) << element
+                                                        : ELEMENTS'($urandom()));
+            end
+          join
+        end
+        default: run_window(snap, 1'b1, 1'b0, $urandom_range(4));
+      endcase
+    end
+    drain();
+    if (cancelled_results == 0) fail("no clear fell inside a solve");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -731,10 +1098,21 @@ module nsd_solver_tb;
     corr_snap_valid = 1'b0;
     corr_snap       = '0;
     ctrl_jac_req    = '0;
+    cfg.resid_ref_log2      = 3'd3;
+    cfg.resid_ref_gain_log2 = 3'd2;
+    cfg.poor_fit_reseed     = 8'd16;
+    hold_clear              = 1'b0;
+    ctrl_solver_ref_clear   = '0;
+    reference_reset();
     rst_n           = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // Tests whose windows call for a status judged by the absolute limit hold
+    // every reference clear.
+    if (test_name inside {"solver_singular", "solver_range", "solver_poor_fit", "solver_phi_scale"})
+      set_hold_clear(1'b1);
 
     case (test_name)
       "solver_random":   test_random(300);
@@ -746,6 +1124,13 @@ module nsd_solver_tb;
       "solver_latency":  test_latency();
       "solver_reset":    test_reset();
       "solver_directed": test_directed();
+      "solver_phi_scale": test_phi_scale();
+      "solver_block_step": test_block_step();
+      "solver_ref_seed": test_ref_seed();
+      "solver_ref_filter": test_ref_filter();
+      "solver_ref_limit": test_ref_limit();
+      "solver_ref_reseed": test_ref_reseed();
+      "solver_ref_clear": test_ref_clear();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -757,6 +1142,9 @@ module nsd_solver_tb;
              max_job_latency, cycle);
     $display("%s: worst r3 distance from the double-precision solve %.4f LSB-equivalent",
              test_name, worst_ref_error);
+    $display("%s: %0d block step, %0d seeding, %0d reseed, poor fit %0d by the reference and %0d by the limit",
+             test_name, block_results, seeding_results, reseed_results, reference_poor,
+             absolute_poor);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s %0d mismatches", test_name, errors);
     $finish;
