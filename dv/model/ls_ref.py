@@ -71,7 +71,7 @@ def read_pairs(path):
         y = (rows[:, 3] + 1j * rows[:, 4]) / FULL_SCALE
         if window in windows:
             reused.add(window)
-        windows[window] = (x, y)
+        windows[window] = (x, y, end - start)
     return windows, reused
 
 
@@ -99,6 +99,8 @@ def main():
                         help="r3 per DAC code (LSB-equivalent)")
     parser.add_argument("--tolerance", type=float, default=0.125,
                         help="allowed magnitude of the complex r3 error in LSB-equivalents")
+    parser.add_argument("--min-pairs", type=int, default=4096,
+                        help="smallest window size N that the accuracy requirement covers")
     parser.add_argument("--name", default="accuracy")
     args = parser.parse_args()
 
@@ -107,7 +109,7 @@ def main():
         print(f"TEST FAILED {args.name} no windows in {args.pairs}")
         return 1
 
-    fits = {window: fit_window(x, y) for window, (x, y) in windows.items()}
+    fits = {window: fit_window(x, y) for window, (x, y, _) in windows.items()}
     if args.results is None:
         for window, fit in sorted(fits.items()):
             if fit is None:
@@ -126,6 +128,9 @@ def main():
             continue
         if window in reused:
             failures.append(f"window {window} sequence number used twice in the pairs")
+            continue
+        if windows[window][2] < args.min_pairs:
+            failures.append(f"window {window} has {windows[window][2]} pairs, fewer than {args.min_pairs}")
             continue
         if fit is None:
             failures.append(f"window {window} singular in reference")
