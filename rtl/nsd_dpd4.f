@@ -23,6 +23,7 @@ nsd_solver_fit.sv
 nsd_solver_operands.sv
 nsd_solver_accumulate.sv
 nsd_solver_reference.sv
+nsd_solver_control.sv
 nsd_solver.sv
 nsd_ctrl_pkg.sv
 nsd_coef_update.sv

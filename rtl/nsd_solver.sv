@@ -35,35 +35,6 @@ module nsd_solver
     output logic [NUM_ELEMENTS-1:0]              solver_ref_valid
 );
 
-  typedef enum logic [4:0] {
-    ST_IDLE         = 5'd0,
-    ST_W_LENGTH     = 5'd1,
-    ST_W_EXPONENT   = 5'd2,
-    ST_W_MANTISSA   = 5'd3,
-    ST_PASS         = 5'd4,
-    ST_W_DET_TEST   = 5'd5,
-    ST_GROUP_LENGTH = 5'd6,
-    ST_GROUP_SHIFT  = 5'd7,
-    ST_W_TEST       = 5'd8,
-    ST_W_JUDGE      = 5'd9,
-    ST_DIV_PREPARE  = 5'd10,
-    ST_DIV_CHECK    = 5'd11,
-    ST_DIV_WAIT     = 5'd12,
-    ST_DIV_FINISH   = 5'd13,
-    ST_J_TEST       = 5'd14,
-    ST_J_EXPONENT   = 5'd15,
-    ST_RESULT       = 5'd16
-  } state_e;
-
-  typedef enum logic [2:0] {
-    GROUP_DET       = 3'd0,
-    GROUP_NUM_DEN   = 3'd1,
-    GROUP_NUM_ALONE = 3'd2,
-    GROUP_JAC       = 3'd3,
-    GROUP_JAC_DET   = 3'd4,
-    GROUP_KINV      = 3'd5
-  } group_e;
-
   state_e               state_q;
   pass_e                pass_q;
   group_e               group_q;
@@ -536,144 +507,25 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      pass_q       <= PASS_W1;
-      group_q      <= GROUP_DET;
-      div_kind_q   <= DIV_RHO2;
-      index_q      <= '0;
-      issue_done_q <= 1'b0;
-    end else begin
-      if ((state_q == ST_PASS) && !issue_done_q) begin
-        index_q      <= index_q + INDEX_W'(unsigned'(1));
-        issue_done_q <= current_op.tag.last;
-      end
-
-      case (state_q)
-        ST_IDLE: begin
-          if (start_job) begin
-            state_q <= ST_GROUP_LENGTH;
-            group_q <= GROUP_JAC;
-          end else if (start_window) begin
-            state_q <= ST_W_LENGTH;
-          end
-        end
-        ST_W_LENGTH:     state_q <= ST_W_EXPONENT;
-        ST_W_EXPONENT:   state_q <= ST_W_MANTISSA;
-        ST_W_MANTISSA: begin
-          if (gram_zero) begin
-            state_q <= ST_RESULT;
-          end else begin
-            state_q      <= ST_PASS;
-            pass_q       <= PASS_W1;
-            index_q      <= '0;
-            issue_done_q <= 1'b0;
-          end
-        end
-        ST_PASS: begin
-          if (pass_finished) begin
-            case (pass_q)
-              PASS_W1: state_q <= ST_W_DET_TEST;
-              PASS_W2: state_q <= ST_W_TEST;
-              PASS_J1: state_q <= ST_J_TEST;
-              PASS_J2: begin
-                state_q <= ST_GROUP_LENGTH;
-                group_q <= GROUP_KINV;
-              end
-              default: state_q <= ST_IDLE;
-            endcase
-          end
-        end
-        ST_W_DET_TEST: begin
-          if (singular) begin
-            state_q <= ST_RESULT;
-          end else begin
-            state_q <= ST_GROUP_LENGTH;
-            group_q <= GROUP_DET;
-          end
-        end
-        ST_GROUP_LENGTH: state_q <= ST_GROUP_SHIFT;
-        ST_GROUP_SHIFT: begin
-          case (group_q)
-            GROUP_DET: begin
-              state_q <= ST_GROUP_LENGTH;
-              group_q <= GROUP_NUM_DEN;
-            end
-            GROUP_NUM_DEN: begin
-              state_q <= ST_GROUP_LENGTH;
-              group_q <= GROUP_NUM_ALONE;
-            end
-            GROUP_NUM_ALONE: begin
-              state_q      <= ST_PASS;
-              pass_q       <= PASS_W2;
-              index_q      <= '0;
-              issue_done_q <= 1'b0;
-            end
-            GROUP_JAC: begin
-              state_q      <= ST_PASS;
-              pass_q       <= PASS_J1;
-              index_q      <= '0;
-              issue_done_q <= 1'b0;
-            end
-            GROUP_JAC_DET: begin
-              state_q    <= ST_DIV_PREPARE;
-              div_kind_q <= DIV_RECIP;
-            end
-            GROUP_KINV: state_q <= ST_J_EXPONENT;
-            default: state_q <= ST_IDLE;
-          endcase
-        end
-        ST_W_TEST:       state_q <= ST_W_JUDGE;
-        ST_W_JUDGE: begin
-          state_q    <= ST_DIV_PREPARE;
-          div_kind_q <= DIV_RHO2;
-        end
-        ST_DIV_PREPARE:  state_q <= ST_DIV_CHECK;
-        ST_DIV_CHECK:    state_q <= ST_DIV_WAIT;
-        ST_DIV_WAIT: begin
-          if (div_done) begin
-            state_q <= ST_DIV_FINISH;
-          end
-        end
-        ST_DIV_FINISH: begin
-          case (div_kind_q)
-            DIV_RHO2: begin
-              state_q    <= ST_DIV_PREPARE;
-              div_kind_q <= DIV_RESID;
-            end
-            DIV_RESID: begin
-              state_q    <= (resid_status == RES_OK) ? ST_DIV_PREPARE : ST_RESULT;
-              div_kind_q <= DIV_R3_RE;
-            end
-            DIV_R3_RE: begin
-              state_q    <= ST_DIV_PREPARE;
-              div_kind_q <= DIV_R3_IM;
-            end
-            DIV_R3_IM: state_q <= ST_RESULT;
-            DIV_RECIP: begin
-              state_q      <= ST_PASS;
-              pass_q       <= PASS_J2;
-              index_q      <= '0;
-              issue_done_q <= 1'b0;
-            end
-            default:   state_q <= ST_IDLE;
-          endcase
-        end
-        ST_J_TEST: begin
-          if (jac_ill) begin
-            state_q <= ST_RESULT;
-          end else begin
-            state_q <= ST_GROUP_LENGTH;
-            group_q <= GROUP_JAC_DET;
-          end
-        end
-        ST_J_EXPONENT:   state_q <= ST_RESULT;
-        ST_RESULT:       state_q <= ST_IDLE;
-        default:         state_q <= ST_IDLE;
-      endcase
-    end
-  end
+  nsd_solver_control u_control (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_window (start_window),
+      .start_job    (start_job),
+      .gram_zero    (gram_zero),
+      .op_last      (current_op.tag.last),
+      .pass_finished(pass_finished),
+      .singular     (singular),
+      .jac_ill      (jac_ill),
+      .div_done     (div_done),
+      .solved       (resid_status == RES_OK),
+      .state        (state_q),
+      .pass         (pass_q),
+      .group        (group_q),
+      .div_kind     (div_kind_q),
+      .index        (index_q),
+      .issue_done   (issue_done_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Result

@@ -129,6 +129,38 @@ package nsd_solver_pkg;
   } div_e;
 
   // ---------------------------------------------------------------------------
+  // Control states
+  // ---------------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    ST_IDLE         = 5'd0,
+    ST_W_LENGTH     = 5'd1,
+    ST_W_EXPONENT   = 5'd2,
+    ST_W_MANTISSA   = 5'd3,
+    ST_PASS         = 5'd4,
+    ST_W_DET_TEST   = 5'd5,
+    ST_GROUP_LENGTH = 5'd6,
+    ST_GROUP_SHIFT  = 5'd7,
+    ST_W_TEST       = 5'd8,
+    ST_W_JUDGE      = 5'd9,
+    ST_DIV_PREPARE  = 5'd10,
+    ST_DIV_CHECK    = 5'd11,
+    ST_DIV_WAIT     = 5'd12,
+    ST_DIV_FINISH   = 5'd13,
+    ST_J_TEST       = 5'd14,
+    ST_J_EXPONENT   = 5'd15,
+    ST_RESULT       = 5'd16
+  } state_e;
+
+  typedef enum logic [2:0] {
+    GROUP_DET       = 3'd0,
+    GROUP_NUM_DEN   = 3'd1,
+    GROUP_NUM_ALONE = 3'd2,
+    GROUP_JAC       = 3'd3,
+    GROUP_JAC_DET   = 3'd4,
+    GROUP_KINV      = 3'd5
+  } group_e;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic logic [LEN_W-1:0] sum_length(input logic signed [SUM_W-1:0] value);
