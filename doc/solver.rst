@@ -158,8 +158,9 @@ solve of the same sums at 0.10 of full scale rms and 0.9 at 0.05. The solver
 therefore forms num from 47-bit operands with three products per term
 (section 6.2) and normalizes num apart from den before the quotient
 (section 6.3). Its distance from the double-precision solve of the same sums
-is then below 0.01 LSB-equivalent at the smallest a3 from 0.03 of full scale
-rms upward, at every p from 0 to 7 (unit test solver_phi_scale).
+is then at most 0.012 LSB-equivalent at the smallest a3 from 0.03 to 0.40 of
+full scale rms, at every p from 0 to 7 (make test, unit test
+solver_phi_scale).
 
 5 Arithmetic primitives
 =======================
@@ -493,8 +494,10 @@ are read in the cycle in which the window solve starts, and the state is
 written in the result cycle. A clear pulse of an element takes effect at the
 next clock edge. A clear of the result's element in any cycle from the start
 of its solve up to and including its result cycle cancels that result's
-update, and the result keeps the seeding and status that the state at its
-start gave it.
+update, and the result keeps the seeding, reseed and status that the state
+at its start gave it. reseed is therefore 1 when the status is RES_RESIDUAL,
+the reference was valid at the start, poor_fit_reseed is not 0 and
+min(poor_run + 1, 255) reaches it.
 
 Nothing else touches the references. A Jacobian job reads and writes none of
 them. The state of an element persists while other elements are observed, so
@@ -598,22 +601,20 @@ data. The checker asserts these values.
 
 .. table:: Table 10. Latencies
 
-   ============================================  ======  =====
-   Case                                          Cycles  Limit
-   ============================================  ======  =====
-   Window solve, RES_OK                          112     400
-   Window solve, RES_RANGE, RES_BLOCK_STEP or    80      400
-   RES_RESIDUAL
-   Window solve, RES_SINGULAR by det test        27      400
-   Window solve, RES_SINGULAR with A or C zero   4       400
-   Jacobian job, RES_JAC_OK or exponent reject   43      200
-   Jacobian job, RES_JAC_ILL by det test         15      200
-   ============================================  ======  =====
+   ========================================================  ======  =====
+   Case                                                      Cycles  Limit
+   ========================================================  ======  =====
+   Window solve, RES_OK                                      126     400
+   Window solve, RES_RANGE, RES_BLOCK_STEP or RES_RESIDUAL   94      400
+   Window solve, RES_SINGULAR by det test                    39      400
+   Window solve, RES_SINGULAR with A or C zero               4       400
+   Jacobian job, RES_JAC_OK or exponent reject               43      200
+   Jacobian job, RES_JAC_ILL by det test                     15      200
+   ========================================================  ======  =====
 
 solver_busy is asserted from the cycle after a start up to and including the
 result pulse, and from the cycle after an accept verdict until its solve
 starts. When a matching accept and a job request meet at an idle solver, the
 window solve goes first, unless the job was already requested when the
-previous window solve started. A job
-therefore waits for at most one window solve, and an accept for at most one
+previous window solve started. A job therefore waits for at most one window solve, and an accept for at most one
 job.
