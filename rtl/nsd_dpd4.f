@@ -7,10 +7,12 @@ nsd_mul24.sv
 nsd_div_radix4.sv
 nsd_fe_dc_rail.sv
 nsd_fe_framer.sv
+nsd_fe_phi_scale.sv
 nsd_obs_frontend.sv
 nsd_qual_log2_table.sv
 nsd_qual_log2.sv
 nsd_qual_segment.sv
+nsd_qual_block.sv
 nsd_qual_hist.sv
 nsd_qualifier.sv
 nsd_corr.sv

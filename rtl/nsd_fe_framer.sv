@@ -22,6 +22,7 @@ module nsd_fe_framer
     input logic              settle_s1,
 
     output logic        blanked_s1,
+    output logic        service_s1,
     output logic        pair_s1,
     output logic        first_s1,
     output logic        last_s1,
@@ -46,7 +47,6 @@ module nsd_fe_framer
   logic                    tx_ok_s1;
   logic     [SETTLE_W-1:0] blank_left;
   logic                    blank_en;
-  logic                    service_s1;
 
   logic     [ COUNT_W-1:0] pair_count;
   logic     [ COUNT_W-1:0] last_count;

@@ -41,6 +41,7 @@ module nsd_obs_frontend
   typedef struct packed {
     logic              tx_en;
     logic              win_en;
+    logic              look_en;
     logic [ELEM_W-1:0] elem;
     logic              settle;
   } align_ctrl_t;
@@ -78,6 +79,7 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   assign ctrl_port.tx_en  = tx_en;
   assign ctrl_port.win_en = seq_fe_win_en;
+  assign ctrl_port.look_en = seq_fe_look_en;
   assign ctrl_port.elem   = seq_fe_elem;
   assign ctrl_port.settle = seq_fe_blank_start || ctrl_fe_load;
 
@@ -165,6 +167,8 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   // Framer
   // ---------------------------------------------------------------------------
+  logic                    in_service_s1;
+  logic                    service_s1;
   logic                    pair_s1;
   logic                    first_s1;
   logic                    last_s1;
@@ -191,6 +195,7 @@ module nsd_obs_frontend
       .elem_s1       (ctrl_s1.elem),
       .settle_s1     (ctrl_s1.settle),
       .blanked_s1    (blanked_s1),
+      .service_s1    (in_service_s1),
       .pair_s1       (pair_s1),
       .first_s1      (first_s1),
       .last_s1       (last_s1),
@@ -202,6 +207,9 @@ module nsd_obs_frontend
       .tail_pending  (tail_pending),
       .next_seq      (next_seq)
   );
+
+  // Window pairs are always service slots, and a halt in a switch drain is one.
+  assign service_s1 = in_service_s1 && (ctrl_s1.look_en || ctrl_s1.win_en);
 
   // ---------------------------------------------------------------------------
   // Corrected slot
@@ -216,13 +224,14 @@ module nsd_obs_frontend
       tail_s2 <= '0;
     end else begin
       bus_s2             <= '0;
+      bus_s2.service     <= service_s1;
       bus_s2.pair        <= pair_s1;
       bus_s2.first       <= first_s1;
       bus_s2.last        <= last_s1;
       bus_s2.abort       <= abort_s1;
       bus_s2.abort_cause <= abort_cause_s1;
       bus_s2.tag         <= tag_s1;
-      if (pair_s1) begin
+      if (service_s1) begin
         bus_s2.clip     <= |(raw_hit_s1 | sat_s1);
         bus_s2.rail_hit <= raw_hit_s1 | sat_s1;
         bus_s2.x.re     <= corr_s1[RAIL_REF_I];
@@ -247,6 +256,8 @@ module nsd_obs_frontend
   logic        [    POW_W-1:0] x_im_sq_s3;
   logic        [    POW_W-1:0] y_re_sq_s3;
   logic        [    POW_W-1:0] y_im_sq_s3;
+  logic        [    POW_W-1:0] x_pow_s3;
+  logic        [    POW_W-1:0] y_pow_s3;
 
   assign x_re_sq_s2 = bus_s2.x.re * bus_s2.x.re;
   assign x_im_sq_s2 = bus_s2.x.im * bus_s2.x.im;
@@ -272,17 +283,38 @@ module nsd_obs_frontend
   end
 
   // ---------------------------------------------------------------------------
-  // Power sums and outputs
+  // Power sums and phi scale
+  // ---------------------------------------------------------------------------
+  logic [PHI_SHIFT_W-1:0] bus_phi_shift_s3;
+  logic [PHI_SHIFT_W-1:0] tail_phi_shift_s3;
+
+  assign x_pow_s3 = x_re_sq_s3 + x_im_sq_s3;
+  assign y_pow_s3 = y_re_sq_s3 + y_im_sq_s3;
+
+  nsd_fe_phi_scale u_phi_scale (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bus_s3        (bus_s3),
+      .tail_s3       (tail_s3),
+      .x_pow_s3      (x_pow_s3),
+      .bus_phi_shift (bus_phi_shift_s3),
+      .tail_phi_shift(tail_phi_shift_s3)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_bus  <= '0;
       fe_tail <= '0;
     end else begin
-      fe_bus       <= bus_s3;
-      fe_bus.x_pow <= x_re_sq_s3 + x_im_sq_s3;
-      fe_bus.y_pow <= y_re_sq_s3 + y_im_sq_s3;
-      fe_tail      <= tail_s3;
+      fe_bus                   <= bus_s3;
+      fe_bus.x_pow             <= x_pow_s3;
+      fe_bus.y_pow             <= y_pow_s3;
+      fe_bus.tag.phi_shift     <= bus_phi_shift_s3;
+      fe_tail                  <= tail_s3;
+      fe_tail.tag.phi_shift    <= tail_phi_shift_s3;
     end
   end
 

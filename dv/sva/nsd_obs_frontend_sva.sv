@@ -15,6 +15,7 @@ module nsd_obs_frontend_sva
     input logic              adc_valid,
     input logic              tx_en,
     input logic              seq_fe_win_en,
+    input logic              seq_fe_look_en,
     input logic [ELEM_W-1:0] seq_fe_elem,
 
     input sample_bus_t fe_bus,
@@ -48,6 +49,7 @@ module nsd_obs_frontend_sva
   logic [HISTORY-1:0]              valid_history;
   logic [HISTORY-1:0]              tx_history;
   logic [HISTORY-1:0]              win_history;
+  logic [HISTORY-1:0]              look_history;
   logic [HISTORY-1:0][ ELEM_W-1:0] elem_history;
   logic [LATENCY-2:0][DELAY_W-1:0] delay_history;
   int                              slot_delay;
@@ -57,12 +59,14 @@ module nsd_obs_frontend_sva
       valid_history <= '0;
       tx_history    <= '0;
       win_history   <= '0;
+      look_history  <= '0;
       elem_history  <= '0;
       delay_history <= '0;
     end else begin
       valid_history <= {valid_history[HISTORY-2:0], adc_valid};
       tx_history    <= {tx_history[HISTORY-2:0], tx_en};
       win_history   <= {win_history[HISTORY-2:0], seq_fe_win_en};
+      look_history  <= {look_history[HISTORY-2:0], seq_fe_look_en};
       elem_history[HISTORY-1:1] <= elem_history[HISTORY-2:0];
       elem_history[0] <= seq_fe_elem;
       delay_history <= {delay_history[LATENCY-3:0], tx_delay};
@@ -133,11 +137,25 @@ module nsd_obs_frontend_sva
   assert property (fe_bus.last |-> fe_bus.pair);
 
   a_idle_is_zero :
-  assert property (!fe_bus.pair && !fe_bus.abort |-> fe_bus == '0);
+  assert property (!fe_bus.pair && !fe_bus.abort && !fe_bus.service |-> fe_bus == '0);
 
   a_abort_fields :
-  assert property (fe_bus.abort |-> fe_bus.clip == 1'b0 && fe_bus.rail_hit == '0 && fe_bus.x == '0
-                   && fe_bus.y == '0 && fe_bus.x_pow == '0 && fe_bus.y_pow == '0);
+  assert property (fe_bus.abort && !fe_bus.service |-> fe_bus.clip == 1'b0 && fe_bus.rail_hit == '0
+                   && fe_bus.x == '0 && fe_bus.y == '0 && fe_bus.x_pow == '0 && fe_bus.y_pow == '0);
+
+  a_pair_is_service :
+  assert property (fe_bus.pair |-> fe_bus.service);
+
+  a_service_entry_fields :
+  assert property (fe_bus.service && !fe_bus.pair && !fe_bus.abort |-> !fe_bus.first && !fe_bus.last
+                   && fe_bus.abort_cause == CAUSE_NONE && fe_bus.tag == '0);
+
+  a_sample_fields_need_service :
+  assert property (!fe_bus.service |-> fe_bus.clip == 1'b0 && fe_bus.rail_hit == '0
+                   && fe_bus.x == '0 && fe_bus.y == '0);
+
+  a_service_abort_is_halt :
+  assert property (fe_bus.abort && fe_bus.service |-> fe_bus.abort_cause == CAUSE_HALT);
 
   a_abort_cause :
   assert property (fe_bus.abort |-> fe_bus.abort_cause inside {CAUSE_ABORT, CAUSE_HALT});
@@ -149,10 +167,10 @@ module nsd_obs_frontend_sva
   assert property (fe_bus.clip == |fe_bus.rail_hit);
 
   a_x_power :
-  assert property (fe_bus.pair |-> x_pow_model == $signed({1'b0, fe_bus.x_pow}));
+  assert property (fe_bus.service |-> x_pow_model == $signed({1'b0, fe_bus.x_pow}));
 
   a_y_power :
-  assert property (fe_bus.pair |-> y_pow_model == $signed({1'b0, fe_bus.y_pow}));
+  assert property (fe_bus.service |-> y_pow_model == $signed({1'b0, fe_bus.y_pow}));
 
   a_log2n_range :
   assert property (fe_bus.pair |-> fe_bus.tag.log2n >= LOG2N_FLOOR
@@ -179,6 +197,51 @@ module nsd_obs_frontend_sva
   a_last_at_n :
   assert property (fe_bus.pair && !fe_bus.first
                    |-> fe_bus.last == (model_count + 1'b1 == window_pairs));
+
+  // ---------------------------------------------------------------------------
+  // Phi scale
+  // ---------------------------------------------------------------------------
+  // The scale of a window follows from the peak of the window just before it.
+  logic     [        POW_W-1:0] scale_peak;
+  logic     [        POW_W-1:0] scale_pair_power;
+  logic                         scale_closed;
+  logic     [       ELEM_W-1:0] scale_elem;
+  int                           scale_exponent;
+  int                           scale_expected;
+
+  assign scale_pair_power = fe_bus.clip ? '0 : fe_bus.x_pow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_peak   <= '0;
+      scale_closed <= 1'b0;
+      scale_elem   <= '0;
+    end else begin
+      if (fe_bus.pair && (fe_bus.first || scale_pair_power > scale_peak)) begin
+        scale_peak <= scale_pair_power;
+      end
+      if (fe_bus.pair && fe_bus.last) begin
+        scale_closed <= 1'b1;
+        scale_elem   <= fe_bus.tag.elem;
+      end else if (fe_bus.abort) begin
+        scale_closed <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    scale_exponent = 0;
+    for (int bit_index = 0; bit_index < POW_W; bit_index++) begin
+      if (scale_peak[bit_index]) scale_exponent = bit_index;
+    end
+    scale_expected = (49 - 3 * scale_exponent) >>> 1;
+    if (scale_expected < 0) scale_expected = 0;
+    if (scale_expected > 7) scale_expected = 7;
+    if (!scale_closed || scale_peak == '0 || scale_elem != fe_bus.tag.elem) scale_expected = 0;
+  end
+
+  a_phi_shift_at_open :
+  assert property (fe_bus.first |-> int'(fe_bus.tag.phi_shift) == scale_expected);
 
   // ---------------------------------------------------------------------------
   // Tail events
@@ -208,6 +271,12 @@ module nsd_obs_frontend_sva
 
   a_pair_enabled :
   assert property (fe_bus.pair |-> win_history[slot_delay]);
+
+  a_service_valid :
+  assert property (fe_bus.service |-> valid_history[LATENCY-1] && tx_history[slot_delay]);
+
+  a_service_enabled :
+  assert property (fe_bus.service |-> look_history[slot_delay] || win_history[slot_delay]);
 
   a_open_elem :
   assert property (fe_bus.first |-> fe_bus.tag.elem == elem_history[slot_delay]);
@@ -286,6 +355,12 @@ module nsd_obs_frontend_sva
   cover property (fe_bus.last ##1 fe_bus.first);
   c_clipped_pair :
   cover property (fe_bus.pair && fe_bus.clip);
+  c_service_outside :
+  cover property (fe_bus.service && !fe_bus.pair);
+  c_service_halt :
+  cover property (fe_bus.service && fe_bus.abort);
+  c_phi_shift :
+  cover property (fe_bus.first && fe_bus.tag.phi_shift != '0);
 
 endmodule
 
@@ -298,6 +373,7 @@ bind nsd_obs_frontend nsd_obs_frontend_sva #(
     .adc_valid      (adc_valid),
     .tx_en          (tx_en),
     .seq_fe_win_en  (seq_fe_win_en),
+    .seq_fe_look_en (seq_fe_look_en),
     .seq_fe_elem    (seq_fe_elem),
     .fe_bus         (fe_bus),
     .fe_tail        (fe_tail),
