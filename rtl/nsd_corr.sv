@@ -26,6 +26,9 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   localparam int CUBE_W = ADC_W + POW_W + 1;
   localparam int PHI_SHIFT = 13;
+  localparam int PHI_SHIFT_MAX = (1 << PHI_SHIFT_W) - 1;
+  localparam int SCALED_W = CUBE_W + PHI_SHIFT_MAX;
+  localparam int PHI_FULL_W = SCALED_W - PHI_SHIFT;
   localparam int XY_W = 2 * ADC_W;
   localparam int C1_W = XY_W + 1;
   localparam int XPHI_W = ADC_W + PHI_W;
@@ -47,7 +50,9 @@ module nsd_corr
 
   localparam logic signed [ACC_W-1:0] ACC_ZERO = '0;
 
-  localparam logic signed [CUBE_W-1:0] PHI_HALF = CUBE_W'(1) <<< (PHI_SHIFT - 1);
+  localparam logic signed [SCALED_W-1:0] PHI_HALF = SCALED_W'(1) <<< (PHI_SHIFT - 1);
+  localparam logic signed [PHI_FULL_W-1:0] PHI_HIGH = PHI_FULL_W'((1 << (PHI_W - 1)) - 1);
+  localparam logic signed [PHI_FULL_W-1:0] PHI_LOW = -PHI_FULL_W'(1 << (PHI_W - 1));
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -78,8 +83,21 @@ module nsd_corr
   cplx_sample_t              y_s3;
   logic         [ POW_W-1:0] x_pow_s3;
   logic         [ POW_W-1:0] y_pow_s3;
+  logic signed  [  SCALED_W-1:0] cube_re_scaled;
+  logic signed  [  SCALED_W-1:0] cube_im_scaled;
+  logic signed  [PHI_FULL_W-1:0] phi_re_full;
+  logic signed  [PHI_FULL_W-1:0] phi_im_full;
+  logic                          phi_re_sat;
+  logic                          phi_im_sat;
+  logic signed  [     PHI_W-1:0] phi_re_sat_value;
+  logic signed  [     PHI_W-1:0] phi_im_sat_value;
   logic signed  [ PHI_W-1:0] phi_re_s3;
   logic signed  [ PHI_W-1:0] phi_im_s3;
+  logic                      sat_s3;
+  logic                      sat_s4;
+  logic                      sat_s5;
+  logic                      window_sat;
+  logic                      window_sat_next;
   logic signed  [  C1_W-1:0] c1_re_s3;
   logic signed  [  C1_W-1:0] c1_im_s3;
 
@@ -181,16 +199,24 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   // Stage 3: phi and the c1 term
   // ---------------------------------------------------------------------------
-  // Every 10-bit x gives phi within [-32768, 32641], so the rounded value is
-  // taken without saturation.
+  assign cube_re_scaled = SCALED_W'(cube_re_s2) <<< tag_s[1].phi_shift;
+  assign cube_im_scaled = SCALED_W'(cube_im_s2) <<< tag_s[1].phi_shift;
+  assign phi_re_full = PHI_FULL_W'((cube_re_scaled + PHI_HALF) >>> PHI_SHIFT);
+  assign phi_im_full = PHI_FULL_W'((cube_im_scaled + PHI_HALF) >>> PHI_SHIFT);
+  assign phi_re_sat = (phi_re_full > PHI_HIGH) || (phi_re_full < PHI_LOW);
+  assign phi_im_sat = (phi_im_full > PHI_HIGH) || (phi_im_full < PHI_LOW);
+  assign phi_re_sat_value = phi_re_full[PHI_FULL_W-1] ? PHI_W'(PHI_LOW) : PHI_W'(PHI_HIGH);
+  assign phi_im_sat_value = phi_im_full[PHI_FULL_W-1] ? PHI_W'(PHI_LOW) : PHI_W'(PHI_HIGH);
+
   always_ff @(posedge clk) begin
     if (valid_s[1]) begin
       x_s3      <= x_s2;
       y_s3      <= y_s2;
       x_pow_s3  <= x_pow_s2;
       y_pow_s3  <= y_pow_s2;
-      phi_re_s3 <= PHI_W'((cube_re_s2 + PHI_HALF) >>> PHI_SHIFT);
-      phi_im_s3 <= PHI_W'((cube_im_s2 + PHI_HALF) >>> PHI_SHIFT);
+      phi_re_s3 <= phi_re_sat ? phi_re_sat_value : PHI_W'(phi_re_full);
+      phi_im_s3 <= phi_im_sat ? phi_im_sat_value : PHI_W'(phi_im_full);
+      sat_s3    <= phi_re_sat || phi_im_sat;
       c1_re_s3  <= C1_W'(xy_rr_s2) + C1_W'(xy_ii_s2);
       c1_im_s3  <= C1_W'(xy_ri_s2) - C1_W'(xy_ir_s2);
     end
@@ -201,6 +227,7 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (valid_s[2]) begin
+      sat_s4       <= sat_s3;
       x_pow_s4     <= x_pow_s3;
       y_pow_s4     <= y_pow_s3;
       c1_re_s4     <= c1_re_s3;
@@ -223,6 +250,7 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (valid_s[3]) begin
+      sat_s5 <= sat_s4 && !clip_s[3];
       if (clip_s[3]) begin
         a_term_s5     <= '0;
         py_term_s5    <= '0;
@@ -262,9 +290,13 @@ module nsd_corr
     sums_next.py    = (first_s[4] ? '0 : sums.py) + ACC_W'(py_term_s5);
   end
 
+  // Saturation is counted on unclipped pairs only.
+  assign window_sat_next = (!first_s[4] && window_sat) || sat_s5;
+
   always_ff @(posedge clk) begin
     if (valid_s[4]) begin
-      sums <= sums_next;
+      sums       <= sums_next;
+      window_sat <= window_sat_next;
     end
   end
 
@@ -285,6 +317,7 @@ module nsd_corr
       corr_close.valid <= close_s5;
       if (close_s5) begin
         corr_close.overrun <= overrun_s5;
+        corr_close.phi_sat <= window_sat_next;
         corr_close.tag     <= tag_s[4];
       end
 

@@ -19,7 +19,10 @@ module nsd_corr_sva
 
     input logic                        cube_valid,
     input logic signed [ADC_W+POW_W:0] cube_re,
-    input logic signed [ADC_W+POW_W:0] cube_im
+    input logic signed [ADC_W+POW_W:0] cube_im,
+    input logic [PHI_SHIFT_W-1:0]      cube_phi_shift,
+    input logic signed [PHI_W-1:0]     phi_re,
+    input logic signed [PHI_W-1:0]     phi_im
 );
 
   localparam int CLOSE_DELAY = 6;
@@ -29,6 +32,8 @@ module nsd_corr_sva
   localparam logic signed [CUBE_W-1:0] PHI_HALF = CUBE_W'(1) <<< (PHI_SHIFT - 1);
   localparam logic signed [CUBE_W-1:0] PHI_LIMIT_HIGH = CUBE_W'(32767);
   localparam logic signed [CUBE_W-1:0] PHI_LIMIT_LOW = -CUBE_W'(32768);
+  localparam longint PHI_MAX = 32767;
+  localparam longint PHI_MIN = -32768;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -84,11 +89,65 @@ module nsd_corr_sva
   assert property (corr_snap_valid |-> corr_seq_busy);
 
   // ---------------------------------------------------------------------------
-  // Regressor range
+  // Regressor
   // ---------------------------------------------------------------------------
-  // phi is taken without saturation, which holds for every 10-bit x.
+  // Before the scale 2^p, every 10-bit x gives phi within 16 bits.
+  longint phi_re_scaled;
+  longint phi_im_scaled;
+  longint phi_re_expected;
+  longint phi_im_expected;
+
+  assign phi_re_scaled = ((longint'(cube_re) <<< cube_phi_shift) + 4096) >>> PHI_SHIFT;
+  assign phi_im_scaled = ((longint'(cube_im) <<< cube_phi_shift) + 4096) >>> PHI_SHIFT;
+  assign phi_re_expected = phi_re_scaled > PHI_MAX ? PHI_MAX
+                         : phi_re_scaled < PHI_MIN ? PHI_MIN : phi_re_scaled;
+  assign phi_im_expected = phi_im_scaled > PHI_MAX ? PHI_MAX
+                         : phi_im_scaled < PHI_MIN ? PHI_MIN : phi_im_scaled;
+
+  assert property (cube_valid |=> longint'(phi_re) == $past(phi_re_expected));
+  assert property (cube_valid |=> longint'(phi_im) == $past(phi_im_expected));
+
   assert property (cube_valid |-> phi_re_full <= PHI_LIMIT_HIGH && phi_re_full >= PHI_LIMIT_LOW);
   assert property (cube_valid |-> phi_im_full <= PHI_LIMIT_HIGH && phi_im_full >= PHI_LIMIT_LOW);
+
+  // ---------------------------------------------------------------------------
+  // Saturation flag
+  // ---------------------------------------------------------------------------
+  // Recomputed from fe_bus, so the flag of every close is checked end to end.
+  longint bus_cube_re;
+  longint bus_cube_im;
+  longint bus_phi_re;
+  longint bus_phi_im;
+  logic   bus_sat;
+  logic   window_sat_model;
+  logic   window_sat_now;
+
+  assign bus_cube_re = longint'(fe_bus.x.re) * longint'(fe_bus.x_pow);
+  assign bus_cube_im = longint'(fe_bus.x.im) * longint'(fe_bus.x_pow);
+  assign bus_phi_re  = ((bus_cube_re <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
+  assign bus_phi_im  = ((bus_cube_im <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
+  assign bus_sat = !fe_bus.clip && (bus_phi_re > PHI_MAX || bus_phi_re < PHI_MIN
+                                    || bus_phi_im > PHI_MAX || bus_phi_im < PHI_MIN);
+  assign window_sat_now = fe_bus.first ? bus_sat : (window_sat_model || bus_sat);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_sat_model <= 1'b0;
+    end else if (fe_bus.pair) begin
+      window_sat_model <= window_sat_now;
+    end
+  end
+
+  property phi_sat_report_p;
+    logic sat;
+    (bus_close,
+    sat = window_sat_now
+    ) |-> ##CLOSE_DELAY corr_close.valid && corr_close.phi_sat == sat;
+  endproperty
+
+  assert property (phi_sat_report_p);
+
+  assert property (fe_bus.pair && fe_bus.tag.phi_shift == '0 |-> !bus_sat);
 
   // ---------------------------------------------------------------------------
   // Known outputs
@@ -104,6 +163,8 @@ module nsd_corr_sva
   cover property (corr_close.valid && corr_close.overrun);
   cover property (corr_close.valid && solver_corr_release);
   cover property (fe_bus.pair && fe_bus.first && fe_bus.clip);
+  cover property (corr_close.valid && corr_close.phi_sat);
+  cover property (fe_bus.pair && fe_bus.tag.phi_shift != '0);
 
 endmodule
 
@@ -118,5 +179,8 @@ bind nsd_corr nsd_corr_sva u_corr_sva (
     .corr_seq_busy      (corr_seq_busy),
     .cube_valid         (valid_s[1]),
     .cube_re            (cube_re_s2),
-    .cube_im            (cube_im_s2)
+    .cube_im            (cube_im_s2),
+    .cube_phi_shift     (tag_s[1].phi_shift),
+    .phi_re             (phi_re_s3),
+    .phi_im             (phi_im_s3)
 );
