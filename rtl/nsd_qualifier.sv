@@ -50,6 +50,10 @@ module nsd_qualifier
   localparam int CLIP_SCALE_W = COUNT_W + CLIP_FRAC_W - LOG2N_MIN_SMALL;
   localparam int TOL_W = 8;
   localparam int END_STAGES = 6;
+  localparam int DEV_W = 14;
+
+  localparam logic signed [DEV_W-1:0] DEV_REPORT_MAX = 127;
+  localparam logic signed [DEV_W-1:0] DEV_REPORT_MIN = -128;
 
   localparam logic [HIST_BIN_W-1:0] BIN_TOP = HIST_BIN_W'(HIST_BINS - 1);
   localparam logic [INDEX_W-1:0] INDEX_ONE = 1;
@@ -99,9 +103,11 @@ module nsd_qualifier
   } window_sums_t;
 
   typedef struct packed {
-    logic        valid;
-    win_tag_t    tag;
-    cause_mask_t mask;
+    logic                    valid;
+    win_tag_t                tag;
+    cause_mask_t             mask;
+    logic                    block_fail;
+    logic signed [DEV_W-1:0] block_dev;
   } pending_t;
 
   typedef struct packed {
@@ -113,7 +119,15 @@ module nsd_qualifier
   typedef struct packed {
     logic valid;
     logic overrun;
+    logic phi_sat;
   } corr_flags_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    fail;
+    logic                    compared;
+    logic signed [DEV_W-1:0] dev;
+  } look_flags_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -183,6 +197,19 @@ module nsd_qualifier
   logic                             fail_clip_q4;
   logic                             fail_occ_q4;
 
+  logic                             block_closed_fail;
+  logic signed   [       DEV_W-1:0] block_closed_dev;
+  look_flags_t                      look_in;
+  look_flags_t                      look_held;
+  look_flags_t                      look_now;
+  logic                             look_avail;
+  logic                             join_block_fail;
+  logic signed   [       DEV_W-1:0] join_block_dev;
+  logic signed   [       DEV_W-1:0] block_dev;
+  logic          [       DEV_W-1:0] join_block_magnitude;
+  logic          [       DEV_W-1:0] look_magnitude;
+  logic signed   [             7:0] block_dev_report;
+
   logic                             seg_win_valid;
   logic                             seg_win_gap;
   logic                             seg_win_gain_step;
@@ -197,6 +224,7 @@ module nsd_qualifier
   logic                             tail_ok_now;
   logic                             tail_halt_now;
   logic                             corr_overrun_now;
+  logic                             corr_phi_sat_now;
   logic                             tail_avail;
   logic                             corr_avail;
   cause_mask_t                      stats_mask;
@@ -384,6 +412,25 @@ module nsd_qualifier
   );
 
   // ---------------------------------------------------------------------------
+  // Short-block gain test
+  // ---------------------------------------------------------------------------
+  nsd_qual_block #(
+      .DEV_W(DEV_W)
+  ) u_block (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fe_bus       (fe_bus),
+      .gap_floor    (cfg.gap_floor),
+      .block_tol    (cfg.block_tol),
+      .closed_fail  (block_closed_fail),
+      .closed_dev   (block_closed_dev),
+      .look_done    (look_in.valid),
+      .look_fail    (look_in.fail),
+      .look_compared(look_in.compared),
+      .look_dev     (look_in.dev)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stage 3: means and limit products
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -449,12 +496,19 @@ module nsd_qualifier
   // Tail events and close reports can arrive before their window end reaches
   // the join, so each is held in a one-entry buffer and also bypassed.
   assign tail_in          = '{valid: fe_tail.valid, ok: fe_tail.ok, halt: fe_tail.halt};
-  assign corr_in          = '{valid: corr_close.valid, overrun: corr_close.overrun};
+  assign corr_in          = '{
+          valid: corr_close.valid,
+          overrun: corr_close.overrun,
+          phi_sat: corr_close.phi_sat
+      };
   assign tail_avail       = tail_held.valid || tail_in.valid;
   assign corr_avail       = corr_held.valid || corr_in.valid;
   assign tail_ok_now      = tail_held.valid ? tail_held.ok : tail_in.ok;
   assign tail_halt_now    = tail_held.valid ? tail_held.halt : tail_in.halt;
   assign corr_overrun_now = corr_held.valid ? corr_held.overrun : corr_in.overrun;
+  assign corr_phi_sat_now = corr_held.valid ? corr_held.phi_sat : corr_in.phi_sat;
+  assign look_now         = look_held.valid ? look_held : look_in;
+  assign look_avail       = look_now.valid;
 
   always_comb begin
     stats_mask                   = '0;
@@ -471,22 +525,27 @@ module nsd_qualifier
     input_mask[CAUSE_HALT]       = tail_halt_now;
     input_mask[CAUSE_TAIL]       = !tail_ok_now && !tail_halt_now;
     input_mask[CAUSE_OVERRUN]    = corr_overrun_now;
+    input_mask[CAUSE_PHI_SAT]    = corr_phi_sat_now;
   end
 
   always_comb begin
     if (pending.valid) begin
-      join_valid  = 1'b1;
-      join_closed = 1'b1;
-      join_tag    = pending.tag;
-      join_mask   = pending.mask;
+      join_valid      = 1'b1;
+      join_closed     = 1'b1;
+      join_tag        = pending.tag;
+      join_mask       = pending.mask;
+      join_block_fail = pending.block_fail;
+      join_block_dev  = pending.block_dev;
     end else begin
-      join_valid  = end_join.valid;
-      join_closed = end_join.closed;
-      join_tag    = end_join.tag;
-      join_mask   = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
+      join_valid      = end_join.valid;
+      join_closed     = end_join.closed;
+      join_tag        = end_join.tag;
+      join_mask       = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
+      join_block_fail = block_closed_fail;
+      join_block_dev  = block_closed_dev;
     end
 
-    join_ready   = !join_closed || (tail_avail && corr_avail);
+    join_ready   = !join_closed || (tail_avail && corr_avail && look_avail);
     verdict_fire = join_valid && join_ready;
     inputs_take  = verdict_fire && join_closed;
     verdict_mask = join_mask | (join_closed ? input_mask : '0);
@@ -507,14 +566,17 @@ module nsd_qualifier
       pending      <= '0;
       tail_held    <= '0;
       corr_held    <= '0;
+      look_held    <= '0;
       qual_verdict <= '0;
     end else begin
       if (pending.valid) begin
         pending.valid <= !verdict_fire;
       end else if (end_join.valid && end_join.closed && !join_ready) begin
-        pending.valid <= 1'b1;
-        pending.tag   <= end_join.tag;
-        pending.mask  <= stats_mask;
+        pending.valid      <= 1'b1;
+        pending.tag        <= end_join.tag;
+        pending.mask       <= stats_mask;
+        pending.block_fail <= block_closed_fail;
+        pending.block_dev  <= block_closed_dev;
       end
 
       if (inputs_take && tail_held.valid) begin
@@ -529,13 +591,40 @@ module nsd_qualifier
         corr_held <= corr_in;
       end
 
+      if (inputs_take && look_held.valid) begin
+        look_held <= look_in;
+      end else if (!inputs_take && look_in.valid) begin
+        look_held <= look_in;
+      end
+
       qual_verdict.valid <= verdict_fire;
       if (verdict_fire) begin
         qual_verdict.accept     <= verdict_mask == '0;
+        qual_verdict.block_step <= (verdict_mask == '0) && join_closed
+                                   && (join_block_fail || look_now.fail);
         qual_verdict.cause      <= verdict_cause;
         qual_verdict.cause_mask <= verdict_mask;
         qual_verdict.tag        <= join_tag;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block deviation of the window
+  // ---------------------------------------------------------------------------
+  // The look-ahead comes last, so it wins only with a larger magnitude.
+  assign join_block_magnitude = $unsigned(join_block_dev[DEV_W-1] ? -join_block_dev : join_block_dev);
+  assign look_magnitude = $unsigned(look_now.dev[DEV_W-1] ? -look_now.dev : look_now.dev);
+  assign block_dev = (look_now.compared && (look_magnitude > join_block_magnitude))
+                   ? look_now.dev : join_block_dev;
+
+  always_comb begin
+    if (block_dev > DEV_REPORT_MAX) begin
+      block_dev_report = 8'sd127;
+    end else if (block_dev < DEV_REPORT_MIN) begin
+      block_dev_report = -8'sd128;
+    end else begin
+      block_dev_report = 8'(block_dev);
     end
   end
 
@@ -545,15 +634,20 @@ module nsd_qualifier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qual_stats <= '0;
-    end else if (seg_win_valid) begin
-      qual_stats.tag          <= close_tag;
-      qual_stats.pwr_x        <= pwr_x_q3;
-      qual_stats.pwr_y        <= pwr_y_q3;
-      qual_stats.peak_x       <= close_sums.peak_x;
-      qual_stats.clip_rail    <= close_sums.clip_rail;
-      qual_stats.clip_pair    <= close_sums.clip_pair;
-      qual_stats.occ_count    <= close_sums.occ_count;
-      qual_stats.gain_dev_max <= seg_win_gain_dev;
+    end else begin
+      if (seg_win_valid) begin
+        qual_stats.tag          <= close_tag;
+        qual_stats.pwr_x        <= pwr_x_q3;
+        qual_stats.pwr_y        <= pwr_y_q3;
+        qual_stats.peak_x       <= close_sums.peak_x;
+        qual_stats.clip_rail    <= close_sums.clip_rail;
+        qual_stats.clip_pair    <= close_sums.clip_pair;
+        qual_stats.occ_count    <= close_sums.occ_count;
+        qual_stats.gain_dev_max <= seg_win_gain_dev;
+      end
+      if (verdict_fire && join_closed) begin
+        qual_stats.block_dev_max <= block_dev_report;
+      end
     end
   end
 

@@ -26,11 +26,24 @@ module nsd_qualifier_sva
     input logic                                  tail_held_valid,
     input logic                                  inputs_take,
     input logic                                  seg_win_valid,
-    input logic     [HIST_BINS-1:0][COUNT_W-1:0] closed_count
+    input logic     [HIST_BINS-1:0][COUNT_W-1:0] closed_count,
+
+    input logic look_in_valid,
+    input logic look_held_valid,
+    input logic look_start,
+    input logic look_active,
+    input logic look_end,
+    input logic look_job_log,
+    input logic look_job_valid,
+    input logic block_job_valid,
+    input logic block_job_new
 );
 
   localparam int VERDICT_DELAY = 8;
   localparam int CLOSE_DELAY = 6;
+  localparam int LOOK_BLOCK_MAX = 64;
+  localparam int LOOK_RESULT_DELAY = 5;
+  localparam int PENDING_MAX = 255 + LOOK_BLOCK_MAX + VERDICT_DELAY;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -125,6 +138,49 @@ module nsd_qualifier_sva
   assert property (seg_win_valid |-> end_join_valid && end_join_closed);
 
   // ---------------------------------------------------------------------------
+  // Look-ahead and block test
+  // ---------------------------------------------------------------------------
+  logic [7:0] look_cycles;
+  logic [9:0] pending_cycles;
+  logic [3:0] looks_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_cycles    <= '0;
+      pending_cycles <= '0;
+      looks_open     <= '0;
+    end else begin
+      if (look_start) look_cycles <= '0;
+      else if (look_active) look_cycles <= look_cycles + 1'b1;
+
+      if (pending_valid) pending_cycles <= pending_cycles + 1'b1;
+      else pending_cycles <= '0;
+
+      looks_open <= looks_open + 4'(look_start) - 4'(look_in_valid);
+    end
+  end
+
+  // Every look-ahead ends within one block, whatever follows the close.
+  assert property (look_active |-> look_cycles < 8'(LOOK_BLOCK_MAX));
+
+  assert property (look_end |-> ##LOOK_RESULT_DELAY look_in_valid);
+
+  assert property (look_in_valid |-> looks_open != '0 && !look_held_valid);
+
+  assert property (looks_open <= 4'd2);
+
+  // A look-ahead result meets its own window at the join.
+  assert property (look_in_valid |-> pending_valid || (end_join_valid && end_join_closed));
+
+  assert property (block_job_valid && look_job_valid && look_job_log |-> !block_job_new);
+
+  assert property (pending_cycles < 10'(PENDING_MAX));
+
+  assert property (qual_verdict.valid && qual_verdict.block_step |-> qual_verdict.accept);
+
+  assert property (qual_verdict.valid && !qual_verdict.accept |-> !qual_verdict.block_step);
+
+  // ---------------------------------------------------------------------------
   // Inputs
   // ---------------------------------------------------------------------------
   property close_report_p;
@@ -164,6 +220,12 @@ module nsd_qualifier_sva
   cover property (qual_verdict.valid && $countones(qual_verdict.cause_mask) > 1);
   cover property (pending_valid && fe_tail.valid);
   cover property (cfg.tlm_hold && fe_bus.pair && fe_bus.last);
+  cover property (qual_verdict.valid && qual_verdict.block_step);
+  cover property (qual_verdict.valid && qual_verdict.cause == CAUSE_PHI_SAT);
+  cover property (look_end && look_job_log);
+  cover property (look_end && !look_job_log);
+  cover property (block_job_valid && look_job_valid && look_job_log);
+  cover property (look_in_valid && pending_valid);
 
 endmodule
 
@@ -185,5 +247,14 @@ bind nsd_qualifier nsd_qualifier_sva u_qualifier_sva (
     .tail_held_valid(tail_held.valid),
     .inputs_take    (inputs_take),
     .seg_win_valid  (seg_win_valid),
-    .closed_count   (u_hist.closed_count)
+    .closed_count   (u_hist.closed_count),
+    .look_in_valid  (look_in.valid),
+    .look_held_valid(look_held.valid),
+    .look_start     (u_block.pair_q1 && u_block.last_q1),
+    .look_active    (u_block.look_active),
+    .look_end       (u_block.look_end),
+    .look_job_log   (u_block.look_job_log),
+    .look_job_valid (u_block.look_job_valid),
+    .block_job_valid(u_block.block_job_valid),
+    .block_job_new  (u_block.pair_q1 && u_block.block_end_q1)
 );
