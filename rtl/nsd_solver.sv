@@ -30,9 +30,9 @@ module nsd_solver
     output result_t solver_result,
     output logic    solver_busy,
 
-    input  logic [NUM_ELEMENTS-1:0]              ctrl_solver_ref_clear,
+    input  logic [NUM_ELEMENTS-1:0]             ctrl_solver_ref_clear,
     output logic [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
-    output logic [NUM_ELEMENTS-1:0]              solver_ref_valid
+    output logic [NUM_ELEMENTS-1:0]             solver_ref_valid
 );
 
   state_e               state_q;
@@ -138,20 +138,20 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   // Operands and products
   // ---------------------------------------------------------------------------
-  micro_op_t                          current_op;
-  logic signed [      MANT_W-1:0]     operand_a;
-  logic signed [      MANT_W-1:0]     operand_b;
-  logic                               pass_finished;
-  sum_t        [        SUMS-1:0]     sums;
-  logic signed [       NUM_W-1:0]     num_wide_re;
-  logic signed [       NUM_W-1:0]     num_wide_im;
-  logic signed [      MANT_W-1:0]     group_out        [4];
-  logic signed [      MANT_W-1:0]     jac_j00;
-  logic signed [      MANT_W-1:0]     jac_j01;
-  logic signed [      MANT_W-1:0]     jac_j10;
-  logic signed [      MANT_W-1:0]     jac_j11;
-  logic        [      MANT_W-1:0]     det_mantissa;
-  logic        [      MANT_W-1:0]     quotient;
+  micro_op_t                current_op;
+  logic signed [MANT_W-1:0] operand_a;
+  logic signed [MANT_W-1:0] operand_b;
+  logic                     pass_finished;
+  sum_t        [  SUMS-1:0] sums;
+  logic signed [ NUM_W-1:0] num_wide_re;
+  logic signed [ NUM_W-1:0] num_wide_im;
+  logic signed [MANT_W-1:0] group_out     [4];
+  logic signed [MANT_W-1:0] jac_j00;
+  logic signed [MANT_W-1:0] jac_j01;
+  logic signed [MANT_W-1:0] jac_j10;
+  logic signed [MANT_W-1:0] jac_j11;
+  logic        [MANT_W-1:0] det_mantissa;
+  logic        [MANT_W-1:0] quotient;
 
   nsd_solver_program u_program (
       .pass    (pass_q),
@@ -306,8 +306,7 @@ module nsd_solver
 
   assign fit_exp = gram_exp + det_exp_q + py_exp - (cross_exp <<< 1) - num_den_exp_q +
                    EXP_W'(LOW_W);
-  assign r3_exp = column_shift + signed'(EXP_W'(tag_q.phi_shift)) + num_alone_exp_q -
-                  num_den_exp_q;
+  assign r3_exp = column_shift + signed'(EXP_W'(tag_q.phi_shift)) + num_alone_exp_q - num_den_exp_q;
   assign kinv_exp = kinv_shift_q - EXP_W'(KINV_BIAS) - jac_det_exp_q - jac_exp_q;
 
   always_ff @(posedge clk) begin
@@ -352,17 +351,17 @@ module nsd_solver
   // ---------------------------------------------------------------------------
   // Poor-fit reference
   // ---------------------------------------------------------------------------
-  logic                   ref_valid;
-  logic [REF_LIMIT_W-1:0] ref_limit;
-  logic                   ref_reseed_due;
-  logic                   ref_valid_q;
-  logic [REF_LIMIT_W-1:0] ref_limit_q;
-  logic                   reseed_due_q;
-  logic                   block_step_q;
-  logic [            2:0] filter_log2_q;
-  logic [            7:0] reseed_count_q;
-  res_status_e            status_q;
-  logic [     RHO2_W-1:0] resid_q;
+  logic                          ref_valid;
+  logic        [REF_LIMIT_W-1:0] ref_limit;
+  logic                          ref_reseed_due;
+  logic                          ref_valid_q;
+  logic        [REF_LIMIT_W-1:0] ref_limit_q;
+  logic                          reseed_due_q;
+  logic                          block_step_q;
+  logic        [            2:0] filter_log2_q;
+  logic        [            7:0] reseed_count_q;
+  res_status_e                   status_q;
+  logic        [     RHO2_W-1:0] resid_q;
 
   nsd_solver_reference #(
       .NUM_ELEMENTS(NUM_ELEMENTS)
@@ -410,17 +409,18 @@ module nsd_solver
   localparam logic [MANT_W-1:0] FRAC_ONE = 24'h010000;
   localparam logic [MANT_W-1:0] FRAC_LAST = 24'h00ffff;
 
-  logic        singular;
-  logic        jac_ill;
-  logic        kinv_exp_bad;
-  res_status_e judged_status;
-  logic [RHO2_W-1:0] resid_value;
-  logic        resid_poor;
-  res_status_e resid_status;
+  logic                     singular;
+  logic                     jac_ill;
+  logic                     kinv_exp_bad;
+  res_status_e              judged_status;
+  logic        [RHO2_W-1:0] resid_value;
+  logic                     resid_poor;
+  res_status_e              resid_status;
 
   assign singular = (sums[SUM_DET] <= 0) || (sums[SUM_DET] < sums[SUM_TAC]);
-  assign jac_ill = (sums[SUM_DET] == 0) ||
-                   (sum_magnitude(sums[SUM_DET]) < unsigned'(sums[SUM_TAC]));
+  assign jac_ill = (sums[SUM_DET] == 0) || (sum_magnitude(
+      sums[SUM_DET]
+  ) < unsigned'(sums[SUM_TAC]));
   assign kinv_exp_bad = (kinv_exp < -EXP_W'(32)) || (kinv_exp > EXP_W'(31));
 
   always_comb begin
@@ -554,15 +554,16 @@ module nsd_solver
       kinv_q     <= '0;
     end else begin
       if (start_window || start_job) begin
-        status_q   <= start_job ? RES_JAC_OK : RES_OK;
-        tag_q      <= start_job ? '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0, phi_shift: '0}
-                                : corr_snap.tag;
+        status_q <= start_job ? RES_JAC_OK : RES_OK;
+        tag_q <= start_job ?
+        '{seq: '0, elem: ctrl_jac_req.elem, log2n: '0, phi_shift: '0}
+        : corr_snap.tag;
         jacobian_q <= start_job;
-        r3_re_q    <= '0;
-        r3_im_q    <= '0;
-        rho2_q     <= '0;
-        resid_q    <= '0;
-        kinv_q     <= '0;
+        r3_re_q <= '0;
+        r3_im_q <= '0;
+        rho2_q <= '0;
+        resid_q <= '0;
+        kinv_q <= '0;
       end
 
       if (((state_q == ST_W_MANTISSA) && gram_zero) || ((state_q == ST_W_DET_TEST) && singular)) begin
@@ -589,7 +590,7 @@ module nsd_solver
         endcase
       end
 
-      if (group_shift && (group_q == GROUP_KINV)) begin
+      if ((state_q == ST_GROUP_SHIFT) && (group_q == GROUP_KINV)) begin
         kinv_q.k00 <= K_W'(group_out[0]);
         kinv_q.k01 <= K_W'(group_out[1]);
         kinv_q.k10 <= K_W'(group_out[2]);

@@ -23,9 +23,9 @@ module nsd_solver_accumulate
   // ---------------------------------------------------------------------------
   // Multiplier
   // ---------------------------------------------------------------------------
-  logic                 product_valid;
-  op_tag_t              product_tag;
-  logic signed [  47:0] product;
+  logic               product_valid;
+  op_tag_t            product_tag;
+  logic signed [47:0] product;
 
   nsd_mul24 #(
       .TAG_W(TAG_W)
@@ -63,7 +63,7 @@ module nsd_solver_accumulate
   // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
-  sum_t                    sums_q      [SUMS];
+  sum_t                    sums_q        [SUMS];
   logic signed [NUM_W-1:0] num_wide_re_q;
   logic signed [NUM_W-1:0] num_wide_im_q;
 

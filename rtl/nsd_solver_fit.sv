@@ -68,9 +68,9 @@ module nsd_solver_fit
   // ---------------------------------------------------------------------------
   // Aligned operands
   // ---------------------------------------------------------------------------
-  logic              fit_none_q;
-  logic [ CMP_W-1:0] fit_lhs_q;
-  logic [ CMP_W-1:0] fit_rhs_q;
+  logic               fit_none_q;
+  logic [  CMP_W-1:0] fit_lhs_q;
+  logic [  CMP_W-1:0] fit_rhs_q;
   logic [RANGE_W-1:0] range_re_q;
   logic [RANGE_W-1:0] range_im_q;
   logic [RANGE_W-1:0] range_den_q;

@@ -159,28 +159,28 @@ module nsd_solver_norm
   // ---------------------------------------------------------------------------
   // Stage 3, mantissas
   // ---------------------------------------------------------------------------
-  assign norm_a         = shift_floor(widen_unsigned(corr_snap.a), gram_exp_q);
-  assign norm_b_re      = shift_floor(widen_signed(corr_snap.b_re), b_shift_q);
-  assign norm_b_im      = shift_floor(widen_signed(corr_snap.b_im), b_shift_q);
-  assign norm_c         = shift_floor(widen_unsigned(corr_snap.c), c_shift_q);
-  assign norm_c1_re     = shift_floor(widen_signed(corr_snap.c1_re), cross_exp_q);
-  assign norm_c1_im     = shift_floor(widen_signed(corr_snap.c1_im), cross_exp_q);
-  assign norm_c2_re     = shift_floor(widen_signed(corr_snap.c2_re), c2_shift_q);
-  assign norm_c2_im     = shift_floor(widen_signed(corr_snap.c2_im), c2_shift_q);
-  assign norm_py        = shift_floor(widen_unsigned(corr_snap.py), py_exp_q);
+  assign norm_a            = shift_floor(widen_unsigned(corr_snap.a), gram_exp_q);
+  assign norm_b_re         = shift_floor(widen_signed(corr_snap.b_re), b_shift_q);
+  assign norm_b_im         = shift_floor(widen_signed(corr_snap.b_im), b_shift_q);
+  assign norm_c            = shift_floor(widen_unsigned(corr_snap.c), c_shift_q);
+  assign norm_c1_re        = shift_floor(widen_signed(corr_snap.c1_re), cross_exp_q);
+  assign norm_c1_im        = shift_floor(widen_signed(corr_snap.c1_im), cross_exp_q);
+  assign norm_c2_re        = shift_floor(widen_signed(corr_snap.c2_re), c2_shift_q);
+  assign norm_c2_im        = shift_floor(widen_signed(corr_snap.c2_im), c2_shift_q);
+  assign norm_py           = shift_floor(widen_unsigned(corr_snap.py), py_exp_q);
 
-  assign norm_a_low     = low_bits(widen_unsigned(corr_snap.a), gram_exp_q);
-  assign norm_b_re_low  = low_bits(widen_signed(corr_snap.b_re), b_shift_q);
-  assign norm_b_im_low  = low_bits(widen_signed(corr_snap.b_im), b_shift_q);
-  assign norm_c1_re_low = low_bits(widen_signed(corr_snap.c1_re), cross_exp_q);
-  assign norm_c1_im_low = low_bits(widen_signed(corr_snap.c1_im), cross_exp_q);
-  assign norm_c2_re_low = low_bits(widen_signed(corr_snap.c2_re), c2_shift_q);
-  assign norm_c2_im_low = low_bits(widen_signed(corr_snap.c2_im), c2_shift_q);
+  assign norm_a_low        = low_bits(widen_unsigned(corr_snap.a), gram_exp_q);
+  assign norm_b_re_low     = low_bits(widen_signed(corr_snap.b_re), b_shift_q);
+  assign norm_b_im_low     = low_bits(widen_signed(corr_snap.b_im), b_shift_q);
+  assign norm_c1_re_low    = low_bits(widen_signed(corr_snap.c1_re), cross_exp_q);
+  assign norm_c1_im_low    = low_bits(widen_signed(corr_snap.c1_im), cross_exp_q);
+  assign norm_c2_re_low    = low_bits(widen_signed(corr_snap.c2_re), c2_shift_q);
+  assign norm_c2_im_low    = low_bits(widen_signed(corr_snap.c2_im), c2_shift_q);
 
   assign norm_column_shift = column_shift_q;
-  assign norm_gram_exp  = gram_exp_q;
-  assign norm_cross_exp = cross_exp_q;
-  assign norm_py_exp    = py_exp_q;
-  assign norm_gram_zero = gram_zero_q;
+  assign norm_gram_exp     = gram_exp_q;
+  assign norm_cross_exp    = cross_exp_q;
+  assign norm_py_exp       = py_exp_q;
+  assign norm_gram_zero    = gram_zero_q;
 
 endmodule

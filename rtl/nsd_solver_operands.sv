@@ -90,8 +90,8 @@ module nsd_solver_operands
   logic signed [MANT_W-1:0] c2_re_low_q;
   logic signed [MANT_W-1:0] c2_im_low_q;
   logic signed [MANT_W-1:0] det_q;
-  logic signed [MANT_W-1:0] num_re_q;
-  logic signed [MANT_W-1:0] num_im_q;
+  logic signed [MANT_W-1:0] num_shared_re_q;
+  logic signed [MANT_W-1:0] num_shared_im_q;
   logic signed [MANT_W-1:0] den_re_q;
   logic signed [MANT_W-1:0] den_im_q;
   logic signed [MANT_W-1:0] num_alone_re_q;
@@ -143,10 +143,10 @@ module nsd_solver_operands
     end
 
     if (load_num_den) begin
-      num_re_q <= group_out0;
-      num_im_q <= group_out1;
-      den_re_q <= group_out2;
-      den_im_q <= group_out3;
+      num_shared_re_q <= group_out0;
+      num_shared_im_q <= group_out1;
+      den_re_q        <= group_out2;
+      den_im_q        <= group_out3;
     end
 
     if (load_num_alone) begin
@@ -169,36 +169,36 @@ module nsd_solver_operands
     for (int i = 0; i < OPERANDS; i++) begin
       bank[i] = '0;
     end
-    bank[OP_A]         = a_q;
-    bank[OP_B_RE]      = b_re_q;
-    bank[OP_B_IM]      = b_im_q;
-    bank[OP_C]         = c_q;
-    bank[OP_C1_RE]     = c1_re_q;
-    bank[OP_C1_IM]     = c1_im_q;
-    bank[OP_C2_RE]     = c2_re_q;
-    bank[OP_C2_IM]     = c2_im_q;
-    bank[OP_PY]        = py_q;
-    bank[OP_DET]       = det_q;
-    bank[OP_NUM_RE]    = num_re_q;
-    bank[OP_NUM_IM]    = num_im_q;
-    bank[OP_DEN_RE]    = den_re_q;
-    bank[OP_DEN_IM]    = den_im_q;
-    bank[OP_RECIP]     = recip_q;
-    bank[OP_RECIP_NEG] = recip_neg_q;
-    bank[OP_DET_TAU]   = signed'({1'b0, det_tau_q, 7'b0});
-    bank[OP_RESID_MAX] = signed'({1'b0, resid_max_q, 7'b0});
-    bank[OP_JAC_TAU]   = signed'({1'b0, jac_tau_q, 7'b0});
-    bank[OP_SUM_AC]    = sum_ac;
-    bank[OP_SUM_DP]    = sum_dp;
-    bank[OP_A_LO]      = a_low_q;
-    bank[OP_B_RE_LO]   = b_re_low_q;
-    bank[OP_B_IM_LO]   = b_im_low_q;
-    bank[OP_C1_RE_LO]  = c1_re_low_q;
-    bank[OP_C1_IM_LO]  = c1_im_low_q;
-    bank[OP_C2_RE_LO]  = c2_re_low_q;
-    bank[OP_C2_IM_LO]  = c2_im_low_q;
-    bank[OP_NUM_A_RE]  = num_alone_re_q;
-    bank[OP_NUM_A_IM]  = num_alone_im_q;
+    bank[OP_A]             = a_q;
+    bank[OP_B_RE]          = b_re_q;
+    bank[OP_B_IM]          = b_im_q;
+    bank[OP_C]             = c_q;
+    bank[OP_C1_RE]         = c1_re_q;
+    bank[OP_C1_IM]         = c1_im_q;
+    bank[OP_C2_RE]         = c2_re_q;
+    bank[OP_C2_IM]         = c2_im_q;
+    bank[OP_PY]            = py_q;
+    bank[OP_DET]           = det_q;
+    bank[OP_NUM_SHARED_RE] = num_shared_re_q;
+    bank[OP_NUM_SHARED_IM] = num_shared_im_q;
+    bank[OP_DEN_RE]        = den_re_q;
+    bank[OP_DEN_IM]        = den_im_q;
+    bank[OP_RECIP]         = recip_q;
+    bank[OP_RECIP_NEG]     = recip_neg_q;
+    bank[OP_DET_TAU]       = signed'({1'b0, det_tau_q, 7'b0});
+    bank[OP_RESID_MAX]     = signed'({1'b0, resid_max_q, 7'b0});
+    bank[OP_JAC_TAU]       = signed'({1'b0, jac_tau_q, 7'b0});
+    bank[OP_SUM_AC]        = sum_ac;
+    bank[OP_SUM_DP]        = sum_dp;
+    bank[OP_A_LO]          = a_low_q;
+    bank[OP_B_RE_LO]       = b_re_low_q;
+    bank[OP_B_IM_LO]       = b_im_low_q;
+    bank[OP_C1_RE_LO]      = c1_re_low_q;
+    bank[OP_C1_IM_LO]      = c1_im_low_q;
+    bank[OP_C2_RE_LO]      = c2_re_low_q;
+    bank[OP_C2_IM_LO]      = c2_im_low_q;
+    bank[OP_NUM_RE]        = num_alone_re_q;
+    bank[OP_NUM_IM]        = num_alone_im_q;
   end
 
   assign operand_a    = bank[select_a];

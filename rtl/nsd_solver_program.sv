@@ -18,8 +18,7 @@ module nsd_solver_program
         issue: 1'b1,
         a: a,
         b: b,
-        tag:
-        '{
+        tag: '{
             dst: dst,
             sub: sub,
             load: load,
@@ -112,16 +111,16 @@ module nsd_solver_program
   always_comb begin
     case (index)
       5'd0:    window_second = product(OP_DET, OP_PY, SUM_DP, 1'b0, 1'b1);
-      5'd1:    window_second = product(OP_NUM_A_RE, OP_DEN_RE, SUM_P_RE, 1'b0, 1'b1);
-      5'd2:    window_second = product(OP_NUM_A_IM, OP_DEN_IM, SUM_P_RE, 1'b0, 1'b0);
-      5'd3:    window_second = product(OP_NUM_A_IM, OP_DEN_RE, SUM_P_IM, 1'b0, 1'b1);
-      5'd4:    window_second = product(OP_NUM_A_RE, OP_DEN_IM, SUM_P_IM, 1'b1, 1'b0);
+      5'd1:    window_second = product(OP_NUM_RE, OP_DEN_RE, SUM_P_RE, 1'b0, 1'b1);
+      5'd2:    window_second = product(OP_NUM_IM, OP_DEN_IM, SUM_P_RE, 1'b0, 1'b0);
+      5'd3:    window_second = product(OP_NUM_IM, OP_DEN_RE, SUM_P_IM, 1'b0, 1'b1);
+      5'd4:    window_second = product(OP_NUM_RE, OP_DEN_IM, SUM_P_IM, 1'b1, 1'b0);
       5'd5:    window_second = product(OP_DEN_RE, OP_DEN_RE, SUM_DD, 1'b0, 1'b1);
       5'd6:    window_second = product(OP_DEN_IM, OP_DEN_IM, SUM_DD, 1'b0, 1'b0);
       5'd7:    window_second = product(OP_C1_RE, OP_DEN_RE, SUM_Q, 1'b0, 1'b1);
       5'd8:    window_second = product(OP_C1_IM, OP_DEN_IM, SUM_Q, 1'b0, 1'b0);
-      5'd9:    window_second = product(OP_C2_RE, OP_NUM_RE, SUM_Q, 1'b0, 1'b0);
-      5'd10:   window_second = product(OP_C2_IM, OP_NUM_IM, SUM_Q, 1'b0, 1'b0);
+      5'd9:    window_second = product(OP_C2_RE, OP_NUM_SHARED_RE, SUM_Q, 1'b0, 1'b0);
+      5'd10:   window_second = product(OP_C2_IM, OP_NUM_SHARED_IM, SUM_Q, 1'b0, 1'b0);
       5'd11:   window_second = product(OP_RESID_MAX, OP_SUM_DP, SUM_LM, 1'b1, 1'b0);
       default: window_second = EMPTY;
     endcase

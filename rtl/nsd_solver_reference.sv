@@ -15,23 +15,23 @@ module nsd_solver_reference
     input logic [NUM_ELEMENTS-1:0] ctrl_solver_ref_clear,
 
     // Read at the start of a window solve
-    input  logic                    solve_start,
-    input  logic [      ELEM_W-1:0] solve_elem,
-    input  logic [             2:0] solve_gain_log2,
-    input  logic [             7:0] solve_reseed,
-    output logic                    start_valid,
+    input  logic                   solve_start,
+    input  logic [     ELEM_W-1:0] solve_elem,
+    input  logic [            2:0] solve_gain_log2,
+    input  logic [            7:0] solve_reseed,
+    output logic                   start_valid,
     output logic [REF_LIMIT_W-1:0] start_limit,
-    output logic                    start_reseed_due,
+    output logic                   start_reseed_due,
 
     // Written in the result cycle of that solve
-    input logic                    result_write,
-    input res_status_e             result_status,
-    input logic       [RHO2_W-1:0] result_resid,
-    input logic       [       2:0] result_filter_log2,
-    input logic       [       7:0] result_reseed,
+    input logic                     result_write,
+    input res_status_e              result_status,
+    input logic        [RHO2_W-1:0] result_resid,
+    input logic        [       2:0] result_filter_log2,
+    input logic        [       7:0] result_reseed,
 
     output logic [NUM_ELEMENTS-1:0][RHO2_W-1:0] solver_resid_ref,
-    output logic [NUM_ELEMENTS-1:0]              solver_ref_valid
+    output logic [NUM_ELEMENTS-1:0]             solver_ref_valid
 );
 
   localparam int TALLY_W = 8;
@@ -53,10 +53,10 @@ module nsd_solver_reference
   // A clear of that element at any time from the start to the result cycle
   // cancels the write, so a result never lands in a reference cleared after
   // its solve began.
-  logic [NUM_ELEMENTS-1:0] start_hit;
-  logic [NUM_ELEMENTS-1:0] solve_hit_q;
-  logic                    cancel_q;
-  logic                    cancel;
+  logic [NUM_ELEMENTS-1:0]                start_hit;
+  logic [NUM_ELEMENTS-1:0]                solve_hit_q;
+  logic                                   cancel_q;
+  logic                                   cancel;
 
   always_comb begin
     for (int e = 0; e < NUM_ELEMENTS; e++) begin
@@ -87,8 +87,8 @@ module nsd_solver_reference
     start_reseed_due = 1'b0;
     for (int e = 0; e < NUM_ELEMENTS; e++) begin
       if (start_hit[e]) begin
-        start_valid      = valid_q[e];
-        start_limit      = REF_LIMIT_W'(ref_q[e]) << solve_gain_log2;
+        start_valid = valid_q[e];
+        start_limit = REF_LIMIT_W'(ref_q[e]) << solve_gain_log2;
         start_reseed_due = valid_q[e] && (solve_reseed != '0) &&
                            ((TALLY_W + 1)'(poor_run_q[e]) + 1'b1 >= (TALLY_W + 1)'(solve_reseed));
       end
@@ -114,7 +114,7 @@ module nsd_solver_reference
   logic [NUM_ELEMENTS-1:0][REF_SUM_W-1:0] sum_next;
   logic [NUM_ELEMENTS-1:0][   RHO2_W-1:0] ref_next;
   logic [NUM_ELEMENTS-1:0][  TALLY_W-1:0] poor_run_next;
-  logic [          TALLY_W-1:0]           seed_target;
+  logic [     TALLY_W-1:0]                seed_target;
 
   assign seed_target = TALLY_W'(unsigned'(1)) << result_filter_log2;
 
@@ -125,10 +125,10 @@ module nsd_solver_reference
       logic [  TALLY_W-1:0] seed_count;
       logic [  TALLY_W-1:0] poor_run;
 
-      seed_sum   = sum_q[e] + REF_SUM_W'(result_resid);
-      filter_sum = sum_q[e] - (sum_q[e] >> result_filter_log2) + REF_SUM_W'(result_resid);
-      seed_count = count_q[e] + 1'b1;
-      poor_run   = (poor_run_q[e] == '1) ? poor_run_q[e] : poor_run_q[e] + 1'b1;
+      seed_sum         = sum_q[e] + REF_SUM_W'(result_resid);
+      filter_sum       = sum_q[e] - (sum_q[e] >> result_filter_log2) + REF_SUM_W'(result_resid);
+      seed_count       = count_q[e] + 1'b1;
+      poor_run         = (poor_run_q[e] == '1) ? poor_run_q[e] : poor_run_q[e] + 1'b1;
 
       write[e]         = result_write && solve_hit_q[e] && !cancel;
       clear[e]         = ctrl_solver_ref_clear[e];
