@@ -153,8 +153,8 @@ rounding of phi in the correlation engine, whose error relative to phi falls by
 
 The final shift grows as x weakens, about as 1/E\|x\|^2, and num = A*c2 -
 conj(B)*c1 is a small difference of two large terms. With plain 24-bit
-products the solve alone was 0.2 LSB-equivalent from the double-precision
-solve of the same sums at 0.10 of full scale rms and 0.9 at 0.05. The solver
+products, as in the first build, the solve alone missed 1/8 LSB-equivalent of
+the double-precision solve of the same sums at weak input. The solver
 therefore forms num from 47-bit operands with three products per term
 (section 6.2) and normalizes num apart from den before the quotient
 (section 6.3). Its distance from the double-precision solve of the same sums
@@ -165,7 +165,7 @@ solver_phi_scale).
 5 Arithmetic primitives
 =======================
 
-Three operations define every value in sections 6 and 7.
+The following operations define every value in sections 6 and 7.
 
 - Signed length. L(v) is the bit length of v for v >= 0 and of -v-1 for
   v < 0, so a value fits a signed field of L(v)+1 bits. L(0) = 0. The length

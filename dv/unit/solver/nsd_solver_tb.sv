@@ -200,6 +200,7 @@ module nsd_solver_tb #(
   // ---------------------------------------------------------------------------
   longint cycle;
   string  test_name;
+  string  report_name;
   int     seed;
   int     errors;
 
@@ -211,7 +212,7 @@ module nsd_solver_tb #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
-      $display("TEST FAILED %s cycle watchdog at %0d cycles", test_name, cycle);
+      $display("TEST FAILED %s cycle watchdog at %0d cycles", report_name, cycle);
       $fatal(1, "cycle watchdog");
     end
   end
@@ -1087,6 +1088,7 @@ module nsd_solver_tb #(
     next_seq = '0;
     job_done_cycle = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "solver_random";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -1145,8 +1147,8 @@ module nsd_solver_tb #(
     $display("%s: %0d block step, %0d seeding, %0d reseed, poor fit %0d by the reference and %0d by the limit",
              test_name, block_results, seeding_results, reseed_results, reference_poor,
              absolute_poor);
-    if (errors == 0) $display("TEST PASSED %s", test_name);
-    else $display("TEST FAILED %s %0d mismatches", test_name, errors);
+    if (errors == 0) $display("TEST PASSED %s", report_name);
+    else $display("TEST FAILED %s %0d mismatches", report_name, errors);
     $finish;
   end
 
