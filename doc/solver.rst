@@ -467,9 +467,10 @@ value.
    Status        valid    Update
    ============  =======  ================================================================
    RES_OK        0        sum += resid, count += 1. When count reaches 2^r,
-                          ref = floor(sum * 2^-r) and valid = 1.
+                          ref = min(floor(sum * 2^-r), 65535) and valid = 1.
    RES_OK        1        sum = sum - floor(sum * 2^-r) + resid,
-                          ref = floor(sum * 2^-r) with the new sum, poor_run = 0
+                          ref = min(floor(sum * 2^-r), 65535) with the new sum,
+                          poor_run = 0
    RES_RESIDUAL  1        poor_run += 1 (saturating at 255). When poor_fit_reseed is not 0
                           and poor_run reaches it, the result carries reseed = 1 and the
                           state is cleared.
@@ -478,8 +479,9 @@ value.
 
 The seed is therefore the mean of the first 2^r RES_OK results after a clear
 or a reseed, rounded down, and the filter is ref <- ref + (resid - ref) * 2^-r
-kept with r fraction bits in sum. sum stays below 2^(16+r), so ref never
-exceeds 65535. A RES_RESIDUAL result while the reference is collecting is
+kept with r fraction bits in sum. While r is constant, sum stays below
+2^(16+r) and the limit of 65535 never acts. It only acts when r is lowered
+while the reference collects. A RES_RESIDUAL result while the reference is collecting is
 judged by the absolute limit alone and leaves the state as it is. A reseed
 result has seeding = 0, and the results after it have seeding = 1 until 2^r
 RES_OK results have been collected again. If r changes while the reference
