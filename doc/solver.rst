@@ -481,8 +481,8 @@ The seed is therefore the mean of the first 2^r RES_OK results after a clear
 or a reseed, rounded down, and the filter is ref <- ref + (resid - ref) * 2^-r
 kept with r fraction bits in sum. While r is constant, sum stays below
 2^(16+r) and the limit of 65535 never acts. It can only act after r is
-while the reference collects. A RES_RESIDUAL result while the reference is collecting is
-judged by the absolute limit alone and leaves the state as it is. A reseed
+lowered. A RES_RESIDUAL result while the reference is collecting is judged by
+the absolute limit alone and leaves the state as it is. A reseed
 result has seeding = 0, and the results after it have seeding = 1 until 2^r
 RES_OK results have been collected again. If r changes while the reference
 collects, the seed ends at the first result whose count reaches 2^r of the

@@ -20,6 +20,8 @@ module nsd_coef_ctrl_sva
 
     input mode_e [NUM_ELEMENTS-1:0] seq_ctrl_mode,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_enable,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
+    input logic  [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
     input logic  [NUM_ELEMENTS-1:0] seq_ctrl_grant,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
@@ -27,6 +29,7 @@ module nsd_coef_ctrl_sva
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_load_pending,
     input logic  [NUM_ELEMENTS-1:0] ctrl_seq_restore_pending,
     input logic                     ctrl_seq_busy,
+    input logic  [NUM_ELEMENTS-1:0] ctrl_solver_ref_clear,
 
     input logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_i,
     input logic [NUM_ELEMENTS-1:0][CODE_W-1:0] dac_q,
@@ -77,6 +80,11 @@ module nsd_coef_ctrl_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       !window_solved |-> !(|intake_update) && !(|intake_ident))
   else $error("a result other than RES_OK reached the update or identification");
+
+  a_no_update_from_seeding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_result && solver_result.seeding |-> !(|intake_update))
+  else $error("a seeding result reached an update");
 
   a_result_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) window_result |-> !upd_busy_q)
@@ -180,6 +188,23 @@ module nsd_coef_ctrl_sva
     ))
     else $error("element %0d last good changed outside a TRACK update or enable", e);
 
+    // Poor-fit reference clears
+    a_ref_clear_on_enable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_ctrl_enable[e] |=> ctrl_solver_ref_clear[e])
+    else $error("element %0d enable without a reference clear", e);
+
+    a_ref_clear_on_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_ctrl_ident_start[e] && !seq_ctrl_enable[e] && !seq_ctrl_abandon[e] |=>
+        ctrl_solver_ref_clear[e])
+    else $error("element %0d identification start without a reference clear", e);
+
+    a_ref_clear_on_trip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_rollback[e] || ctrl_seq_park[e] |-> ctrl_solver_ref_clear[e])
+    else $error("element %0d trip without a reference clear", e);
+
     a_trip_one_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) !(ctrl_seq_rollback[e] && ctrl_seq_park[e]))
     else $error("element %0d rollback and park in one cycle", e);
@@ -246,6 +271,8 @@ bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
     .solver_jac_ready        (solver_jac_ready),
     .seq_ctrl_mode           (seq_ctrl_mode),
     .seq_ctrl_enable         (seq_ctrl_enable),
+    .seq_ctrl_ident_start    (seq_ctrl_ident_start),
+    .seq_ctrl_abandon        (seq_ctrl_abandon),
     .seq_ctrl_grant          (seq_ctrl_grant),
     .ctrl_seq_ident_done     (ctrl_seq_ident_done),
     .ctrl_seq_rollback       (ctrl_seq_rollback),
@@ -253,6 +280,7 @@ bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
     .ctrl_seq_load_pending   (ctrl_seq_load_pending),
     .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
     .ctrl_seq_busy           (ctrl_seq_busy),
+    .ctrl_solver_ref_clear   (ctrl_solver_ref_clear),
     .dac_i                   (dac_i),
     .dac_q                   (dac_q),
     .dac_load                (dac_load),
