@@ -914,16 +914,23 @@ LSB squared).
      - 2
      - A fourfold growth of the metric over its reference counts as growth
    * - wd_floor
-     - 0x1_0000
-     - 64 LSB squared, an r3 magnitude of 8 LSB. A clean window at -15 dBFS and
-       N = 1,024 (sigma_e about 4 LSB per axis) has a mean metric of 32 LSB
-       squared, so it exceeds the floor with a probability of about e^-2 per
-       window
+     - 0x4_0000
+     - 256 LSB squared, an r3 magnitude of 16 LSB. A clean window at
+       -15 dBFS and N = 1,024 (sigma_e about 4 LSB per axis) has a mean
+       metric of 32 LSB squared, so it exceeds the floor with a probability
+       of about e^-8 per window, and still e^-5 if the noise is 25 percent
+       higher than estimated
    * - wd_count
-     - 8
-     - Eight consecutive windows above the threshold. With the floor above,
-       a clean run trips with a probability near e^-16 per window, while a
-       plant step of 50 LSB (0.1 of a3) still trips within eight updates
+     - 3
+     - Three consecutive windows above the threshold. With the floor above,
+       a clean run trips with a probability below 10^-5 in 2,000 windows.
+       In ADAPT the adapt step of 1 and a step limit of 15 follow a plant
+       step, so the metric stays above the floor for only about
+       (D - 16) / 15 + 1 updates after a step of D LSB. Three updates catch
+       a step of about 46 LSB or more in ADAPT, such as a step of 0.1 in a3
+       (about 51 LSB). In
+       TRACK the step of 2^-6 follows slowly, and any step that lifts r3
+       past 16 LSB trips once the watchdog is armed
    * - adapt_limit
      - 200
      - Leaves 136 updates beyond the 64 that the filter needs at N = 1,024
