@@ -597,6 +597,9 @@ module nsd_tb;
 `ifdef NSD_TB_ELEM_TARGET_TESTS
   `include "nsd_tests_elem_targets.svh"
 `endif
+`ifdef NSD_TB_OPERATING_TESTS
+  `include "nsd_tests_operating.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -656,6 +659,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_ELEM_TARGET_TESTS
     if (!known) run_elem_target_test(test_name, known);
+`endif
+`ifdef NSD_TB_OPERATING_TESTS
+    if (!known) run_operating_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
