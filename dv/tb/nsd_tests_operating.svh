@@ -6,20 +6,20 @@
   // ---------------------------------------------------------------------------
   // Operating test settings
   // ---------------------------------------------------------------------------
-  localparam int   OPERATING_UPDATE_TARGET = 10;
-  localparam int   OPERATING_UPDATE_WATCH = 30;
-  localparam int   OPERATING_STABLE_SPAN = 64;
-  localparam int   OPERATING_STABLE_WINDOWS = 200;
-  localparam int   OPERATING_BAND_WINDOWS = 256;
-  localparam real  OPERATING_CODE_BAND = 1.0;
-  localparam real  OPERATING_FLOOR = 0.5;
-  localparam real  OPERATING_ACCURACY_LSB = 0.125;
-  localparam real  OPERATING_ACCURACY_A3 = 1.0 / 2048.0;
-  localparam int   OPERATING_SEQ_LIMIT = 256;
-  localparam int   OPERATING_TRACK_WINDOWS = 400;
-  localparam int   OPERATING_CONVERGE_WINDOWS = 120;
-  localparam int   OPERATING_CHANGE_CAP = 1024;
-  localparam int   OPERATING_WINDOW_GAP = 1000;
+  localparam int  OPERATING_UPDATE_TARGET    = 10;
+  localparam int  OPERATING_UPDATE_WATCH     = 30;
+  localparam int  OPERATING_STABLE_SPAN      = 64;
+  localparam int  OPERATING_STABLE_WINDOWS   = 200;
+  localparam int  OPERATING_BAND_WINDOWS     = 256;
+  localparam real OPERATING_CODE_BAND        = 1.0;
+  localparam real OPERATING_FLOOR            = 0.5;
+  localparam real OPERATING_ACCURACY_LSB     = 0.125;
+  localparam real OPERATING_ACCURACY_A3      = 1.0 / 2048.0;
+  localparam int  OPERATING_SEQ_LIMIT        = 256;
+  localparam int  OPERATING_TRACK_WINDOWS    = 400;
+  localparam int  OPERATING_CONVERGE_WINDOWS = 120;
+  localparam int  OPERATING_CHANGE_CAP       = 1024;
+  localparam int  OPERATING_WINDOW_GAP       = 1000;
 
   // Optima 44 to 50 codes from mid-scale, for the far-optimum scenario
   real operating_far[4][2] = '{'{81.0, 173.0}, '{178.0, 120.0}, '{110.0, 84.0},
