@@ -1375,6 +1375,34 @@ module nsd_coef_ctrl_tb;
     end
   endtask
 
+
+  // Plant steps of 51 LSB in ADAPT and 24 LSB in TRACK after a save trip
+  task automatic test_reset_step();
+    start_test();
+    reset_cfg();
+    plant_set(real'(1 << 15), 15.0, 1'b0, 131.3, 126.6, R3_PER_CODE / 4);
+    result_log2n = 14;
+    enable_element(0);
+    identify(0);
+    adapt(0, 1);
+    plant_opt_i += 51 * 4096;
+    for (int i = 0; i < 30 && trips_seen(0) == 0; i++) run_windows(0, 1);
+    if (dut_events[0][event_index(EV_ROLLBACK)] != 1)
+      fail($sformatf("ADAPT step of 51 LSB: %0d rollbacks", dut_events[0][event_index(EV_ROLLBACK)]));
+
+    start_test();
+    reset_cfg();
+    plant_set(real'(1 << 15), 15.0, 1'b0, 131.3, 126.6, R3_PER_CODE / 4);
+    result_log2n = 14;
+    enable_element(0);
+    for (int i = 0; i < 200 && nsd_loop_ctrl_get(0, "wd_armed") == 0; i++) run_windows(0, 1);
+    if (nsd_loop_ctrl_get(0, "wd_armed") == 0) fail("no save in TRACK");
+    plant_opt_q -= 24 * 4096;
+    for (int i = 0; i < 40 && trips_seen(0) == 0; i++) run_windows(0, 1);
+    if (dut_events[0][event_index(EV_ROLLBACK)] != 1)
+      fail($sformatf("TRACK step of 24 LSB: %0d rollbacks", dut_events[0][event_index(EV_ROLLBACK)]));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1423,6 +1451,7 @@ module nsd_coef_ctrl_tb;
       "ctrl_seeding":     test_seeding();
       "ctrl_reset_converge": test_reset_converge();
       "ctrl_reset_clean": test_reset_clean();
+      "ctrl_reset_step":  test_reset_step();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
