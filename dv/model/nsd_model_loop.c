@@ -595,6 +595,7 @@ typedef struct {
   int elem;
   int cancelled;
   int valid;
+  int poor_run;
   long long limit;
   int shift;
   int reseed_after;
@@ -632,6 +633,7 @@ void nsd_loop_window_start(int elem)
   solve_start.elem = elem;
   solve_start.cancelled = 0;
   solve_start.valid = r->valid;
+  solve_start.poor_run = r->poor_run;
   solve_start.limit = r->ref << (int)cfg("resid_ref_gain_log2");
   solve_start.shift = (int)cfg("resid_ref_log2");
   solve_start.reseed_after = (int)cfg("poor_fit_reseed");
@@ -639,28 +641,31 @@ void nsd_loop_window_start(int elem)
   solve_start.resid_max = (int)cfg("resid_max");
 }
 
-static int reference_update(reference_t *r, int status, int resid, int shift,
-                            int reseed_after)
+static long long reference_value(long long sum, int shift)
+{
+  long long value = sum >> shift;
+
+  return value > 65535 ? 65535 : value;
+}
+
+static void reference_update(reference_t *r, int status, int resid, int shift, int reseed)
 {
   if (status == NSD_RES_OK && !r->valid) {
     r->sum += resid;
     r->count++;
     if (r->count >= (1 << shift)) {
-      r->ref = r->sum >> shift;
+      r->ref = reference_value(r->sum, shift);
       r->valid = 1;
     }
   } else if (status == NSD_RES_OK) {
     r->sum = r->sum - (r->sum >> shift) + resid;
-    r->ref = r->sum >> shift;
+    r->ref = reference_value(r->sum, shift);
     r->poor_run = 0;
   } else if (status == NSD_RES_RESIDUAL && r->valid) {
     r->poor_run = min_int(r->poor_run + 1, 255);
-    if (reseed_after != 0 && r->poor_run >= reseed_after) {
+    if (reseed)
       memset(r, 0, sizeof *r);
-      return 1;
-    }
   }
-  return 0;
 }
 
 /* Result of the solve started last. Returns -1 when no solve of the element
@@ -685,9 +690,10 @@ int nsd_loop_window_result(int elem, int phi_shift, int block_step, long long a,
                               block_step, start.det_tau, start.resid_max, start.valid,
                               (int)start.limit, r3_re, r3_im, rho2, resid);
   *seeding = !start.valid;
+  *reseed = status == NSD_RES_RESIDUAL && start.valid && start.reseed_after != 0 &&
+            min_int(start.poor_run + 1, 255) >= start.reseed_after;
   if (!start.cancelled)
-    *reseed = reference_update(&reference[elem], status, *resid, start.shift,
-                               start.reseed_after);
+    reference_update(&reference[elem], status, *resid, start.shift, *reseed);
   return status;
 }
 
