@@ -441,6 +441,15 @@ and ends inside the last block of a window and stays below the tolerance
 there is not caught, and neither is a step followed by fewer than M service
 pairs.
 
+The reset value of block_tol is 16 (0.75 dB). The clean spread of d at
+-12 dBFS rms and 35 dB SNR is set mostly by the quantization of lg(), whose
+four terms in d add about 0.8 units rms, while noise adds about 0.4 units
+rms over 64 pairs. The tolerance lies far above that spread, and 10 units
+below the 26.6 units of the worst-placed 64-pair 3 dB step. The margin
+covers a step that falls on the weaker samples of the two blocks it
+straddles, which changes their power ratios by less than its share of the
+pairs.
+
 9. Verdict
 ==========
 
