@@ -35,6 +35,7 @@ nsd_ctrl_job.sv
 nsd_ctrl_watchdog.sv
 nsd_ctrl_intake.sv
 nsd_ctrl_status.sv
+nsd_ctrl_bank.sv
 nsd_coef_ctrl.sv
 nsd_skew_search.sv
 nsd_sequencer.sv

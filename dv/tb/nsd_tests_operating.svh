@@ -493,9 +493,41 @@
   // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
+  // A list entry adds _s<seed>, _m<level> or _fs<level> to the test name
+  function automatic bit operating_variant(input string suffix);
+    int first;
+
+    if (suffix.len() >= 2 && suffix.substr(0, 1) == "fs") first = 2;
+    else if (suffix.len() >= 1 && (suffix.getc(0) == "s" || suffix.getc(0) == "m")) first = 1;
+    else return 1'b0;
+    if (suffix.len() == first) return 1'b0;
+    for (int i = first; i < suffix.len(); i++)
+      if (suffix.getc(i) < "0" || suffix.getc(i) > "9") return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string operating_base(input string name);
+    string base;
+    int    cut;
+
+    base = name;
+    forever begin
+      cut = -1;
+      for (int i = base.len() - 1; i > 0; i--) begin
+        if (base.getc(i) == "_") begin
+          cut = i;
+          break;
+        end
+      end
+      if (cut < 0 || !operating_variant(base.substr(cut + 1, base.len() - 1))) break;
+      base = base.substr(0, cut - 1);
+    end
+    return base;
+  endfunction
+
   task automatic run_operating_test(input string name, output bit known);
     known = 1'b1;
-    case (name)
+    case (operating_base(name))
       "operating_stable_1k":         test_operating_stable(10);
       "operating_stable_16k":        test_operating_stable(14);
       "operating_converge_16k":      test_operating_converge(0.0, 1'b0, 1'b0);
