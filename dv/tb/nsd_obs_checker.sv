@@ -289,7 +289,7 @@ module nsd_obs_checker
 
     // Scoreboard
     if (v_valid != 0) begin
-      win_tag_t verdict_tag = model_tag(v_tag);
+      automatic win_tag_t verdict_tag = model_tag(v_tag);
       if (obs_verdicts != 0 && verdict_tag.seq != SEQ_W'(obs_last_seq + 1)) obs_seq_breaks++;
       if (obs_last_verdict_cycle >= 0 &&
           longint'(cycle) - obs_last_verdict_cycle == longint'(1) << verdict_tag.log2n) begin
@@ -323,7 +323,8 @@ module nsd_obs_checker
       bins value[] = {[CAUSE_ABORT : CAUSE_PHI_SAT]};
     }
     block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
-    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {[0 : 7]};}
+    // p = 1 and p = 4 follow from no peak exponent
+    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {0, 2, 3, 5, 6, 7};}
     element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
     length: coverpoint qual_verdict.tag.log2n {
       bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
@@ -370,6 +371,15 @@ module nsd_obs_checker
   tail_rejected :
   cover property (@(posedge clk) disable iff (!rst_n)
     fe_tail.valid && !fe_tail.ok && !fe_tail.halt);
+
+  service_outside_window :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.service && !fe_bus.pair);
+
+  halt_in_service :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_bus.service && fe_bus.abort);
+
+  phi_saturated_close :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_close.valid && corr_close.phi_sat);
 
   overrun_close :
   cover property (@(posedge clk) disable iff (!rst_n) corr_close.valid && corr_close.overrun);
