@@ -441,7 +441,7 @@ module nsd_coef_ctrl
   );
 
   // ---------------------------------------------------------------------------
-  // Bank next state
+  // Banks
   // ---------------------------------------------------------------------------
   logic [NUM_ELEMENTS-1:0] done_d;
   logic [NUM_ELEMENTS-1:0] fail_d;
@@ -452,263 +452,73 @@ module nsd_coef_ctrl
   logic [NUM_ELEMENTS-1:0] wd_trip;
   logic [NUM_ELEMENTS-1:0] ref_clear_d;
 
-  function automatic bank_t adapt_entry(input bank_t bank, input logic [2:0] mu);
-    bank_t next;
-    next             = bank;
-    next.ident_step  = IDENT_IDLE;
-    next.mu_log2     = mu;
-    next.halve_count = '0;
-    next.good_run    = '0;
-    next.alarm       = 1'b0;
-    return next;
-  endfunction
-
-  always_comb begin
-    for (int e = 0; e < NUM_ELEMENTS; e++) begin
-      bank_t bank;
-      logic  restart;
-      logic  ident_hit;
-      logic  upd_hit;
-      logic  job_hit;
-
-      bank                  = bank_q[e];
-      bank_we[e]            = 1'b0;
-      bank_force[e]         = 1'b0;
-      bank_restore_set[e]   = 1'b0;
-      bank_restore_clear[e] = 1'b0;
-      bank_centre_set[e]    = 1'b0;
-      done_d[e]             = 1'b0;
-      fail_d[e]             = 1'b0;
-      bank_update[e]        = 1'b0;
-      converge_d[e]         = 1'b0;
-      rollback_d[e]         = 1'b0;
-      park_d[e]             = 1'b0;
-      wd_trip[e]            = 1'b0;
-      ref_clear_d[e]        = 1'b0;
-      restart               = 1'b0;
-      ident_hit             = in_ident_a && in_elem_a == ELEM_W'(unsigned'(e));
-      upd_hit               = move_write && upd_elem_q == ELEM_W'(unsigned'(e));
-      job_hit               = job_apply[e];
-
-      if (seq_ctrl_enable[e]) begin
-        // Enable
-        bank.code_i           = cfg.start_i[e];
-        bank.code_q           = cfg.start_q[e];
-        bank.res_i            = '0;
-        bank.res_q            = '0;
-        bank.err_i            = '0;
-        bank.err_q            = '0;
-        bank.filt_i           = '0;
-        bank.filt_q           = '0;
-        bank.ident_step       = IDENT_IDLE;
-        bank.centre_i         = cfg.start_i[e];
-        bank.centre_q         = cfg.start_q[e];
-        bank.ident_count      = '0;
-        bank.ident_sum_re     = '0;
-        bank.ident_sum_im     = '0;
-        bank.mu_log2          = '0;
-        bank.halve_count      = '0;
-        bank.good_run         = '0;
-        bank.adapt_ref        = '0;
-        bank.adapt_ref_valid  = 1'b0;
-        bank.held_i           = 1'b0;
-        bank.held_q           = 1'b0;
-        bank.alarm            = 1'b0;
-        bank.good_i           = cfg.start_i[e];
-        bank.good_q           = cfg.start_q[e];
-        bank.good_metric      = '0;
-        bank.wd_armed         = 1'b0;
-        bank.wd_run           = '0;
-        bank.adapt_count      = '0;
-        bank.trip_count       = '0;
-        bank_we[e]            = 1'b1;
-        bank_force[e]         = 1'b1;
-        bank_restore_clear[e] = 1'b1;
-        ref_clear_d[e]        = 1'b1;
-
-      end else if (seq_ctrl_abandon[e]) begin
-        // Abandon: restore the centre
-        if (bank.ident_step != IDENT_IDLE || centre_wait[e]) begin
-          bank.code_i         = clamp_code(widen(bank.centre_i), cfg.code_min_i, cfg.code_max_i);
-          bank.code_q         = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
-          bank.ident_step     = IDENT_IDLE;
-          bank_we[e]          = 1'b1;
-          bank_restore_set[e] = 1'b1;
-        end
-
-      end else if (seq_ctrl_ident_start[e]) begin
-        // Identification start
-        if (bank.ident_step == IDENT_IDLE) begin
-          bank.centre_i =
-              CODE_W'($unsigned(clamp_x(widen(bank.code_i), centre_low_i, centre_high_i)));
-          bank.centre_q =
-              CODE_W'($unsigned(clamp_x(widen(bank.code_q), centre_low_q, centre_high_q)));
-        end
-        restart = 1'b1;
-
-      end else if (ident_hit) begin
-        // Identification measurement
-        if (!ident_point_done) begin
-          bank.ident_count  = bank.ident_count + 1'b1;
-          bank.ident_sum_re = ident_sum_re;
-          bank.ident_sum_im = ident_sum_im;
-        end else begin
-          bank.ident_count  = '0;
-          bank.ident_sum_re = ident_sum_re;
-          bank.ident_sum_im = ident_sum_im;
-          if (ident_minus) begin
-            bank.ident_sum_re = '0;
-            bank.ident_sum_im = '0;
-          end
-          bank.code_i = clamp_code(widen(bank.centre_i), cfg.code_min_i, cfg.code_max_i);
-          bank.code_q = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
-          case (bank.ident_step)
-            IDENT_PLUS_I: begin
-              bank.code_i =
-                  clamp_code(widen(bank.centre_i) - delta, cfg.code_min_i, cfg.code_max_i);
-              bank.ident_step = IDENT_MINUS_I;
-            end
-            IDENT_MINUS_I: begin
-              bank.jac.j00 = ident_col_re;
-              bank.jac.j10 = ident_col_im;
-              bank.code_q =
-                  clamp_code(widen(bank.centre_q) + delta, cfg.code_min_q, cfg.code_max_q);
-              bank.ident_step = IDENT_PLUS_Q;
-            end
-            IDENT_PLUS_Q: begin
-              bank.code_q =
-                  clamp_code(widen(bank.centre_q) - delta, cfg.code_min_q, cfg.code_max_q);
-              bank.ident_step = IDENT_MINUS_Q;
-            end
-            IDENT_MINUS_Q: begin
-              bank.jac.j01    = ident_col_re;
-              bank.jac.j11    = ident_col_im;
-              bank.ident_step = IDENT_JOB;
-            end
-            IDENT_IDLE, IDENT_JOB, IDENT_CENTRE, IDENT_HOLDOFF: begin
-            end
-            default: begin
-            end
-          endcase
-          bank_restore_clear[e] = 1'b1;
-        end
-        bank_we[e] = 1'b1;
-
-      end else if (job_hit) begin
-        // Jacobian result
-        if (job_ok) begin
-          bank.kinv = solver_result.kinv;
-          bank      = adapt_entry(bank, mu_adapt);
-          if (dac_pending[e]) begin
-            bank_centre_set[e] = 1'b1;
-          end else begin
-            done_d[e] = 1'b1;
-          end
-        end else begin
-          bank.ident_step  = IDENT_HOLDOFF;
-          bank.ident_count = cfg.ident_holdoff;
-          bank.alarm       = 1'b1;
-          fail_d[e]        = 1'b1;
-        end
-        bank_we[e] = 1'b1;
-
-      end else if (centre_done[e]) begin
-        // Centre loaded
-        done_d[e] = 1'b1;
-
-      end else if (bank.ident_step == IDENT_HOLDOFF) begin
-        // Hold-off after a rejected Jacobian
-        if (bank.ident_count == '0) begin
-          restart = 1'b1;
-        end else if (in_holdoff_a && in_elem_a == ELEM_W'(unsigned'(e))) begin
-          bank.ident_count = bank.ident_count - 1'b1;
-          bank_we[e]       = 1'b1;
-        end
-
-      end else if (upd_hit) begin
-        // Update
-        bank_update[e]   = 1'b1;
-        bank.code_i      = move_code_i;
-        bank.code_q      = move_code_q;
-        bank.res_i       = move_res_i;
-        bank.res_q       = move_res_q;
-        bank.err_i       = err_i_m1;
-        bank.err_q       = err_q_m1;
-        bank.filt_i      = filt_i_m1;
-        bank.filt_q      = filt_q_m1;
-        bank.held_i      = held_i_m1;
-        bank.held_q      = held_q_m1;
-        bank.good_run    = wd_good_run;
-        bank.wd_run      = wd_run;
-        bank.adapt_count = wd_adapt_count;
-        bank.trip_count  = wd_trip_count;
-        converge_d[e]    = wd_converge;
-
-        if (upd_track_q) begin
-          bank.mu_log2 = mu_track;
-        end else begin
-          bank.halve_count = bank.halve_count + 1'b1;
-          if (cfg.mu_halve_updates != '0 && bank.halve_count == cfg.mu_halve_updates) begin
-            bank.halve_count = '0;
-            if (bank.mu_log2 < mu_track) begin
-              bank.mu_log2 = bank.mu_log2 + 1'b1;
-            end
-          end
-
-          if (!bank.adapt_ref_valid) begin
-            bank.adapt_ref       = metric_m1;
-            bank.adapt_ref_valid = 1'b1;
-          end
-        end
-
-        if (wd_trip_any) begin
-          // Trip: roll back to last good
-          bank.code_i         = bank.good_i;
-          bank.code_q         = bank.good_q;
-          bank.res_i          = '0;
-          bank.res_q          = '0;
-          bank.filt_i         = '0;
-          bank.filt_q         = '0;
-          bank.wd_armed       = 1'b0;
-          bank.alarm          = 1'b1;
-          wd_trip[e]          = 1'b1;
-          ref_clear_d[e]      = 1'b1;
-          rollback_d[e]       = !wd_park;
-          park_d[e]           = wd_park;
-          bank_restore_set[e] = 1'b1;
-        end else if (wd_save) begin
-          // Save the codes the window was measured at
-          bank.good_i      = bank_q[e].code_i;
-          bank.good_q      = bank_q[e].code_q;
-          bank.good_metric = metric_m1;
-          bank.wd_armed    = 1'b1;
-        end
-        bank_we[e]            = 1'b1;
-        bank_restore_clear[e] = !wd_trip_any;
-      end
-
-      if (restart) begin
-        // Perturb the I axis first
-        bank.code_i = clamp_code(widen(bank.centre_i) + delta, cfg.code_min_i, cfg.code_max_i);
-        bank.code_q = clamp_code(widen(bank.centre_q), cfg.code_min_q, cfg.code_max_q);
-        bank.res_i = '0;
-        bank.res_q = '0;
-        bank.ident_step = IDENT_PLUS_I;
-        bank.ident_count = '0;
-        bank.ident_sum_re = '0;
-        bank.ident_sum_im = '0;
-        bank.adapt_ref_valid = 1'b0;
-        bank.wd_armed = 1'b0;
-        bank.wd_run = '0;
-        bank.adapt_count = '0;
-        bank_we[e] = 1'b1;
-        bank_restore_clear[e] = 1'b1;
-        ref_clear_d[e] = 1'b1;
-      end
-
-      bank_d[e] = bank;
-    end
-  end
+  nsd_ctrl_bank #(
+      .NUM_ELEMENTS(NUM_ELEMENTS)
+  ) u_ctrl_bank (
+      .cfg                 (cfg),
+      .solver_result       (solver_result),
+      .seq_ctrl_enable     (seq_ctrl_enable),
+      .seq_ctrl_ident_start(seq_ctrl_ident_start),
+      .seq_ctrl_abandon    (seq_ctrl_abandon),
+      .delta               (delta),
+      .centre_low_i        (centre_low_i),
+      .centre_high_i       (centre_high_i),
+      .centre_low_q        (centre_low_q),
+      .centre_high_q       (centre_high_q),
+      .mu_adapt            (mu_adapt),
+      .mu_track            (mu_track),
+      .dac_pending         (dac_pending),
+      .centre_wait         (centre_wait),
+      .centre_done         (centre_done),
+      .job_apply           (job_apply),
+      .job_ok              (job_ok),
+      .in_ident_a          (in_ident_a),
+      .in_holdoff_a        (in_holdoff_a),
+      .in_elem_a           (in_elem_a),
+      .ident_minus         (ident_minus),
+      .ident_point_done    (ident_point_done),
+      .ident_sum_re        (ident_sum_re),
+      .ident_sum_im        (ident_sum_im),
+      .ident_col_re        (ident_col_re),
+      .ident_col_im        (ident_col_im),
+      .move_write          (move_write),
+      .upd_elem_q          (upd_elem_q),
+      .upd_track_q         (upd_track_q),
+      .move_code_i         (move_code_i),
+      .move_code_q         (move_code_q),
+      .move_res_i          (move_res_i),
+      .move_res_q          (move_res_q),
+      .err_i_m1            (err_i_m1),
+      .err_q_m1            (err_q_m1),
+      .filt_i_m1           (filt_i_m1),
+      .filt_q_m1           (filt_q_m1),
+      .metric_m1           (metric_m1),
+      .held_i_m1           (held_i_m1),
+      .held_q_m1           (held_q_m1),
+      .wd_good_run         (wd_good_run),
+      .wd_run              (wd_run),
+      .wd_adapt_count      (wd_adapt_count),
+      .wd_trip_count       (wd_trip_count),
+      .wd_converge         (wd_converge),
+      .wd_save             (wd_save),
+      .wd_trip_any         (wd_trip_any),
+      .wd_park             (wd_park),
+      .bank_q              (bank_q),
+      .bank_d              (bank_d),
+      .bank_we             (bank_we),
+      .bank_force          (bank_force),
+      .bank_restore_set    (bank_restore_set),
+      .bank_restore_clear  (bank_restore_clear),
+      .bank_centre_set     (bank_centre_set),
+      .done_d              (done_d),
+      .fail_d              (fail_d),
+      .converge_d          (converge_d),
+      .rollback_d          (rollback_d),
+      .park_d              (park_d),
+      .bank_update         (bank_update),
+      .wd_trip             (wd_trip),
+      .ref_clear_d         (ref_clear_d)
+  );
 
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_bank
     always_ff @(posedge clk or negedge rst_n) begin
