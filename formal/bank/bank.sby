@@ -20,8 +20,8 @@ centre: depth 24
 smtbmc yices
 
 [script]
-results: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
-centre: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
+results: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_ctrl_bank.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
+centre: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_ctrl_bank.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
 # Undriven values become free values in every cycle, which leaves the update
 # arithmetic and the results unconstrained.
 setundef -anyseq
@@ -37,5 +37,6 @@ nsd_coef_update_timed.sv
 ../../rtl/nsd_ctrl_watchdog.sv
 ../../rtl/nsd_ctrl_intake.sv
 ../../rtl/nsd_ctrl_status.sv
+../../rtl/nsd_ctrl_bank.sv
 ../../rtl/nsd_coef_ctrl.sv
 nsd_bank_harness.sv

@@ -15,8 +15,8 @@ depth 4
 smtbmc yices
 
 [script]
-e1: read_slang -G NUM_ELEMENTS=1 --top nsd_rollback_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
-e4: read_slang -G NUM_ELEMENTS=4 --top nsd_rollback_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
+e1: read_slang -G NUM_ELEMENTS=1 --top nsd_rollback_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_ctrl_bank.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
+e4: read_slang -G NUM_ELEMENTS=4 --top nsd_rollback_harness nsd_pkg.sv nsd_ctrl_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_ctrl_intake.sv nsd_ctrl_status.sv nsd_ctrl_bank.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
 # Undriven values become free values in every cycle, which leaves the update
 # arithmetic of the stand-in unconstrained.
 setundef -anyseq
@@ -32,5 +32,6 @@ prep -top nsd_rollback_harness
 ../../rtl/nsd_ctrl_watchdog.sv
 ../../rtl/nsd_ctrl_intake.sv
 ../../rtl/nsd_ctrl_status.sv
+../../rtl/nsd_ctrl_bank.sv
 ../../rtl/nsd_coef_ctrl.sv
 nsd_rollback_harness.sv
