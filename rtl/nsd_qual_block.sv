@@ -28,7 +28,6 @@ module nsd_qual_block
 );
 
   localparam int BLOCK_LOG2_MAX = 6;
-  localparam int BLOCK_MAX = 1 << BLOCK_LOG2_MAX;
   localparam int SUM_W = POW_W + BLOCK_LOG2_MAX;
   localparam int FLOOR_W = SUM_W + 1;
   localparam int COUNT_W_LOOK = BLOCK_LOG2_MAX + 1;
@@ -39,6 +38,11 @@ module nsd_qual_block
   localparam int LOG2_STAGES = 3;
 
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEGMENT_LOG2);
+  localparam logic [BL_W-1:0] BL_QUARTER = 2;
+  localparam logic [COUNT_W_LOOK-1:0] LOOK_ONE = 1;
+  localparam logic [COUNT_W_LOOK-1:0] LOOK_MIN_PAIRS = 2;
+  localparam logic [BLOCK_LOG2_MAX-1:0] MASK_FULL = '1;
+  localparam logic signed [DEV_W-1:0] DEV_ZERO = '0;
   localparam logic [LOG2N_W-1:0] BLOCK_LOG2N_MAX = LOG2N_W'(BLOCK_LOG2_MAX + SEGMENT_LOG2);
 
   typedef struct packed {
@@ -159,7 +163,7 @@ module nsd_qual_block
     param_now.tol       = fe_bus.first ? block_tol : window_param.tol;
   end
 
-  assign mask_now = BLOCK_LOG2_MAX'((BLOCK_MAX - 1) >> (BLOCK_LOG2_MAX - int'(param_now.bl)));
+  assign mask_now = ~(MASK_FULL << param_now.bl);
   assign offset_now = fe_bus.first ? '0 : (offset + 1'b1) & mask_now;
   assign first_block_now = fe_bus.first || (first_block && (offset != mask_now));
 
@@ -247,9 +251,9 @@ module nsd_qual_block
   // Stage 2: look-ahead block
   // ---------------------------------------------------------------------------
   // M = max(2, B / 4)
-  assign look_block   = COUNT_W_LOOK'(1) << look_param.bl;
-  assign look_minimum = (look_param.bl > BL_W'(2))
-                      ? COUNT_W_LOOK'(1) << (look_param.bl - BL_W'(2)) : COUNT_W_LOOK'(2);
+  assign look_block   = LOOK_ONE << look_param.bl;
+  assign look_minimum = (look_param.bl > BL_QUARTER)
+                      ? LOOK_ONE << (look_param.bl - BL_QUARTER) : LOOK_MIN_PAIRS;
 
   assign look_take       = look_active && service_q1;
   assign look_count_next = look_count + COUNT_W_LOOK'(look_take);
@@ -377,7 +381,7 @@ module nsd_qual_block
   always_comb begin
     chain_base_valid     = side_out.first ? 1'b0 : chain_valid;
     chain_base_fail      = side_out.first ? 1'b0 : chain_fail;
-    chain_base_dev       = side_out.first ? '0 : chain_dev;
+    chain_base_dev       = side_out.first ? DEV_ZERO : chain_dev;
     chain_base_magnitude = side_out.first ? '0 : chain_magnitude;
 
     block_deviation      = DEV_W'(ratio) - DEV_W'(chain_ratio);
@@ -444,7 +448,7 @@ module nsd_qual_block
       look_done     <= (log_out_valid && side_out.look) || skip_only_pipe[LOG2_STAGES-1];
       look_fail     <= look_compare && (look_magnitude > DEV_W'(side_out.tol));
       look_compared <= look_compare;
-      look_dev      <= look_compare ? look_deviation : '0;
+      look_dev      <= look_compare ? look_deviation : DEV_ZERO;
     end
   end
 

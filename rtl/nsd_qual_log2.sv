@@ -91,7 +91,7 @@ module nsd_qual_log2 #(
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      out_log2 <= {exponent_s2, MANTISSA_W'(0)} + LOG2_W'(log2_frac);
+      out_log2 <= (LOG2_W'(exponent_s2) << MANTISSA_W) + LOG2_W'(log2_frac);
     end
   end
 
