@@ -396,6 +396,13 @@ Because ``|acc| > T >= 2048``, q is never zero. A code held by step_max = 0 or b
 a bound leaves res at +-T. The residual never leaves +-(0.5 + h) codes after an
 update, and e, diff and acc are wide enough that no sum wraps.
 
+With a Jacobian that is off, e is a scaled distance. On an axis with loop
+gain g (g = 1 for an exact J, and K J differs from the identity by the
+identification error), the accumulator settles on g times the distance from
+the code to the optimum, and TRACK moves the code only when that exceeds
+0.5 + h. TRACK can therefore hold a code up to (0.5 + h) / g codes from the
+optimum, and ADAPT up to 0.5 / g.
+
 5.3 Step schedule
 -----------------
 
@@ -868,8 +875,11 @@ LSB squared).
        noise of an M = 4 average at N = 1,024 (1.4 LSB on the difference)
        leaves J within about 18 percent
    * - ident_avg_log2
-     - 2
-     - M = 4 windows per point keeps identification at 16 windows
+     - 3
+     - M = 8 windows per point keeps identification at 32 windows and the
+       rms error of a J column at N = 1,024 near sigma_e / 16 per code,
+       12 percent of the slope at the default level, so the loop gain
+       stays well above the 0.75 that the TRACK band needs (track_hyst)
    * - mu_adapt_log2
      - 0
      - An adapt step of 1 moves the code to the estimated optimum at once
@@ -880,15 +890,18 @@ LSB squared).
    * - mu_track_log2
      - 6
      - The smallest step. The accumulator noise in TRACK is then 0.09 of
-       sigma_e (0.18 LSB at N = 1,024 and 0.04 LSB at N = 16,384 at the
-       default level), which keeps an optimum at a half code from moving the
-       code more than once in 64 windows
+       sigma_e, 0.18 LSB at N = 1,024 and 0.04 LSB at N = 16,384 at the
+       default level
    * - track_hyst
-     - 0x600
-     - 0.375 code. The code moves at 0.875 code from the accumulator, so an
-       optimum at a half code has 0.375 code (about two sigma of the
-       accumulator at N = 1,024) before it moves, and the code stays within
-       one LSB of the optimum
+     - 0x400
+     - 0.25 code. An optimum at a half code then has 0.25 code of margin
+       before the code moves, about six times the accumulator noise at
+       N = 16,384, where the stability target is measured. TRACK holds a
+       code up to (0.5 + h) / g codes from the optimum (section 5.2), so
+       h = 0.25 keeps the final error within 1 LSB for a loop gain g of
+       0.75 or more. At N = 1,024 the margin is only 1.4 times the
+       accumulator noise at the default level, and code changes there can
+       come more often than once in 64 windows
    * - good_thresh
      - 0x0C00
      - 0.75 code, 0.25 code above the half-LSB quantization floor, which is
