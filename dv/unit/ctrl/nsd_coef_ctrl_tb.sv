@@ -1403,6 +1403,53 @@ module nsd_coef_ctrl_tb;
       fail($sformatf("TRACK step of 24 LSB: %0d rollbacks", dut_events[0][event_index(EV_ROLLBACK)]));
   endtask
 
+
+  // A plant slope 22 percent below the identified one at N = 1,024 and 0.5 LSB
+  // of error noise, and a drift of the optimum by 2.6 codes in TRACK: the
+  // codes follow and settle within one LSB of the optimum
+  task automatic test_reset_gain();
+    real opt_i;
+    real opt_q;
+    real worst;
+
+    start_test();
+    reset_cfg();
+    opt_i = 131.45;
+    opt_q = 126.4;
+    plant_set(real'(1 << 15), 30.0, 1'b0, opt_i, opt_q, R3_PER_CODE / 4);
+    result_log2n = 10;
+    enable_element(0);
+    identify(0);
+    foreach (plant_jac[i]) plant_jac[i] = plant_jac[i] * 78 / 100;
+    for (int i = 0; i < 300 && seq_ctrl_mode[0] != MODE_TRACK; i++) begin
+      if (ctrl_seq_load_pending[0]) grant_pending();
+      adapt(0, 1);
+    end
+    if (seq_ctrl_mode[0] != MODE_TRACK) fail("element not in TRACK");
+
+    opt_i += 2.6;
+    plant_opt_i = int'(opt_i * 4096.0);
+    worst = 0.0;
+    for (int i = 0; i < 600; i++) begin
+      if (ctrl_seq_load_pending[0]) grant_pending();
+      adapt(0, 1);
+      if (i >= 400) begin
+        real di;
+        real dq;
+        di = real'(ctrl_bank_status[0].code_i) - opt_i;
+        dq = real'(ctrl_bank_status[0].code_q) - opt_q;
+        if (di < 0.0) di = -di;
+        if (dq < 0.0) dq = -dq;
+        if (di > worst) worst = di;
+        if (dq > worst) worst = dq;
+      end
+    end
+    $display("%s: %0d trips, largest code distance %.2f LSB over the last 200 windows", test_name,
+             trips_seen(0), worst);
+    if (trips_seen(0) != 0) fail($sformatf("%0d trips", trips_seen(0)));
+    if (worst > 1.0) fail($sformatf("code %.2f LSB from the optimum", worst));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1452,6 +1499,7 @@ module nsd_coef_ctrl_tb;
       "ctrl_reset_converge": test_reset_converge();
       "ctrl_reset_clean": test_reset_clean();
       "ctrl_reset_step":  test_reset_step();
+      "ctrl_reset_gain":  test_reset_gain();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
