@@ -960,8 +960,9 @@ The bound checker nsd_coef_ctrl_sva asserts the residual bounds of section
 of the last-good codes, that a result other than RES_OK never reaches an
 update or an identification sum, that last good changes only at an enable or
 a save, that a trip restores the last-good codes with zero residuals as a
-restoring load, the load rules of section 7, and that an element in CENTRE
-has a load pending.
+restoring load, the load rules of section 7, that an element in CENTRE
+has a load pending, that a seeding result never reaches an update, and that
+enable, identification start and every trip pulse ctrl_solver_ref_clear.
 
 Three proofs (make formal) run the controller with the update arithmetic left
 free, so the error, the accumulator and the metric take any value in every
