@@ -1,0 +1,389 @@
+// =============================================================================
+// nsd_tests_obs2.svh
+// Phi scale, block gain test and look-ahead tests
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam real OBS2_STIM_RMS   = 0.2512;  // -12 dBFS of the generated stream
+  localparam int  OBS2_BLOCK      = 64;
+  localparam int  OBS2_LOOK_DELAY = 7;
+  localparam int  OBS2_GUARD_OFF  = 16;
+  localparam int  OBS2_LOOK_STEP  = 32;
+
+  // ---------------------------------------------------------------------------
+  // Window records taken from the core
+  // ---------------------------------------------------------------------------
+  verdict_t    obs2_verdict;
+  qual_stats_t obs2_stats;
+  sample_bus_t obs2_fe_bus;
+  logic        obs2_freeze;
+
+  if (ELEMENTS == 4) begin : g_obs2_dpd4
+    assign obs2_verdict = g_dpd4.u_dut.u_core.qual_verdict;
+    assign obs2_stats   = g_dpd4.u_dut.u_core.qual_stats;
+    assign obs2_fe_bus  = g_dpd4.u_dut.u_core.fe_bus;
+  end else begin : g_obs2_dpd1
+    assign obs2_verdict = g_dpd1.u_dut.u_core.qual_verdict;
+    assign obs2_stats   = g_dpd1.u_dut.u_core.qual_stats;
+    assign obs2_fe_bus  = g_dpd1.u_dut.u_core.fe_bus;
+  end
+  assign obs2_freeze = core_cfg.freeze;
+
+  typedef struct {
+    bit          seen;
+    bit          closed;
+    longint      end_cycle;
+    longint      verdict_cycle;
+    win_tag_t    tag;
+    bit          accept;
+    bit          block_step;
+    cause_e      cause;
+    cause_mask_t mask;
+    int          peak_x;
+    int          block_dev;
+  } obs2_window_t;
+
+  obs2_window_t obs2_windows[256];
+  int           obs2_order  [$];
+
+  function automatic void obs2_clear();
+    foreach (obs2_windows[seq]) obs2_windows[seq] = '{default: 0};
+    obs2_order.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (core_rst_n_sync === 1'b1) begin
+      if (obs2_fe_bus.last === 1'b1 || obs2_fe_bus.abort === 1'b1) begin
+        obs2_windows[obs2_fe_bus.tag.seq].end_cycle = cycle;
+        obs2_windows[obs2_fe_bus.tag.seq].closed    = obs2_fe_bus.last;
+      end
+      if (obs2_verdict.valid === 1'b1) begin
+        automatic int seq = int'(obs2_verdict.tag.seq);
+        obs2_windows[seq].seen          = 1'b1;
+        obs2_windows[seq].verdict_cycle = cycle;
+        obs2_windows[seq].tag           = obs2_verdict.tag;
+        obs2_windows[seq].accept        = obs2_verdict.accept;
+        obs2_windows[seq].block_step    = obs2_verdict.block_step;
+        obs2_windows[seq].cause         = obs2_verdict.cause;
+        obs2_windows[seq].mask          = obs2_verdict.cause_mask;
+        obs2_windows[seq].peak_x        = int'(obs2_stats.peak_x);
+        obs2_windows[seq].block_dev     = int'(obs2_stats.block_dev_max);
+        obs2_order.push_back(seq);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Phi scale of the window after one with this peak
+  function automatic int obs2_phi_shift(input int peak);
+    int exponent = $clog2(peak + 1) - 1;
+    int shift = (49 - 3 * exponent) >>> 1;
+    if (peak == 0) return 0;
+    return shift < 0 ? 0 : (shift > 7 ? 7 : shift);
+  endfunction
+
+  // One element only, so that no switch resets the phi scale
+  task automatic obs2_start();
+    cfg.block_tol = 8'(RESET_BLOCK_TOL);
+    write_config();
+    reg_write(REG_BLOCK_TOL, cfg.block_tol);
+    cfg.enable = 1;
+    reg_write(REG_CTRL, ctrl_word());
+    set_tx(1'b1);
+  endtask
+
+  function automatic obs2_window_t obs2_window(input int seq);
+    return obs2_windows[seq&8'hFF];
+  endfunction
+
+  task automatic obs2_wait_verdict(input int seq, input longint limit);
+    longint stop = cycle + limit;
+    while (!obs2_windows[seq&8'hFF].seen && cycle < stop) @(posedge clk);
+    if (!obs2_windows[seq&8'hFF].seen)
+      fail($sformatf("no verdict of window %0d within %0d cycles", seq, limit));
+  endtask
+
+  function automatic void obs2_report(input string name, input int seq);
+    obs2_window_t w = obs2_window(seq);
+    if (!w.seen) $display("%s: window %0d has no verdict", name, seq);
+    else if (!w.closed)
+      $display("%s: window %0d aborted, %s, verdict %0d cycles after its end", name, seq,
+               cause_name(int'(w.cause)), w.verdict_cycle - w.end_cycle);
+    else
+      $display("%s: window %0d closed, p %0d, %s, block_step %0d, block_dev_max %0d, peak_x %0d, verdict %0d cycles after its end",
+               name, seq, w.tag.phi_shift, cause_name(int'(w.cause)), w.block_step, w.block_dev,
+               w.peak_x, w.verdict_cycle - w.end_cycle);
+  endfunction
+
+  // Pairs of the open window after the checker's step, placed so that the
+  // plant cycle of a pair can be computed for a fault
+  task automatic obs2_wait_pair(input int pair, output framer_t state, output longint plant_at);
+    longint n = window_cycles();
+    wait_open_window(pair - 300, pair - 200, state, 4 * n);
+    plant_at = plant_cycle() + longint'(pair - state.count) - 3;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phi scale against the signal level
+  // ---------------------------------------------------------------------------
+  // Every window takes p from the peak of the window before it, and no clean
+  // window saturates phi.
+  task automatic test_obs2_phi_scale(input real rms_fs, input int windows);
+    int previous = -1;
+    int checked = 0;
+    int scaled = 0;
+
+    void'(nsd_plant_set("x_gain", rms_fs / OBS2_STIM_RMS));
+    cfg.occ_min = '0;
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(windows, (windows + 2) * window_cycles() + 20_000);
+
+    foreach (obs2_order[index]) begin
+      obs2_window_t w = obs2_windows[obs2_order[index]];
+      if (previous >= 0 && obs2_windows[previous].closed && w.tag.seq == 8'(previous + 1)) begin
+        int expected = obs2_phi_shift(obs2_windows[previous].peak_x);
+        expect_true(int'(w.tag.phi_shift) == expected, $sformatf(
+                    "window %0d has p %0d after a peak of %0d, expected %0d", w.tag.seq,
+                    w.tag.phi_shift, obs2_windows[previous].peak_x, expected));
+        checked++;
+      end
+      if (w.tag.phi_shift != 0) scaled++;
+      expect_true(!w.mask[CAUSE_PHI_SAT], $sformatf(
+                  "clean window %0d at %0.2f FS rms saturated phi with p %0d", w.tag.seq, rms_fs,
+                  w.tag.phi_shift));
+      expect_true(!w.closed || w.accept, $sformatf(
+                  "clean window %0d at %0.2f FS rms rejected with %s", w.tag.seq, rms_fs,
+                  cause_name(int'(w.cause))));
+      obs2_report("phi_scale", int'(w.tag.seq));
+      previous = int'(w.tag.seq);
+    end
+    expect_true(checked >= windows - 2, $sformatf("p checked on only %0d windows", checked));
+    if (rms_fs <= 0.1)
+      expect_true(scaled >= windows - 2, $sformatf(
+                  "only %0d windows scaled phi at %0.2f FS rms", scaled, rms_fs));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Saturated phi after a level jump
+  // ---------------------------------------------------------------------------
+  // At 0.05 FS rms p is about 6. A fivefold level from the start of the next
+  // window saturates its phi, and the window after it scales down again.
+  task automatic test_obs2_phi_sat();
+    framer_t state;
+    longint  plant_at;
+    longint  n = window_cycles();
+    int      seq;
+
+    void'(nsd_plant_set("x_gain", 0.05 / OBS2_STIM_RMS));
+    cfg.occ_min = '0;
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    obs2_wait_pair(int'(n) + 16, state, plant_at);
+    seq = state.seq + 1;
+    void'(nsd_plant_fault("x_gain", 0, plant_at, -1, 5.0));
+    wait_verdicts(3, 5 * n + 20_000);
+
+    obs2_report("phi_sat", seq - 1);
+    obs2_report("phi_sat", seq);
+    obs2_report("phi_sat", seq + 1);
+    expect_true(obs2_window(seq - 1).tag.phi_shift >= 4, "the weak window before the jump has p below 4");
+    expect_seq_cause(seq, CAUSE_PHI_SAT, CAUSE_PHI_SAT);
+    expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
+    expect_true(obs2_window(seq + 1).tag.phi_shift <= 1, "p not lowered after the saturated window");
+    expect_primary(CAUSE_PHI_SAT, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A 3 dB drop lasting one block in mid-window
+  // ---------------------------------------------------------------------------
+  // The drop covers one whole block, so that block differs from its
+  // neighbours by 64 units, above the block tolerance, while its segment
+  // changes by about 26.6 units, inside the gain tolerance.
+  task automatic test_obs2_block_step(input int log2n);
+    framer_t state;
+    longint  plant_at;
+    longint  n;
+    int      seq;
+
+    cfg.win_log2 = 5'(log2n);
+    n = window_cycles();
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(1, 3 * n + 20_000);
+
+    obs2_wait_pair(int'(n / 2) + OBS2_BLOCK, state, plant_at);
+    seq = state.seq;
+    void'(nsd_plant_fault("gain_step", 0, plant_at, OBS2_BLOCK, -3.0));
+    wait_verdicts(3, 4 * n + 20_000);
+
+    obs2_report("block_step", seq - 1);
+    obs2_report("block_step", seq);
+    obs2_report("block_step", seq + 1);
+    expect_seq_cause(seq, CAUSE_NONE, CAUSE_NONE);
+    expect_true(obs2_window(seq).block_step, $sformatf(
+                "window %0d with a one-block 3 dB drop has no block_step", seq));
+    expect_true(obs2_window(seq).block_dev <= -int'(cfg.block_tol) ||
+                obs2_window(seq).block_dev > int'(cfg.block_tol), $sformatf(
+                "block_dev_max %0d of the stepped window", obs2_window(seq).block_dev));
+    expect_true(!obs2_window(seq - 1).block_step && !obs2_window(seq + 1).block_step,
+                "a clean window next to the step has block_step");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A lasting 3 dB drop in the last 20 pairs of a window
+  // ---------------------------------------------------------------------------
+  // The last block sees about 15.6 units, and the look-ahead against that
+  // block sees the rest, 48 units, well above the 32 that the last block
+  // alone could show for any start inside it.
+  task automatic test_obs2_step_last_pairs();
+    framer_t state;
+    longint  plant_at;
+    longint  n = window_cycles();
+    int      seq;
+
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(1, 3 * n + 20_000);
+
+    obs2_wait_pair(int'(n) - 20, state, plant_at);
+    seq = state.seq;
+    void'(nsd_plant_fault("gain_step", 0, plant_at, -1, -3.0));
+    wait_verdicts(3, 4 * n + 20_000);
+
+    obs2_report("step_last_pairs", seq);
+    obs2_report("step_last_pairs", seq + 1);
+    expect_seq_cause(seq, CAUSE_NONE, CAUSE_NONE);
+    expect_true(obs2_window(seq).block_step, $sformatf(
+                "window %0d with a step in its last 20 pairs has no block_step", seq));
+    expect_true(obs2_window(seq).block_dev <= -OBS2_LOOK_STEP, $sformatf(
+                "block_dev_max %0d, expected the look-ahead drop of at least %0d units",
+                obs2_window(seq).block_dev, OBS2_LOOK_STEP));
+    expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
+    expect_true(!obs2_window(seq + 1).block_step, "the window after the step has block_step");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Service ending a few pairs after a close
+  // ---------------------------------------------------------------------------
+  // The verdict of the closed window must still come, at most one block and
+  // the look-ahead latency after its last pair.
+  typedef enum {
+    OBS2_BURST_END,
+    OBS2_LOAD_BLANK,
+    OBS2_FREEZE
+  } obs2_cut_e;
+
+  function automatic void obs2_expect_bound(input int seq, input string what);
+    obs2_window_t w = obs2_window(seq);
+    longint bound = longint'(OBS2_BLOCK + OBS2_LOOK_DELAY);
+    obs2_report(what, seq);
+    expect_true(w.seen, $sformatf("%s: window %0d got no verdict", what, seq));
+    expect_true(!w.seen || w.verdict_cycle - w.end_cycle <= bound, $sformatf(
+                "%s: verdict of window %0d came %0d cycles after its last pair, bound %0d", what,
+                seq, w.verdict_cycle - w.end_cycle, bound));
+  endfunction
+
+  // The register write takes effect at its last bit, so it is started that
+  // many cycles ahead of the wanted pair.
+  longint obs2_write_cycles;
+
+  task automatic obs2_measure_write();
+    longint start = cycle;
+    cfg.freeze = 1'b1;
+    fork
+      reg_write(REG_CTRL, ctrl_word());
+    join_none
+    while (obs2_freeze !== 1'b1) @(posedge clk);
+    obs2_write_cycles = cycle - start;
+    wait fork;
+    cfg.freeze = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+  endtask
+
+  task automatic obs2_cut(input obs2_cut_e cut, input int pairs_after);
+    framer_t state;
+    longint  n = window_cycles();
+    int      lead = int'(cfg.tx_delay) + 3;
+    int      seq;
+    string   what = $sformatf("%s %0d pairs after a close", cut.name(), pairs_after);
+
+    // A load needs a committed code waiting for its grant
+    if (cut == OBS2_LOAD_BLANK) begin
+      longint stop = cycle + 40 * n;
+      while (nsd_loop_pkg::loop_load_pending == 0 && cycle < stop) @(posedge clk);
+      if (nsd_loop_pkg::loop_load_pending == 0) begin
+        fail("no load waiting for a grant");
+        return;
+      end
+    end
+    if (cut == OBS2_FREEZE) lead += int'(obs2_write_cycles);
+
+    wait_open_window(int'(n) - lead - 200, int'(n) - lead - 100, state, 4 * n);
+    seq = state.seq;
+    repeat (int'(n) - state.count + pairs_after - lead) @(posedge clk);
+    case (cut)
+      OBS2_BURST_END: #1 tx_en = 1'b0;
+      OBS2_LOAD_BLANK: begin
+        #1 load_strobe = 1'b1;
+        @(posedge clk);
+        #1 load_strobe = 1'b0;
+      end
+      default: begin
+        cfg.freeze = 1'b1;
+        reg_write(REG_CTRL, ctrl_word());
+      end
+    endcase
+    obs2_wait_verdict(seq + 1, 2 * n + 20_000);
+    obs2_expect_bound(seq, what);
+    obs2_report(what, seq + 1);
+    if (pairs_after < OBS2_GUARD_OFF)
+      expect_seq_cause(seq, cut == OBS2_FREEZE ? CAUSE_HALT : CAUSE_TAIL, CAUSE_TAIL);
+    else expect_seq_cause(seq, CAUSE_NONE, CAUSE_NONE);
+    expect_seq_cause(seq + 1, cut == OBS2_FREEZE ? CAUSE_HALT : CAUSE_ABORT, CAUSE_ABORT);
+
+    cfg.freeze = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+    set_tx(1'b1);
+    wait_verdicts(2, 4 * n + 20_000);
+  endtask
+
+  task automatic test_obs2_cut(input obs2_cut_e cut);
+    int pairs[3] = '{8, 30, 50};
+
+    cfg.guard_off = 8'(OBS2_GUARD_OFF);
+    cfg.boundary_load_en = cut == OBS2_LOAD_BLANK;
+    obs2_clear();
+    obs2_start();
+    if (cut == OBS2_FREEZE) obs2_measure_write();
+    wait_verdicts(1, 3 * window_cycles() + 20_000);
+    foreach (pairs[index]) obs2_cut(cut, pairs[index]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  task automatic run_obs2_test(input string name, output bit known);
+    known = 1'b1;
+    void'($urandom(seed));
+    case (name)
+      "phi_scale_005":    test_obs2_phi_scale(0.05, 8);
+      "phi_scale_010":    test_obs2_phi_scale(0.10, 8);
+      "phi_scale_025":    test_obs2_phi_scale(0.25, 8);
+      "phi_scale_035":    test_obs2_phi_scale(0.35, 8);
+      "phi_sat_reject":   test_obs2_phi_sat();
+      "block_step_1k":    test_obs2_block_step(10);
+      "block_step_64k":   test_obs2_block_step(16);
+      "step_last_pairs":  test_obs2_step_last_pairs();
+      "look_burst_end":   test_obs2_cut(OBS2_BURST_END);
+      "look_load_blank":  test_obs2_cut(OBS2_LOAD_BLANK);
+      "look_freeze":      test_obs2_cut(OBS2_FREEZE);
+      default:            known = 1'b0;
+    endcase
+  endtask
