@@ -36,7 +36,6 @@ module nsd_regs_cfg
   logic global_locked;
   logic locked_write;
 
-  assign any_enabled = |enable_q;
   assign global_locked = wr_valid && wr_addr inside {REG_CODE_MIN_I, REG_CODE_MAX_I,
       REG_CODE_MIN_Q, REG_CODE_MAX_Q, REG_STEP_MAX, REG_DELTA_LOG2};
 
@@ -50,6 +49,8 @@ module nsd_regs_cfg
   logic                    tlm_hold_q;
   logic [             7:0] load_guard_q;
   logic                    locked_error_q;
+
+  assign any_enabled = |enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
