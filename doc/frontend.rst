@@ -419,7 +419,8 @@ Each window carries a phi scale p (tag.phi_shift, 0 to 7), with which the
 correlation engine forms phi = x\|x\|^2 2^(p-13) (Correlation Engine
 Specification, section 3). p is chosen so that the peak phi of the window uses
 most of the 16 bits of phi with about two bits of headroom, judged from the
-window before it.
+window before it. Each step of p halves the rounding error of phi relative to
+its size, which limits the accuracy of r3 for weak signals.
 
 The peak of a window, peak_x, is the largest x_pow over its unclipped pairs,
 and 0 when every pair is clipped. It is the same value as the qualifier's
@@ -429,8 +430,11 @@ peak_x. For the window with sequence number s, p is set as follows:
 * p = 0 when window s - 1 aborted (cause ABORT or HALT).
 * p = 0 when window s - 1 carried another element than window s.
 * p = 0 when window s - 1 closed with peak_x = 0.
-* Otherwise p = min(max(floor((49 - 3 e) / 2), 0), 7), with
+* Otherwise p = min(max(floor((51 - 3 e) / 2), 0), 7), with
   e = floor(log2(peak_x)) of window s - 1.
+
+A window that closed counts whatever its verdict, so a closed window that
+the qualifier rejected still sets p for the next one.
 
 Window s - 1 is always the window just before, whatever the time between the
 two. A window that opens back to back after a close, in the slot after it,
@@ -444,23 +448,23 @@ p against e.
    * - e = floor(log2(peak_x))
      - peak_x
      - p
-   * - 0 to 11
-     - 1 to 4,095
+   * - 0 to 12
+     - 1 to 8,191
      - 7
-   * - 12
-     - 4,096 to 8,191
-     - 6
    * - 13
      - 8,192 to 16,383
-     - 5
+     - 6
    * - 14
      - 16,384 to 32,767
-     - 3
+     - 4
    * - 15
      - 32,768 to 65,535
-     - 2
-   * - 16 to 19
-     - 65,536 and above
+     - 3
+   * - 16
+     - 65,536 to 131,071
+     - 1
+   * - 17 to 19
+     - 131,072 and above
      - 0
 
 p is fixed on fe_bus, not in the framer. The peak is kept in S3 and p is
@@ -469,8 +473,14 @@ the cycle in which the first pair of the new window moves from S3 to S4. The
 framer's own state, the delay line and the timing of every event are
 unchanged by p. Every fe_bus entry of a window (its pairs and its abort) and
 its fe_tail event carry the same p. At -12 dBFS rms the peak \|x\|^2 of a
-1,024-pair window lies near 2^17, so p is 0 at the reference level and
-rises only for weaker signals.
+1,024-pair window lies near 2^17, so p is 0 or 1 at the reference level and
+rises for weaker signals, to 7 at 0.05 of full scale rms.
+
+The rule puts the peak \|phi\| of the window before between 2^12 and 2^14,
+so a window can saturate phi only when its own peak \|x\|^3 exceeds that of
+the window before by more than a factor of two, which is 2 dB in peak power.
+The qualifier rejects such a window with its own cause, so saturation costs
+only that window.
 
 10. Outputs
 ===========

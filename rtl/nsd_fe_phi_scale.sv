@@ -20,11 +20,11 @@ module nsd_fe_phi_scale
     output logic [PHI_SHIFT_W-1:0] tail_phi_shift
 );
 
-  localparam logic [POW_W-1:0] PEAK_P0 = POW_W'(1) << 16;
-  localparam logic [POW_W-1:0] PEAK_P2 = POW_W'(1) << 15;
-  localparam logic [POW_W-1:0] PEAK_P3 = POW_W'(1) << 14;
-  localparam logic [POW_W-1:0] PEAK_P5 = POW_W'(1) << 13;
-  localparam logic [POW_W-1:0] PEAK_P6 = POW_W'(1) << 12;
+  localparam logic [POW_W-1:0] PEAK_P0 = POW_W'(1) << 17;
+  localparam logic [POW_W-1:0] PEAK_P1 = POW_W'(1) << 16;
+  localparam logic [POW_W-1:0] PEAK_P3 = POW_W'(1) << 15;
+  localparam logic [POW_W-1:0] PEAK_P4 = POW_W'(1) << 14;
+  localparam logic [POW_W-1:0] PEAK_P6 = POW_W'(1) << 13;
 
   logic       [      POW_W-1:0] peak;
   logic       [      POW_W-1:0] x_pow_used;
@@ -62,16 +62,16 @@ module nsd_fe_phi_scale
   // ---------------------------------------------------------------------------
   // Scale at open
   // ---------------------------------------------------------------------------
-  // p = min(max(floor((49 - 3 e) / 2), 0), 7) with e = floor(log2(peak))
+  // p = min(max(floor((51 - 3 e) / 2), 0), 7) with e = floor(log2(peak))
   always_comb begin
     if (peak >= PEAK_P0) begin
       peak_shift = 3'd0;
-    end else if (peak >= PEAK_P2) begin
-      peak_shift = 3'd2;
+    end else if (peak >= PEAK_P1) begin
+      peak_shift = 3'd1;
     end else if (peak >= PEAK_P3) begin
       peak_shift = 3'd3;
-    end else if (peak >= PEAK_P5) begin
-      peak_shift = 3'd5;
+    end else if (peak >= PEAK_P4) begin
+      peak_shift = 3'd4;
     end else if (peak >= PEAK_P6) begin
       peak_shift = 3'd6;
     end else begin

@@ -234,7 +234,7 @@ module nsd_obs_frontend_sva
     for (int bit_index = 0; bit_index < POW_W; bit_index++) begin
       if (scale_peak[bit_index]) scale_exponent = bit_index;
     end
-    scale_expected = (49 - 3 * scale_exponent) >>> 1;
+    scale_expected = (51 - 3 * scale_exponent) >>> 1;
     if (scale_expected < 0) scale_expected = 0;
     if (scale_expected > 7) scale_expected = 7;
     if (!scale_closed || scale_peak == '0 || scale_elem != fe_bus.tag.elem) scale_expected = 0;
