@@ -706,13 +706,13 @@ Qualifier Specification. All are sampled when a window opens.
      - HIST_SHIFT
      - RW
      - 4:0
-     - 12
+     - 11
      - Histogram bin min(63, \|x\|^2 >> HIST_SHIFT)
    * - 0x0204
      - OCC_BIN
      - RW
      - 5:0
-     - 8
+     - 1
      - Lowest histogram bin counted as occupied
    * - 0x0205
      - GAIN_TOL

@@ -273,6 +273,17 @@ without division.
    * - CAUSE_GAIN_STEP
      - abs(d[s]) > gain_tol for any segment s from 1 to 7 (section 7)
 
+At the reset values (Interface Specification) the power and occupancy limits
+set the weakest window that is accepted. pwr_min = 256 refuses windows below
+0.031 of full scale rms (16 counts). With hist_shift = 11, occ_bin = 1 and
+occ_min = 16, at least 16 pairs need \|x\|^2 >= 2,048 (\|x\| >= 45 counts). For a
+Gaussian-like OFDM window of mean power P this count is about
+N exp(-2,048 / P), so the occupancy limit lies near 0.043 of full scale rms at
+N = 1,024 and 0.038 at N = 4,096. Clean windows from 0.05 of full scale rms
+(-26 dBFS) up therefore pass at every N. Idle windows fail the power and
+occupancy limits, and constant-envelope windows fail PAPR_LOW at every level
+and the occupancy limit below 0.088 of full scale.
+
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A
 window whose every pair is clipped has peak_x = sum_x = 0 and fails neither

@@ -352,8 +352,8 @@
 #define NSD_RESET_PAPR_MIN         0x10u
 #define NSD_RESET_PAPR_MAX         0x80u
 #define NSD_RESET_CLIP_FRAC        0x0100u
-#define NSD_RESET_HIST_SHIFT       12u
-#define NSD_RESET_OCC_BIN          8u
+#define NSD_RESET_HIST_SHIFT       11u
+#define NSD_RESET_OCC_BIN          1u
 #define NSD_RESET_GAIN_TOL         32u
 #define NSD_RESET_PWR_MIN          256u
 #define NSD_RESET_PWR_MAX          0x20000u
