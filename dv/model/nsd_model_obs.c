@@ -13,23 +13,24 @@
 /* ---------------------------------------------------------------------------
  * Sizes and timing
  * --------------------------------------------------------------------------- */
-#define HISTORY       128
-#define DELAY_LINE    64
-#define SCHEDULE      64
-#define RAILS         4
-#define SEGMENTS      8
-#define HIST_BINS     64
-#define WAITING       8
-#define LOG2N_MAX     16
-#define ADC_MAX       511
-#define ADC_MIN       (-512)
-#define DC_FRAC       22
-#define FE_LATENCY    5   /* ports to fe_bus */
-#define S1_CYCLE      2   /* slot processed in the framer */
-#define CLOSE_DECIDE  5   /* overrun decided with the release of t + 5 */
-#define VERDICT_DELAY 8
-#define LOOK_DELAY    7   /* look-ahead end to verdict */
-#define BLOCK_LOG2MAX 6
+#define HISTORY        128
+#define DELAY_LINE     64
+#define SCHEDULE       64
+#define RAILS          4
+#define SEGMENTS       8
+#define HIST_BINS      64
+#define WAITING        8
+#define LOG2N_MAX      16
+#define ADC_MAX        511
+#define ADC_MIN        (-512)
+#define DC_FRAC        22
+#define FE_LATENCY     5   /* ports to fe_bus */
+#define S1_CYCLE       2   /* slot processed in the framer */
+#define CLOSE_DECIDE   5   /* overrun decided with the release of t + 5 */
+#define VERDICT_DELAY  8
+#define LOOK_DELAY     7   /* look-ahead end to verdict */
+#define BLOCK_LOG2MAX  6
+#define PHI_SCALE_BASE 51  /* p = floor((51 - 3e) / 2) */
 
 /* ---------------------------------------------------------------------------
  * Types
@@ -369,7 +370,7 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
 static int phi_shift_at_open(int elem) {
   if (!m.scale_valid || m.scale_peak == 0 || m.scale_elem != elem) return 0;
   int exponent = 31 - __builtin_clz((unsigned)m.scale_peak);
-  return clamp_int((49 - 3 * exponent) >> 1, 0, 7);
+  return clamp_int((PHI_SCALE_BASE - 3 * exponent) >> 1, 0, 7);
 }
 
 /* ---------------------------------------------------------------------------

@@ -323,8 +323,8 @@ module nsd_obs_checker
       bins value[] = {[CAUSE_ABORT : CAUSE_PHI_SAT]};
     }
     block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
-    // p = 1 and p = 4 follow from no peak exponent
-    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {0, 2, 3, 5, 6, 7};}
+    // p = 2 and p = 5 follow from no peak exponent
+    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {0, 1, 3, 4, 6, 7};}
     element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
     length: coverpoint qual_verdict.tag.log2n {
       bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
