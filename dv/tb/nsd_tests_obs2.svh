@@ -48,6 +48,11 @@
   obs2_window_t obs2_windows[256];
   int           obs2_order  [$];
 
+  // Verdicts of the observed element since obs_sel last moved, as the dwell
+  // counts them
+  int           obs2_dwell_verdicts;
+  logic [ELEM_W-1:0] obs2_sel_before;
+
   function automatic void obs2_clear();
     foreach (obs2_windows[seq]) obs2_windows[seq] = '{default: 0};
     obs2_order.delete();
@@ -72,6 +77,10 @@
         obs2_windows[seq].block_dev     = int'(obs2_stats.block_dev_max);
         obs2_order.push_back(seq);
       end
+      if (obs_sel !== obs2_sel_before) obs2_dwell_verdicts = 0;
+      else if (obs2_verdict.valid === 1'b1 && obs2_verdict.tag.elem == obs_sel)
+        obs2_dwell_verdicts++;
+      obs2_sel_before = obs_sel;
     end
   end
 
@@ -81,7 +90,7 @@
   // Phi scale of the window after one with this peak
   function automatic int obs2_phi_shift(input int peak);
     int exponent = $clog2(peak + 1) - 1;
-    int shift = (49 - 3 * exponent) >>> 1;
+    int shift = (51 - 3 * exponent) >>> 1;
     if (peak == 0) return 0;
     return shift < 0 ? 0 : (shift > 7 ? 7 : shift);
   endfunction
@@ -270,6 +279,69 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // A lasting step in the last window of a dwell
+  // ---------------------------------------------------------------------------
+  // The dwell ends with the verdict of its third window, and the switch halts
+  // the window after it, so the look-ahead of the last closed window is taken
+  // from pairs that no window keeps. A dwell can also end early on a pending
+  // load, so the step is placed again, with the opposite sign, until it lands
+  // in a window that was the last of its dwell.
+  localparam int OBS2_DWELL_WINDOWS = 3;
+  localparam int OBS2_DWELL_TRIES   = 6;
+
+  task automatic test_obs2_dwell_end();
+    framer_t state;
+    longint  plant_at;
+    longint  n = window_cycles();
+    longint  stop;
+    real     step = -3.0;
+    bit      placed = 1'b0;
+    int      seq;
+
+    if (ELEMENTS != 4) begin
+      fail("the test needs the four-element build");
+      return;
+    end
+    cfg.dwell_windows = 8'(OBS2_DWELL_WINDOWS);
+    cfg.block_tol = 8'(RESET_BLOCK_TOL);
+    write_config();
+    reg_write(REG_BLOCK_TOL, cfg.block_tol);
+    obs2_clear();
+    cfg.enable = '1;
+    reg_write(REG_CTRL, ctrl_word());
+    set_tx(1'b1);
+    wait_verdicts(8, 16 * n + 40_000);
+
+    for (int attempt = 0; attempt < OBS2_DWELL_TRIES && !placed; attempt++) begin
+      stop = cycle + 20 * n;
+      do begin
+        wait_open_window(int'(n) - 320, int'(n) - 220, state, 4 * n);
+      end while (obs2_dwell_verdicts != OBS2_DWELL_WINDOWS - 1 && cycle < stop);
+      if (cycle >= stop) break;
+      seq = state.seq;
+      plant_at = plant_cycle() + longint'(int'(n) - 20 - state.count) - 3;
+      void'(nsd_plant_fault("gain_step", 0, plant_at, -1, step));
+      obs2_wait_verdict(seq + 1, 3 * n + 20_000);
+      obs2_report("dwell_end", seq);
+      obs2_report("dwell_end", seq + 1);
+      placed = !obs2_window(seq + 1).closed && obs2_window(seq + 1).cause == CAUSE_HALT;
+      step = -step;
+    end
+
+    expect_true(placed, "no step landed in the last window of a dwell");
+    if (placed) begin
+      expect_seq_cause(seq, CAUSE_NONE, CAUSE_NONE);
+      expect_true(obs2_window(seq).block_step, $sformatf(
+                  "last window %0d of a dwell with a step in its last 20 pairs has no block_step",
+                  seq));
+      expect_true(obs2_window(seq).block_dev <= -OBS2_LOOK_STEP ||
+                  obs2_window(seq).block_dev >= OBS2_LOOK_STEP, $sformatf(
+                  "block_dev_max %0d, expected the look-ahead step of at least %0d units",
+                  obs2_window(seq).block_dev, OBS2_LOOK_STEP));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Service ending a few pairs after a close
   // ---------------------------------------------------------------------------
   // The verdict of the closed window must still come, at most one block and
@@ -381,6 +453,7 @@
       "block_step_1k":    test_obs2_block_step(10);
       "block_step_64k":   test_obs2_block_step(16);
       "step_last_pairs":  test_obs2_step_last_pairs();
+      "step_dwell_end":   test_obs2_dwell_end();
       "look_burst_end":   test_obs2_cut(OBS2_BURST_END);
       "look_load_blank":  test_obs2_cut(OBS2_LOAD_BLANK);
       "look_freeze":      test_obs2_cut(OBS2_FREEZE);
