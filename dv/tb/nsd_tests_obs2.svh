@@ -154,6 +154,9 @@
 
     foreach (obs2_order[index]) begin
       obs2_window_t w = obs2_windows[obs2_order[index]];
+      if (index == 0)
+        expect_true(w.tag.phi_shift == 0, $sformatf(
+                    "first window after reset has p %0d", w.tag.phi_shift));
       if (previous >= 0 && obs2_windows[previous].closed && w.tag.seq == 8'(previous + 1)) begin
         int expected = obs2_phi_shift(obs2_windows[previous].peak_x);
         expect_true(int'(w.tag.phi_shift) == expected, $sformatf(
