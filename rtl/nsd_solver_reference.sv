@@ -78,6 +78,26 @@ module nsd_solver_reference
     end
   end
 
+  // The decay term of the filter, floor(sum * 2^-r), is registered ahead of
+  // the result cycle to keep one shift off the write path. The solve's sum and
+  // r hold from the cycle after its start, and a clear that changes the sum
+  // also cancels the write.
+  logic [REF_SUM_W-1:0] solve_sum;
+  logic [REF_SUM_W-1:0] decay_q;
+
+  always_comb begin
+    solve_sum = '0;
+    for (int e = 0; e < NUM_ELEMENTS; e++) begin
+      if (solve_hit_q[e]) begin
+        solve_sum = sum_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decay_q <= solve_sum >> result_filter_log2;
+  end
+
   // ---------------------------------------------------------------------------
   // Start read
   // ---------------------------------------------------------------------------
@@ -126,7 +146,7 @@ module nsd_solver_reference
       logic [  TALLY_W-1:0] poor_run;
 
       seed_sum         = sum_q[e] + REF_SUM_W'(result_resid);
-      filter_sum       = sum_q[e] - (sum_q[e] >> result_filter_log2) + REF_SUM_W'(result_resid);
+      filter_sum       = sum_q[e] - decay_q + REF_SUM_W'(result_resid);
       seed_count       = count_q[e] + 1'b1;
       poor_run         = (poor_run_q[e] == '1) ? poor_run_q[e] : poor_run_q[e] + 1'b1;
 
