@@ -530,20 +530,19 @@ module nsd_qualifier
 
   always_comb begin
     if (pending.valid) begin
-      join_valid      = 1'b1;
-      join_closed     = 1'b1;
-      join_tag        = pending.tag;
-      join_mask       = pending.mask;
-      join_block_fail = pending.block_fail;
-      join_block_dev  = pending.block_dev;
+      join_valid  = 1'b1;
+      join_closed = 1'b1;
+      join_tag    = pending.tag;
+      join_mask   = pending.mask;
     end else begin
-      join_valid      = end_join.valid;
-      join_closed     = end_join.closed;
-      join_tag        = end_join.tag;
-      join_mask       = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
-      join_block_fail = block_closed_fail;
-      join_block_dev  = block_closed_dev;
+      join_valid  = end_join.valid;
+      join_closed = end_join.closed;
+      join_tag    = end_join.tag;
+      join_mask   = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
     end
+
+    join_block_fail = pending.valid ? pending.block_fail : block_closed_fail;
+    join_block_dev  = pending.valid ? pending.block_dev : block_closed_dev;
 
     join_ready   = !join_closed || (tail_avail && corr_avail && look_avail);
     verdict_fire = join_valid && join_ready;
