@@ -399,12 +399,12 @@
   endtask
 
   // The r3 noise of a 16,384-pair window at -9 dBFS is about 0.5 codes rms,
-  // so the good threshold and the watchdog floor of the watchdog tests sit
-  // above it and a save comes within a few windows of TRACK entry.
+  // so the watchdog floor of the watchdog tests sits above it. The good
+  // threshold keeps its reset value, because convergence is judged on the
+  // filtered error.
   task automatic defence_start_watchdog();
     void'(nsd_plant_set("snr_db", 35.0));
     defence_cfg(14);
-    cfg.good_thresh = 16'h2000;
     cfg.wd_floor    = METRIC_W'(32'h0000_1000);
     defence_start();
   endtask
