@@ -945,9 +945,11 @@ LSB squared).
        TRACK the step of 2^-6 follows slowly, and any step that lifts r3
        past 16 LSB trips once the watchdog is armed
    * - adapt_limit
-     - 200
-     - Leaves 136 updates beyond the 64 that the filter needs at N = 1,024
-       before a clean element could trip without TRACK
+     - 255
+     - The largest value of the field. It leaves 191 updates beyond the 64
+       that the filter needs at N = 1,024, because at -15 dBFS the filtered
+       error of an optimum near a half code passes the good test on both
+       axes in only about half of the updates
    * - trip_limit
      - 3
      - Three trips without a save park the element

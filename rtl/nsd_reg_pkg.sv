@@ -326,7 +326,7 @@ package nsd_reg_pkg;
   localparam int RESET_IDENT_HOLDOFF    = 16;
   localparam int RESET_WD_GAIN_LOG2     = 2;
   localparam int RESET_WD_COUNT         = 3;
-  localparam int RESET_ADAPT_LIMIT      = 200;
+  localparam int RESET_ADAPT_LIMIT      = 255;
   localparam int RESET_TRIP_LIMIT       = 3;
   localparam int RESET_WD_FLOOR         = 'h0004_0000;
   localparam int RESET_START_CODE       = 128;

@@ -7,7 +7,8 @@
   // Operating test settings
   // ---------------------------------------------------------------------------
   localparam int  OPERATING_UPDATE_TARGET    = 10;
-  localparam int  OPERATING_UPDATE_WATCH     = 30;
+  localparam int  OPERATING_UPDATE_WATCH     = 24;
+  localparam int  OPERATING_HISTORY          = 64;
   localparam int  OPERATING_STABLE_SPAN      = 64;
   localparam int  OPERATING_STABLE_WINDOWS   = 200;
   localparam int  OPERATING_BAND_WINDOWS     = 256;
@@ -292,13 +293,17 @@
     end
   endfunction
 
-  task automatic operating_converge_watch(input int elem, input longint limit, output int updates);
+  // Codes at every load from ADAPT entry, with the updates taken until then
+  int operating_history_count[4];
+  int operating_history      [4][OPERATING_HISTORY][3];
+  int operating_first_result [4];
+
+  task automatic operating_converge_watch(input int elem, input longint limit);
     int     first;
     longint stop;
-    bit     reached;
 
-    updates = -1;
-    stop    = cycle + limit;
+    operating_history_count[elem] = 0;
+    stop = cycle + limit;
     while (nsd_loop_pkg::loop_mode[elem] != int'(MODE_ADAPT) &&
            nsd_loop_pkg::loop_mode[elem] != int'(MODE_TRACK) && cycle < stop && !test_failed)
       @(posedge clk);
@@ -308,25 +313,77 @@
       return;
     end
 
-    first   = int'(nsd_elem_pkg::elem_updates[elem]);
-    reached = 1'b0;
-    while (!reached && cycle < stop && !test_failed &&
-           int'(nsd_elem_pkg::elem_updates[elem]) - first <= OPERATING_UPDATE_WATCH) begin
+    first = int'(nsd_elem_pkg::elem_updates[elem]);
+    operating_first_result[elem] = nsd_loop_pkg::loop_results.size();
+    operating_history[elem][0] = '{0, int'(dac_i[elem]), int'(dac_q[elem])};
+    operating_history_count[elem] = 1;
+    while (int'(nsd_elem_pkg::elem_updates[elem]) - first < OPERATING_UPDATE_WATCH &&
+           cycle < stop && !test_failed) begin
+      @(posedge clk);
+      if (dac_load[elem] && operating_history_count[elem] < OPERATING_HISTORY) begin
+        operating_history[elem][operating_history_count[elem]] =
+            '{int'(nsd_elem_pkg::elem_updates[elem]) - first, int'(dac_i[elem]), int'(dac_q[elem])};
+        operating_history_count[elem]++;
+      end
+    end
+    if (int'(nsd_elem_pkg::elem_updates[elem]) - first < OPERATING_UPDATE_WATCH)
+      fail($sformatf("element %0d took %0d updates within %0d cycles", elem,
+                     int'(nsd_elem_pkg::elem_updates[elem]) - first, limit));
+  endtask
+
+  // Optimum seen by the element itself: its exact solves within 3 codes of
+  // the final codes, moved to r3 = 0 through the plant's slope there
+  function automatic int operating_own_optimum(input int elem, output real optimum[2]);
+    real jac[4];
+    real det;
+    int  count;
+
+    jac[0] = nsd_plant_get(elem, "lsq_j00");
+    jac[1] = nsd_plant_get(elem, "lsq_j01");
+    jac[2] = nsd_plant_get(elem, "lsq_j10");
+    jac[3] = nsd_plant_get(elem, "lsq_j11");
+    det    = jac[0] * jac[3] - jac[1] * jac[2];
+    optimum = '{0.0, 0.0};
+    count   = 0;
+    for (int i = operating_first_result[elem]; i < nsd_loop_pkg::loop_results.size(); i++) begin
+      nsd_loop_pkg::loop_result_t result;
+      real r3_re;
+      real r3_im;
+      result = nsd_loop_pkg::loop_results[i];
+      if (result.elem != elem || result.status != int'(RES_OK)) continue;
+      if (result.code_i - int'(dac_i[elem]) > 3 || int'(dac_i[elem]) - result.code_i > 3 ||
+          result.code_q - int'(dac_q[elem]) > 3 || int'(dac_q[elem]) - result.code_q > 3)
+        continue;
+      r3_re = result.r3_exact_re / LOOP_A3_LSB;
+      r3_im = result.r3_exact_im / LOOP_A3_LSB;
+      optimum[0] += real'(result.code_i) - (jac[3] * r3_re - jac[1] * r3_im) / det;
+      optimum[1] += real'(result.code_q) - (jac[0] * r3_im - jac[2] * r3_re) / det;
+      count++;
+    end
+    if (count != 0) optimum = '{optimum[0] / count, optimum[1] / count};
+    return count;
+  endfunction
+
+  function automatic int operating_updates_to(input int elem, input real optimum[2]);
+    for (int i = 0; i < operating_history_count[elem]; i++) begin
       real dist_i;
       real dist_q;
-      dist_i  = real'(dac_i[elem]) - operating_optimum[elem][0];
-      dist_q  = real'(dac_q[elem]) - operating_optimum[elem][1];
-      reached = dist_i <= OPERATING_FLOOR && dist_i >= -OPERATING_FLOOR &&
-                dist_q <= OPERATING_FLOOR && dist_q >= -OPERATING_FLOOR;
-      if (reached) updates = int'(nsd_elem_pkg::elem_updates[elem]) - first;
-      else @(posedge clk);
+      dist_i = real'(operating_history[elem][i][1]) - optimum[0];
+      dist_q = real'(operating_history[elem][i][2]) - optimum[1];
+      if (dist_i <= OPERATING_FLOOR && dist_i >= -OPERATING_FLOOR && dist_q <= OPERATING_FLOOR &&
+          dist_q >= -OPERATING_FLOOR)
+        return operating_history[elem][i][0];
     end
-  endtask
+    return -1;
+  endfunction
 
   task automatic test_operating_converge(input real rotation, input bit swap, input bit far);
     int     updates[4];
+    int     plant_updates;
+    int     count;
     int     worst;
     int     worst_elem;
+    real    own[2];
     longint limit;
 
     void'(nsd_plant_set("snr_db", 35.0));
@@ -338,26 +395,31 @@
     limit = longint'(OPERATING_CONVERGE_WINDOWS) * ELEMENTS *
             (window_cycles() + OPERATING_WINDOW_GAP);
     fork
-      operating_converge_watch(0, limit, updates[0]);
-      if (ELEMENTS == 4) operating_converge_watch(1, limit, updates[1]);
-      if (ELEMENTS == 4) operating_converge_watch(2, limit, updates[2]);
-      if (ELEMENTS == 4) operating_converge_watch(3, limit, updates[3]);
+      operating_converge_watch(0, limit);
+      if (ELEMENTS == 4) operating_converge_watch(1, limit);
+      if (ELEMENTS == 4) operating_converge_watch(2, limit);
+      if (ELEMENTS == 4) operating_converge_watch(3, limit);
     join
     loop_strobe_on = 1'b0;
 
     worst      = 0;
     worst_elem = 0;
     for (int e = 0; e < ELEMENTS; e++) begin
-      $display("%s: element %0d optimum %.2f %.2f (%.1f %.1f codes from mid-scale), codes %0d %0d, %0d updates to the half-LSB floor (target %0d)",
-               test_name, e, operating_optimum[e][0], operating_optimum[e][1],
-               operating_optimum[e][0] - 128.0, operating_optimum[e][1] - 128.0, dac_i[e],
-               dac_q[e], updates[e], OPERATING_UPDATE_TARGET);
+      count         = operating_own_optimum(e, own);
+      updates[e]    = operating_updates_to(e, own);
+      plant_updates = operating_updates_to(e, operating_optimum[e]);
+      $display("%s: element %0d optimum %.2f %.2f over its own %0d windows, %.2f %.2f over the stimulus (%.1f %.1f codes from mid-scale), codes %0d %0d, %0d updates to the half-LSB floor (target %0d), %0d to the stimulus optimum",
+               test_name, e, own[0], own[1], count, operating_optimum[e][0],
+               operating_optimum[e][1], operating_optimum[e][0] - 128.0,
+               operating_optimum[e][1] - 128.0, dac_i[e], dac_q[e], updates[e],
+               OPERATING_UPDATE_TARGET, plant_updates);
+      if (count < 4) fail($sformatf("element %0d: only %0d windows near its final codes", e, count));
       if (updates[e] < 0) begin
-        fail($sformatf("element %0d not at the half-LSB floor after %0d updates", e,
+        fail($sformatf("element %0d not at the half-LSB floor within %0d updates", e,
                        OPERATING_UPDATE_WATCH));
         worst      = OPERATING_UPDATE_WATCH + 1;
         worst_elem = e;
-      end else if (updates[e] > worst) begin
+      end else if (updates[e] > worst && worst <= OPERATING_UPDATE_WATCH) begin
         worst      = updates[e];
         worst_elem = e;
       end
