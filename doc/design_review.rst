@@ -206,3 +206,81 @@ Table 2 lists the findings of the second reading, which changed the plan.
        most one solve and then one job after hold entry. The same assumptions
        are asserted in simulation.
      - The hold proof formal/hold with the start-pulse assumptions; the same assumptions are assertions of the sequencer checker in every top-level test
+
+4. Review of the revisions after the first build
+================================================
+
+The revisions after the first build (reset values as the operating
+configuration, the filtered convergence judgement, the phi scale, the
+short-block gain test and the poor-fit reference) were read against the
+requirements by one reviewer with no part in them. Table 3 lists the
+findings.
+
+.. list-table:: Table 3. Review of the revisions
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - With guard_off = 16, window n closes, n + 1 opens on the next pair
+       and a burst end, load blank or freeze falls 30 pairs into it. n + 1
+       aborts before its first block completes, so a look-ahead taken from
+       the next window never completes. The verdict of n waits for ever, its
+       snapshot stays held, every later close is an overrun, and a DPD-4
+       switch never drains.
+     - Hang
+     - The look-ahead is formed from the in-service pairs after every close,
+       whether or not a window opens, and ends at the first cycle without
+       service (out-of-service pair, blank, freeze or HOLD). It is compared
+       when it holds at least 16 pairs and skipped otherwise. The hold bound
+       adds the logarithm latency.
+     - look_burst_end, look_load_blank and look_freeze (both builds, 8, 30
+       and 50 pairs after a close); the hold proof
+   * - 22
+     - A filter weight sized for 2 LSB of noise at N = 1,024 keeps a
+       converged N = 16,384 element in ADAPT, with zero hysteresis, for 20
+       or more updates, so an optimum near a half code toggles the code
+       twice within a few windows.
+     - Target missed (stability)
+     - The filter weight and the least number of updates before TRACK entry
+       use k_eff = max(0, k - max(0, L - 10)).
+     - operating_stable_16k (three levels, both builds; the four-element
+       runs in the nightly list); loop_optimum_c03_dpd1 and
+       loop_optimum_c05_dpd1 at reset values
+   * - 23
+     - A poor-fit reference seeded from the first ADAPT windows, judged by
+       the absolute limit alone, accepts a 10-pair -6 dB dip at N = 1,024
+       during seeding, so a faulty window moves a code and raises the
+       reference. It recurs after every identification, rollback and
+       reseed.
+     - Wrong result (rejection)
+     - The reference is seeded from the identification windows, which move
+       no code, and while a reseed collects the controller applies no
+       update of that element.
+     - Solver unit tests of seeding, reseed and clear; controller unit test
+       of seeding results. The top-level rejection run with faults in the
+       seeding windows is not built yet (known issues).
+   * - 24
+     - SKEW mode at rho2 = 0.8: consecutive 64-pair block ratios differ by
+       about 0.49 dB rms, so at N = 16,384 nearly every window fails the
+       block test, the skew search never collects its results and the
+       element never identifies.
+     - Hang
+     - A block-test failure is handled like a poor fit. The solver solves
+       the window with status BLOCK_STEP and its own counter, the
+       controller never uses it, and the skew search takes its rho2.
+     - block_step_1k and block_step_64k (status BLOCK_STEP, solved); the
+       skew search from 10 codes away at N = 1,024 and 16,384 with the block
+       test at its reset tolerance is not built yet (known issues)
+   * - 25
+     - DPD-4: the dwell's last accepted result arrives after window m has
+       opened, the framer stops after m, so m has no successor and no
+       look-ahead, and a persistent step in its last pairs is applied.
+     - Target missed (rejection, DPD-4)
+     - Covered by the fix of finding 21. The look-ahead needs no new window
+       and runs on during a switch drain.
+     - step_dwell_end_dpd4
