@@ -50,11 +50,11 @@ module nsd_obs_checker
   import "DPI-C" function int nsd_obs_phi_sat();
 
   // The model packs a tag as win_tag_t with these field positions
-  localparam int TAG_BITS = 18;
+  localparam int TAG_BITS          = 18;
   localparam int TAG_PHI_SHIFT_LSB = 0;
-  localparam int TAG_LOG2N_LSB = TAG_PHI_SHIFT_LSB + PHI_SHIFT_W;
-  localparam int TAG_ELEM_LSB = TAG_LOG2N_LSB + LOG2N_W;
-  localparam int TAG_SEQ_LSB = TAG_ELEM_LSB + ELEM_W;
+  localparam int TAG_LOG2N_LSB     = TAG_PHI_SHIFT_LSB + PHI_SHIFT_W;
+  localparam int TAG_ELEM_LSB      = TAG_LOG2N_LSB + LOG2N_W;
+  localparam int TAG_SEQ_LSB       = TAG_ELEM_LSB + ELEM_W;
 
   if ($bits(win_tag_t) != TAG_BITS || TAG_SEQ_LSB + SEQ_W != TAG_BITS) begin : g_tag_layout
     $error("win_tag_t no longer matches the tag packing of the observation model");
