@@ -22,9 +22,9 @@
   localparam int  OPERATING_CHANGE_CAP       = 1024;
   localparam int  OPERATING_WINDOW_GAP       = 1000;
 
-  // Optima 44 to 50 codes from mid-scale, for the far-optimum scenario
-  real operating_far[4][2] = '{'{81.0, 173.0}, '{178.0, 120.0}, '{110.0, 84.0},
-                               '{172.0, 176.0}};
+  // Optima 44 to 50 codes from mid-scale and off the code grid
+  real operating_far[4][2] = '{'{81.3, 173.4}, '{178.4, 120.3}, '{109.7, 83.6},
+                               '{172.3, 175.6}};
 
   // ---------------------------------------------------------------------------
   // Per-element record since the enable
