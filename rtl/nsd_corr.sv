@@ -57,32 +57,32 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                      valid_s       [STAGES];
-  logic                      first_s       [STAGES];
-  logic                      last_s        [STAGES];
-  logic                      clip_s        [STAGES];
-  win_tag_t                  tag_s         [STAGES];
+  logic                          valid_s          [STAGES];
+  logic                          first_s          [STAGES];
+  logic                          last_s           [STAGES];
+  logic                          clip_s           [STAGES];
+  win_tag_t                      tag_s            [STAGES];
 
-  cplx_sample_t              x_s1;
-  cplx_sample_t              y_s1;
-  logic         [ POW_W-1:0] x_pow_s1;
-  logic         [ POW_W-1:0] y_pow_s1;
+  cplx_sample_t                  x_s1;
+  cplx_sample_t                  y_s1;
+  logic         [     POW_W-1:0] x_pow_s1;
+  logic         [     POW_W-1:0] y_pow_s1;
 
-  cplx_sample_t              x_s2;
-  cplx_sample_t              y_s2;
-  logic         [ POW_W-1:0] x_pow_s2;
-  logic         [ POW_W-1:0] y_pow_s2;
-  logic signed  [CUBE_W-1:0] cube_re_s2;
-  logic signed  [CUBE_W-1:0] cube_im_s2;
-  logic signed  [  XY_W-1:0] xy_rr_s2;
-  logic signed  [  XY_W-1:0] xy_ii_s2;
-  logic signed  [  XY_W-1:0] xy_ri_s2;
-  logic signed  [  XY_W-1:0] xy_ir_s2;
+  cplx_sample_t                  x_s2;
+  cplx_sample_t                  y_s2;
+  logic         [     POW_W-1:0] x_pow_s2;
+  logic         [     POW_W-1:0] y_pow_s2;
+  logic signed  [    CUBE_W-1:0] cube_re_s2;
+  logic signed  [    CUBE_W-1:0] cube_im_s2;
+  logic signed  [      XY_W-1:0] xy_rr_s2;
+  logic signed  [      XY_W-1:0] xy_ii_s2;
+  logic signed  [      XY_W-1:0] xy_ri_s2;
+  logic signed  [      XY_W-1:0] xy_ir_s2;
 
-  cplx_sample_t              x_s3;
-  cplx_sample_t              y_s3;
-  logic         [ POW_W-1:0] x_pow_s3;
-  logic         [ POW_W-1:0] y_pow_s3;
+  cplx_sample_t                  x_s3;
+  cplx_sample_t                  y_s3;
+  logic         [     POW_W-1:0] x_pow_s3;
+  logic         [     POW_W-1:0] y_pow_s3;
   logic signed  [  SCALED_W-1:0] cube_re_scaled;
   logic signed  [  SCALED_W-1:0] cube_im_scaled;
   logic signed  [PHI_FULL_W-1:0] phi_re_full;
@@ -91,46 +91,46 @@ module nsd_corr
   logic                          phi_im_sat;
   logic signed  [     PHI_W-1:0] phi_re_sat_value;
   logic signed  [     PHI_W-1:0] phi_im_sat_value;
-  logic signed  [ PHI_W-1:0] phi_re_s3;
-  logic signed  [ PHI_W-1:0] phi_im_s3;
-  logic                      sat_s3;
-  logic                      sat_s4;
-  logic                      sat_s5;
-  logic                      window_sat;
-  logic                      window_sat_next;
-  logic signed  [  C1_W-1:0] c1_re_s3;
-  logic signed  [  C1_W-1:0] c1_im_s3;
+  logic signed  [     PHI_W-1:0] phi_re_s3;
+  logic signed  [     PHI_W-1:0] phi_im_s3;
+  logic                          sat_s3;
+  logic                          sat_s4;
+  logic                          sat_s5;
+  logic                          window_sat;
+  logic                          window_sat_next;
+  logic signed  [      C1_W-1:0] c1_re_s3;
+  logic signed  [      C1_W-1:0] c1_im_s3;
 
-  logic         [ POW_W-1:0] x_pow_s4;
-  logic         [ POW_W-1:0] y_pow_s4;
-  logic signed  [  C1_W-1:0] c1_re_s4;
-  logic signed  [  C1_W-1:0] c1_im_s4;
-  logic signed  [XPHI_W-1:0] xphi_rr_s4;
-  logic signed  [XPHI_W-1:0] xphi_ii_s4;
-  logic signed  [XPHI_W-1:0] xphi_ri_s4;
-  logic signed  [XPHI_W-1:0] xphi_ir_s4;
-  logic signed  [   C_W-1:0] phi_sq_re_s4;
-  logic signed  [   C_W-1:0] phi_sq_im_s4;
-  logic signed  [XPHI_W-1:0] phiy_rr_s4;
-  logic signed  [XPHI_W-1:0] phiy_ii_s4;
-  logic signed  [XPHI_W-1:0] phiy_ri_s4;
-  logic signed  [XPHI_W-1:0] phiy_ir_s4;
+  logic         [     POW_W-1:0] x_pow_s4;
+  logic         [     POW_W-1:0] y_pow_s4;
+  logic signed  [      C1_W-1:0] c1_re_s4;
+  logic signed  [      C1_W-1:0] c1_im_s4;
+  logic signed  [    XPHI_W-1:0] xphi_rr_s4;
+  logic signed  [    XPHI_W-1:0] xphi_ii_s4;
+  logic signed  [    XPHI_W-1:0] xphi_ri_s4;
+  logic signed  [    XPHI_W-1:0] xphi_ir_s4;
+  logic signed  [       C_W-1:0] phi_sq_re_s4;
+  logic signed  [       C_W-1:0] phi_sq_im_s4;
+  logic signed  [    XPHI_W-1:0] phiy_rr_s4;
+  logic signed  [    XPHI_W-1:0] phiy_ii_s4;
+  logic signed  [    XPHI_W-1:0] phiy_ri_s4;
+  logic signed  [    XPHI_W-1:0] phiy_ir_s4;
 
-  logic         [ POW_W-1:0] a_term_s5;
-  logic         [ POW_W-1:0] py_term_s5;
-  logic signed  [  C1_W-1:0] c1_re_term_s5;
-  logic signed  [  C1_W-1:0] c1_im_term_s5;
-  logic signed  [   B_W-1:0] b_re_term_s5;
-  logic signed  [   B_W-1:0] b_im_term_s5;
-  logic         [   C_W-1:0] c_term_s5;
-  logic signed  [   B_W-1:0] c2_re_term_s5;
-  logic signed  [   B_W-1:0] c2_im_term_s5;
+  logic         [     POW_W-1:0] a_term_s5;
+  logic         [     POW_W-1:0] py_term_s5;
+  logic signed  [      C1_W-1:0] c1_re_term_s5;
+  logic signed  [      C1_W-1:0] c1_im_term_s5;
+  logic signed  [       B_W-1:0] b_re_term_s5;
+  logic signed  [       B_W-1:0] b_im_term_s5;
+  logic         [       C_W-1:0] c_term_s5;
+  logic signed  [       B_W-1:0] c2_re_term_s5;
+  logic signed  [       B_W-1:0] c2_im_term_s5;
 
-  sums_t                     sums;
-  sums_t                     sums_next;
-  logic                      close_s5;
-  logic                      overrun_s5;
-  logic                      close_busy;
+  sums_t                         sums;
+  sums_t                         sums_next;
+  logic                          close_s5;
+  logic                          overrun_s5;
+  logic                          close_busy;
 
   // ---------------------------------------------------------------------------
   // Pair flags

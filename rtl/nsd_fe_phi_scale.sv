@@ -26,15 +26,15 @@ module nsd_fe_phi_scale
   localparam logic [POW_W-1:0] PEAK_P4 = POW_W'(1) << 14;
   localparam logic [POW_W-1:0] PEAK_P6 = POW_W'(1) << 13;
 
-  logic       [      POW_W-1:0] peak;
-  logic       [      POW_W-1:0] x_pow_used;
-  logic                         prev_closed;
-  logic       [     ELEM_W-1:0] prev_elem;
-  logic       [PHI_SHIFT_W-1:0] peak_shift;
-  logic       [PHI_SHIFT_W-1:0] open_shift;
-  logic       [PHI_SHIFT_W-1:0] window_shift;
-  logic       [PHI_SHIFT_W-1:0] closed_shift;
-  logic                         tail_own;
+  logic [      POW_W-1:0] peak;
+  logic [      POW_W-1:0] x_pow_used;
+  logic                   prev_closed;
+  logic [     ELEM_W-1:0] prev_elem;
+  logic [PHI_SHIFT_W-1:0] peak_shift;
+  logic [PHI_SHIFT_W-1:0] open_shift;
+  logic [PHI_SHIFT_W-1:0] window_shift;
+  logic [PHI_SHIFT_W-1:0] closed_shift;
+  logic                   tail_own;
 
   // ---------------------------------------------------------------------------
   // Peak of the window in S3

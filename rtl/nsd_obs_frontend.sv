@@ -77,11 +77,11 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   // Control delay line
   // ---------------------------------------------------------------------------
-  assign ctrl_port.tx_en  = tx_en;
-  assign ctrl_port.win_en = seq_fe_win_en;
+  assign ctrl_port.tx_en   = tx_en;
+  assign ctrl_port.win_en  = seq_fe_win_en;
   assign ctrl_port.look_en = seq_fe_look_en;
-  assign ctrl_port.elem   = seq_fe_elem;
-  assign ctrl_port.settle = seq_fe_blank_start || ctrl_fe_load;
+  assign ctrl_port.elem    = seq_fe_elem;
+  assign ctrl_port.settle  = seq_fe_blank_start || ctrl_fe_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,12 +309,12 @@ module nsd_obs_frontend
       fe_bus  <= '0;
       fe_tail <= '0;
     end else begin
-      fe_bus                   <= bus_s3;
-      fe_bus.x_pow             <= x_pow_s3;
-      fe_bus.y_pow             <= y_pow_s3;
-      fe_bus.tag.phi_shift     <= bus_phi_shift_s3;
-      fe_tail                  <= tail_s3;
-      fe_tail.tag.phi_shift    <= tail_phi_shift_s3;
+      fe_bus                <= bus_s3;
+      fe_bus.x_pow          <= x_pow_s3;
+      fe_bus.y_pow          <= y_pow_s3;
+      fe_bus.tag.phi_shift  <= bus_phi_shift_s3;
+      fe_tail               <= tail_s3;
+      fe_tail.tag.phi_shift <= tail_phi_shift_s3;
     end
   end
 

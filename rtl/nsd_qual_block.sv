@@ -13,10 +13,10 @@ module nsd_qual_block
 
     // The block test reads the service, window and power fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input sample_bus_t fe_bus,
+    input sample_bus_t             fe_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [POW_W-1:0] gap_floor,
-    input logic [      7:0] block_tol,
+    input logic        [POW_W-1:0] gap_floor,
+    input logic        [      7:0] block_tol,
 
     output logic                    closed_fail,
     output logic signed [DEV_W-1:0] closed_dev,
@@ -62,93 +62,95 @@ module nsd_qual_block
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  block_param_t                         param_now;
-  block_param_t                         window_param;
-  logic         [    BL_W-1:0]          bl_now;
-  logic         [BLOCK_LOG2_MAX-1:0]    mask_now;
-  logic         [BLOCK_LOG2_MAX-1:0]    offset;
-  logic         [BLOCK_LOG2_MAX-1:0]    offset_now;
-  logic                                 first_block;
-  logic                                 first_block_now;
+  block_param_t                      param_now;
+  block_param_t                      window_param;
+  logic         [          BL_W-1:0] bl_now;
+  logic         [BLOCK_LOG2_MAX-1:0] mask_now;
+  logic         [BLOCK_LOG2_MAX-1:0] offset;
+  logic         [BLOCK_LOG2_MAX-1:0] offset_now;
+  logic                              first_block;
+  logic                              first_block_now;
 
-  logic                                 service_q1;
-  logic                                 pair_q1;
-  logic                                 last_q1;
-  logic                                 abort_q1;
-  logic                                 clip_q1;
-  logic         [   POW_W-1:0]          x_pow_q1;
-  logic         [   POW_W-1:0]          y_pow_q1;
-  logic                                 block_start_q1;
-  logic                                 block_end_q1;
-  logic                                 first_block_q1;
-  logic         [   POW_W-1:0]          x_pow_used;
-  logic         [   POW_W-1:0]          y_pow_used;
+  logic                              service_q1;
+  logic                              pair_q1;
+  logic                              last_q1;
+  logic                              abort_q1;
+  logic                              clip_q1;
+  logic         [         POW_W-1:0] x_pow_q1;
+  logic         [         POW_W-1:0] y_pow_q1;
+  logic                              block_start_q1;
+  logic                              block_end_q1;
+  logic                              first_block_q1;
+  logic         [         POW_W-1:0] x_pow_used;
+  logic         [         POW_W-1:0] y_pow_used;
 
-  logic         [   SUM_W-1:0]          block_x;
-  logic         [   SUM_W-1:0]          block_y;
-  logic         [   SUM_W-1:0]          block_x_next;
-  logic         [   SUM_W-1:0]          block_y_next;
-  logic                                 block_job_valid;
-  logic         [   SUM_W-1:0]          block_job_x;
-  logic         [   SUM_W-1:0]          block_job_y;
-  job_side_t                            block_job_side;
-  logic         [   SUM_W-1:0]          block_floor;
+  logic         [         SUM_W-1:0] block_x;
+  logic         [         SUM_W-1:0] block_y;
+  logic         [         SUM_W-1:0] block_x_next;
+  logic         [         SUM_W-1:0] block_y_next;
+  logic                              block_job_valid;
+  logic         [         SUM_W-1:0] block_job_x;
+  logic         [         SUM_W-1:0] block_job_y;
+  job_side_t                         block_job_side;
+  logic         [         SUM_W-1:0] block_floor;
 
-  block_param_t                         look_param;
-  logic                                 look_active;
-  logic         [COUNT_W_LOOK-1:0]      look_count;
-  logic         [COUNT_W_LOOK-1:0]      look_count_next;
-  logic         [COUNT_W_LOOK-1:0]      look_block;
-  logic         [COUNT_W_LOOK-1:0]      look_minimum;
-  logic         [   SUM_W-1:0]          look_x;
-  logic         [   SUM_W-1:0]          look_y;
-  logic         [   SUM_W-1:0]          look_x_next;
-  logic         [   SUM_W-1:0]          look_y_next;
-  logic         [ FLOOR_W-1:0]          look_floor;
-  logic         [ FLOOR_W-1:0]          look_floor_next;
-  logic                                 look_take;
-  logic                                 look_end;
-  logic                                 look_job_valid;
-  logic                                 look_job_log;
-  logic         [   SUM_W-1:0]          look_job_x;
-  logic         [   SUM_W-1:0]          look_job_y;
-  job_side_t                            look_job_side;
+  block_param_t                      look_param;
+  logic                              look_active;
+  logic         [  COUNT_W_LOOK-1:0] look_count;
+  logic         [  COUNT_W_LOOK-1:0] look_count_next;
+  logic         [  COUNT_W_LOOK-1:0] look_block;
+  logic         [  COUNT_W_LOOK-1:0] look_minimum;
+  logic                              look_short;
+  logic                              look_full;
+  logic         [         SUM_W-1:0] look_x;
+  logic         [         SUM_W-1:0] look_y;
+  logic         [         SUM_W-1:0] look_x_next;
+  logic         [         SUM_W-1:0] look_y_next;
+  logic         [       FLOOR_W-1:0] look_floor;
+  logic         [       FLOOR_W-1:0] look_floor_next;
+  logic                              look_take;
+  logic                              look_end;
+  logic                              look_job_valid;
+  logic                              look_job_log;
+  logic         [         SUM_W-1:0] look_job_x;
+  logic         [         SUM_W-1:0] look_job_y;
+  job_side_t                         look_job_side;
 
-  logic                                 log_in_valid;
-  logic         [   SUM_W-1:0]          log_in_x;
-  logic         [   SUM_W-1:0]          log_in_y;
-  job_side_t                            log_in_side;
-  logic                                 log_out_valid;
-  logic                                 log_out_valid_x;
-  logic                                 log_out_valid_y;
-  logic         [  LOG2_W-1:0]          log2_x;
-  logic         [  LOG2_W-1:0]          log2_y;
-  job_side_t                            side_pipe       [LOG2_STAGES];
-  logic         [LOG2_STAGES-1:0]       skip_only_pipe;
+  logic                              log_in_valid;
+  logic         [         SUM_W-1:0] log_in_x;
+  logic         [         SUM_W-1:0] log_in_y;
+  job_side_t                         log_in_side;
+  logic                              log_out_valid;
+  logic                              log_out_valid_x;
+  logic                              log_out_valid_y;
+  logic         [        LOG2_W-1:0] log2_x;
+  logic         [        LOG2_W-1:0] log2_y;
+  job_side_t                         side_pipe            [LOG2_STAGES];
+  logic         [   LOG2_STAGES-1:0] skip_only_pipe;
 
-  logic signed  [ RATIO_W-1:0]          ratio;
-  job_side_t                            side_out;
-  logic                                 chain_valid;
-  logic signed  [ RATIO_W-1:0]          chain_ratio;
-  logic                                 chain_fail;
-  logic signed  [   DEV_W-1:0]          chain_dev;
-  logic         [   DEV_W-1:0]          chain_magnitude;
-  logic                                 chain_base_valid;
-  logic                                 chain_base_fail;
-  logic signed  [   DEV_W-1:0]          chain_base_dev;
-  logic         [   DEV_W-1:0]          chain_base_magnitude;
-  logic signed  [   DEV_W-1:0]          block_deviation;
-  logic         [   DEV_W-1:0]          block_magnitude;
-  logic                                 chain_valid_next;
-  logic signed  [ RATIO_W-1:0]          chain_ratio_next;
-  logic                                 chain_fail_next;
-  logic signed  [   DEV_W-1:0]          chain_dev_next;
-  logic         [   DEV_W-1:0]          chain_magnitude_next;
-  logic                                 closed_valid;
-  logic signed  [ RATIO_W-1:0]          closed_ratio;
-  logic signed  [   DEV_W-1:0]          look_deviation;
-  logic         [   DEV_W-1:0]          look_magnitude;
-  logic                                 look_compare;
+  logic signed  [       RATIO_W-1:0] ratio;
+  job_side_t                         side_out;
+  logic                              chain_valid;
+  logic signed  [       RATIO_W-1:0] chain_ratio;
+  logic                              chain_fail;
+  logic signed  [         DEV_W-1:0] chain_dev;
+  logic         [         DEV_W-1:0] chain_magnitude;
+  logic                              chain_base_valid;
+  logic                              chain_base_fail;
+  logic signed  [         DEV_W-1:0] chain_base_dev;
+  logic         [         DEV_W-1:0] chain_base_magnitude;
+  logic signed  [         DEV_W-1:0] block_deviation;
+  logic         [         DEV_W-1:0] block_magnitude;
+  logic                              chain_valid_next;
+  logic signed  [       RATIO_W-1:0] chain_ratio_next;
+  logic                              chain_fail_next;
+  logic signed  [         DEV_W-1:0] chain_dev_next;
+  logic         [         DEV_W-1:0] chain_magnitude_next;
+  logic                              closed_valid;
+  logic signed  [       RATIO_W-1:0] closed_ratio;
+  logic signed  [         DEV_W-1:0] look_deviation;
+  logic         [         DEV_W-1:0] look_magnitude;
+  logic                              look_compare;
 
   // ---------------------------------------------------------------------------
   // Window parameters, sampled with the first pair
@@ -163,8 +165,8 @@ module nsd_qual_block
     param_now.tol       = fe_bus.first ? block_tol : window_param.tol;
   end
 
-  assign mask_now = ~(MASK_FULL << param_now.bl);
-  assign offset_now = fe_bus.first ? '0 : (offset + 1'b1) & mask_now;
+  assign mask_now        = ~(MASK_FULL << param_now.bl);
+  assign offset_now      = fe_bus.first ? '0 : (offset + 1'b1) & mask_now;
   assign first_block_now = fe_bus.first || (first_block && (offset != mask_now));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,8 +211,8 @@ module nsd_qual_block
     end
   end
 
-  assign x_pow_used = clip_q1 ? '0 : x_pow_q1;
-  assign y_pow_used = clip_q1 ? '0 : y_pow_q1;
+  assign x_pow_used   = clip_q1 ? '0 : x_pow_q1;
+  assign y_pow_used   = clip_q1 ? '0 : y_pow_q1;
 
   // ---------------------------------------------------------------------------
   // Stage 2: block sums
@@ -251,17 +253,17 @@ module nsd_qual_block
   // Stage 2: look-ahead block
   // ---------------------------------------------------------------------------
   // M = max(2, B / 4)
-  assign look_block   = LOOK_ONE << look_param.bl;
-  assign look_minimum = (look_param.bl > BL_QUARTER)
-                      ? LOOK_ONE << (look_param.bl - BL_QUARTER) : LOOK_MIN_PAIRS;
+  assign look_block      = LOOK_ONE << look_param.bl;
+  assign look_short      = look_param.bl <= BL_QUARTER;
+  assign look_minimum    = look_short ? LOOK_MIN_PAIRS : LOOK_ONE << (look_param.bl - BL_QUARTER);
 
   assign look_take       = look_active && service_q1;
   assign look_count_next = look_count + COUNT_W_LOOK'(look_take);
   assign look_x_next     = look_x + (look_take ? SUM_W'(x_pow_used) : '0);
   assign look_y_next     = look_y + (look_take ? SUM_W'(y_pow_used) : '0);
   assign look_floor_next = look_floor + (look_take ? FLOOR_W'(look_param.gap_floor) : '0);
-  assign look_end        = look_active && (!service_q1 || (look_count_next == look_block)
-                                           || last_q1 || abort_q1);
+  assign look_full       = look_count_next == look_block;
+  assign look_end        = look_active && (!service_q1 || look_full || last_q1 || abort_q1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

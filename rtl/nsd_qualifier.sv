@@ -206,7 +206,7 @@ module nsd_qualifier
   logic                             join_block_fail;
   logic signed   [       DEV_W-1:0] join_block_dev;
   logic signed   [       DEV_W-1:0] block_dev;
-  logic          [       DEV_W-1:0] join_block_magnitude;
+  logic          [       DEV_W-1:0] join_magnitude;
   logic          [       DEV_W-1:0] look_magnitude;
   logic signed   [             7:0] block_dev_report;
 
@@ -236,6 +236,7 @@ module nsd_qualifier
   cause_mask_t                      verdict_mask;
   logic                             join_ready;
   logic                             verdict_fire;
+  logic                             verdict_block_step;
   logic                             inputs_take;
   cause_e                           verdict_cause;
   logic                             end_busy;
@@ -496,11 +497,9 @@ module nsd_qualifier
   // Tail events and close reports can arrive before their window end reaches
   // the join, so each is held in a one-entry buffer and also bypassed.
   assign tail_in          = '{valid: fe_tail.valid, ok: fe_tail.ok, halt: fe_tail.halt};
-  assign corr_in          = '{
-          valid: corr_close.valid,
-          overrun: corr_close.overrun,
-          phi_sat: corr_close.phi_sat
-      };
+  assign corr_in.valid    = corr_close.valid;
+  assign corr_in.overrun  = corr_close.overrun;
+  assign corr_in.phi_sat  = corr_close.phi_sat;
   assign tail_avail       = tail_held.valid || tail_in.valid;
   assign corr_avail       = corr_held.valid || corr_in.valid;
   assign tail_ok_now      = tail_held.valid ? tail_held.ok : tail_in.ok;
@@ -541,13 +540,14 @@ module nsd_qualifier
       join_mask   = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
     end
 
-    join_block_fail = pending.valid ? pending.block_fail : block_closed_fail;
-    join_block_dev  = pending.valid ? pending.block_dev : block_closed_dev;
+    join_block_fail    = pending.valid ? pending.block_fail : block_closed_fail;
+    join_block_dev     = pending.valid ? pending.block_dev : block_closed_dev;
 
-    join_ready   = !join_closed || (tail_avail && corr_avail && look_avail);
-    verdict_fire = join_valid && join_ready;
-    inputs_take  = verdict_fire && join_closed;
-    verdict_mask = join_mask | (join_closed ? input_mask : '0);
+    join_ready         = !join_closed || (tail_avail && corr_avail && look_avail);
+    verdict_fire       = join_valid && join_ready;
+    inputs_take        = verdict_fire && join_closed;
+    verdict_mask       = join_mask | (join_closed ? input_mask : '0);
+    verdict_block_step = join_closed && (join_block_fail || look_now.fail);
   end
 
   // Lowest set bit wins, following the order of cause_e
@@ -599,8 +599,7 @@ module nsd_qualifier
       qual_verdict.valid <= verdict_fire;
       if (verdict_fire) begin
         qual_verdict.accept     <= verdict_mask == '0;
-        qual_verdict.block_step <= (verdict_mask == '0) && join_closed
-                                   && (join_block_fail || look_now.fail);
+        qual_verdict.block_step <= (verdict_mask == '0) && verdict_block_step;
         qual_verdict.cause      <= verdict_cause;
         qual_verdict.cause_mask <= verdict_mask;
         qual_verdict.tag        <= join_tag;
@@ -612,10 +611,10 @@ module nsd_qualifier
   // Block deviation of the window
   // ---------------------------------------------------------------------------
   // The look-ahead comes last, so it wins only with a larger magnitude.
-  assign join_block_magnitude = $unsigned(join_block_dev[DEV_W-1] ? -join_block_dev : join_block_dev);
+  assign join_magnitude = $unsigned(join_block_dev[DEV_W-1] ? -join_block_dev : join_block_dev);
   assign look_magnitude = $unsigned(look_now.dev[DEV_W-1] ? -look_now.dev : look_now.dev);
-  assign block_dev = (look_now.compared && (look_magnitude > join_block_magnitude))
-                   ? look_now.dev : join_block_dev;
+  assign block_dev      = (look_now.compared && (look_magnitude > join_magnitude))
+                        ? look_now.dev : join_block_dev;
 
   always_comb begin
     if (block_dev > DEV_REPORT_MAX) begin

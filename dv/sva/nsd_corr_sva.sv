@@ -17,12 +17,12 @@ module nsd_corr_sva
     input logic        solver_corr_release,
     input logic        corr_seq_busy,
 
-    input logic                        cube_valid,
-    input logic signed [ADC_W+POW_W:0] cube_re,
-    input logic signed [ADC_W+POW_W:0] cube_im,
-    input logic [PHI_SHIFT_W-1:0]      cube_phi_shift,
-    input logic signed [PHI_W-1:0]     phi_re,
-    input logic signed [PHI_W-1:0]     phi_im
+    input logic                          cube_valid,
+    input logic signed [  ADC_W+POW_W:0] cube_re,
+    input logic signed [  ADC_W+POW_W:0] cube_im,
+    input logic        [PHI_SHIFT_W-1:0] cube_phi_shift,
+    input logic signed [      PHI_W-1:0] phi_re,
+    input logic signed [      PHI_W-1:0] phi_im
 );
 
   localparam int CLOSE_DELAY = 6;
@@ -124,8 +124,8 @@ module nsd_corr_sva
 
   assign bus_cube_re = longint'(fe_bus.x.re) * longint'(fe_bus.x_pow);
   assign bus_cube_im = longint'(fe_bus.x.im) * longint'(fe_bus.x_pow);
-  assign bus_phi_re  = ((bus_cube_re <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
-  assign bus_phi_im  = ((bus_cube_im <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
+  assign bus_phi_re = ((bus_cube_re <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
+  assign bus_phi_im = ((bus_cube_im <<< fe_bus.tag.phi_shift) + 4096) >>> PHI_SHIFT;
   assign bus_sat = !fe_bus.clip && (bus_phi_re > PHI_MAX || bus_phi_re < PHI_MIN
                                     || bus_phi_im > PHI_MAX || bus_phi_im < PHI_MIN);
   assign window_sat_now = fe_bus.first ? bus_sat : (window_sat_model || bus_sat);

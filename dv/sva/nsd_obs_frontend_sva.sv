@@ -202,12 +202,12 @@ module nsd_obs_frontend_sva
   // Phi scale
   // ---------------------------------------------------------------------------
   // The scale of a window follows from the peak of the window just before it.
-  logic     [        POW_W-1:0] scale_peak;
-  logic     [        POW_W-1:0] scale_pair_power;
-  logic                         scale_closed;
-  logic     [       ELEM_W-1:0] scale_elem;
-  int                           scale_exponent;
-  int                           scale_expected;
+  logic [ POW_W-1:0] scale_peak;
+  logic [ POW_W-1:0] scale_pair_power;
+  logic              scale_closed;
+  logic [ELEM_W-1:0] scale_elem;
+  int                scale_exponent;
+  int                scale_expected;
 
   assign scale_pair_power = fe_bus.clip ? '0 : fe_bus.x_pow;
 
