@@ -870,16 +870,17 @@ LSB squared).
        the target of 10 updates for the Jacobian error and the noise. With 8
        the same optimum needs 7 updates before noise and halving are counted.
    * - delta_log2
-     - 2
-     - delta = 4 codes gives an r3 difference of 8 LSB per column, so the
-       noise of an M = 4 average at N = 1,024 (1.4 LSB on the difference)
-       leaves J within about 18 percent
+     - 4
+     - delta = 16 codes, the largest. A J column is the difference of two
+       means of M windows over 2 delta, so its rms error is
+       sigma_e * sqrt(2 / M) / (2 delta), sigma_e / 64 codes per code with
+       M = 8. At -15 dBFS and N = 1,024 (sigma_e about 5 LSB) that is
+       8 percent of the slope, where delta = 4 would leave 30 percent and
+       an occasional column near zero, whose K then multiplies the window
+       noise and holds the element in ADAPT until the ADAPT limit trips
    * - ident_avg_log2
      - 3
-     - M = 8 windows per point keeps identification at 32 windows and the
-       rms error of a J column at N = 1,024 near sigma_e / 16 per code,
-       12 percent of the slope at the default level, so the loop gain
-       stays well above the 0.75 that the TRACK band needs (track_hyst)
+     - M = 8 windows per point keeps identification at 32 windows
    * - mu_adapt_log2
      - 0
      - An adapt step of 1 moves the code to the estimated optimum at once
@@ -946,10 +947,11 @@ LSB squared).
        past 16 LSB trips once the watchdog is armed
    * - adapt_limit
      - 255
-     - The largest value of the field. It leaves 191 updates beyond the 64
-       that the filter needs at N = 1,024, because at -15 dBFS the filtered
-       error of an optimum near a half code passes the good test on both
-       axes in only about half of the updates
+     - The largest value of the field. The filter starts from the error of
+       one window and forgets it with a time constant of 2^keff updates, so
+       at -15 dBFS and N = 1,024 TRACK entry can come well after the 64
+       updates that the minimum asks for (145 updates in the closed-loop
+       run of make test, operating_stable_1k_m15_dpd1)
    * - trip_limit
      - 3
      - Three trips without a save park the element
