@@ -284,3 +284,33 @@ findings.
      - Covered by the fix of finding 21. The look-ahead needs no new window
        and runs on during a switch drain.
      - step_dwell_end_dpd4
+
+5. Changes found during the build
+=================================
+
+The accuracy tests of the revised build found one more case, which changed
+the phi scale rule of the revisions. Table 4 lists it. It has not had a
+reading by a reviewer with no part in it.
+
+.. list-table:: Table 4. Changes found during the build
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - At 0.10 of full scale rms, the first window after an abort, a gap or
+       a switch opens with p = 0, as the revisions gave it. Its r3 errs by
+       1.0 to 1.5 LSB-equivalent (6 to 51 at 0.05 of full scale), and the
+       window is accepted and applied.
+     - Wrong result
+     - Each element keeps the peak of its own most recent closed window,
+       and a window of that element opens with the phi scale of that peak
+       whatever happened since. p = 0 holds only before the element's first
+       closed window after reset. A louder burst after a gap can saturate
+       phi in its first window, which is then refused with PHI_SAT.
+     - phi_scale and phi_sat_reject (both builds); operating_accuracy at
+       four levels
