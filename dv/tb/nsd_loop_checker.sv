@@ -261,6 +261,7 @@ module nsd_loop_checker
   input logic         [NUM_ELEMENTS-1:0]         ctrl_solver_ref_clear,
   input logic                                    solver_busy,
   input logic                                    solver_seq_solve_start,
+  input logic                                    solver_start_window,
   input mode_e        [NUM_ELEMENTS-1:0]         seq_ctrl_mode,
   input logic         [NUM_ELEMENTS-1:0]         seq_ctrl_enable,
   input logic         [NUM_ELEMENTS-1:0]         seq_ctrl_ident_start,
@@ -566,10 +567,9 @@ module nsd_loop_checker
 
     target = int'(item.result.tag.elem);
 
-    // An enable, identification start or abandon discards an update in flight
-    if (!item.result.jacobian && item.epoch != epoch[target] &&
-        item.mode inside {int'(MODE_ADAPT), int'(MODE_TRACK)})
-      return;
+    // An enable, identification start or abandon discards an update in flight,
+    // and wins over an identification result of its own cycle
+    if (!item.result.jacobian && item.epoch != epoch[target]) return;
 
     events = nsd_loop_ctrl_take(int'(item.result.jacobian), int'(item.result.status),
                                 int'(item.result.seeding), target, int'(item.result.tag.seq),
@@ -728,7 +728,9 @@ module nsd_loop_checker
 
       // Solver results and Jacobian jobs. The solver reads its reference in the
       // start cycle, and a clear in any cycle up to the result cancels the update.
-      if (solver_seq_solve_start) nsd_loop_window_start(int'(corr_snap.tag.elem));
+      // The start is taken inside the solver, because an accept can wait for a
+      // busy solver and is then not the start.
+      if (solver_start_window) nsd_loop_window_start(int'(corr_snap.tag.elem));
       for (int e = 0; e < NUM_ELEMENTS; e++) if (ctrl_solver_ref_clear[e]) nsd_loop_ref_clear(e);
       if (solver_jac_ready) begin
         int elem;
@@ -940,6 +942,7 @@ bind nsd_core nsd_loop_checker #(
   .ctrl_solver_ref_clear    (ctrl_solver_ref_clear),
   .solver_busy              (solver_busy),
   .solver_seq_solve_start   (u_sequencer.solver_seq_solve_start),
+  .solver_start_window      (u_solver.start_window),
   .seq_ctrl_mode            (seq_ctrl_mode),
   .seq_ctrl_enable          (seq_ctrl_enable),
   .seq_ctrl_ident_start     (seq_ctrl_ident_start),
