@@ -19,8 +19,8 @@ and look-ahead enables, the element and the settle events) pass through one
 programmable delay, so they meet the pairs that were sampled when they
 changed. The framer then cuts the in-service pairs into windows of N = 2^L
 pairs and guards the end of each window for guard_off slots. Every window
-carries a phi scale p in its tag, chosen from the peak power of the window
-before it, and every in-service pair is marked on fe_bus whether or not a
+carries a phi scale p in its tag, chosen from the peak power of the last
+closed window of its element, and every in-service pair is marked on fe_bus whether or not a
 window is open, so that the qualifier can form its look-ahead block.
 
 A slot is the position of one cycle in the sample stream. Slot c is the pair
@@ -418,28 +418,25 @@ window first.
 Each window carries a phi scale p (tag.phi_shift, 0 to 7), with which the
 correlation engine forms phi = x\|x\|^2 2^(p-13) (Correlation Engine
 Specification, section 3). p is chosen so that the peak phi of the window uses
-most of the 16 bits of phi with about two bits of headroom, judged from the
-window before it. Each step of p halves the rounding error of phi relative to
+most of the 16 bits of phi with one to three bits of headroom, judged from
+the last closed window of the same element. Each step of p halves the rounding error of phi relative to
 its size, which limits the accuracy of r3 for weak signals.
 
 The peak of a window, peak_x, is the largest x_pow over its unclipped pairs,
 and 0 when every pair is clipped. It is the same value as the qualifier's
-peak_x. For the window with sequence number s, p is set as follows:
+peak_x. Each element keeps the peak_x of its own most recent closed window,
+whatever that window's verdict. A window of element k opens with
 
-* p = 0 for the first window after reset.
-* p = 0 when window s - 1 aborted (cause ABORT or HALT).
-* p = 0 when window s - 1 carried another element than window s.
-* p = 0 when window s - 1 closed with peak_x = 0.
-* Otherwise p = min(max(floor((51 - 3 e) / 2), 0), 7), with
-  e = floor(log2(peak_x)) of window s - 1.
+* p = 0 when element k has had no closed window since reset, or when the
+  peak_x kept for it is 0,
+* otherwise p = min(max(floor((51 - 3 e) / 2), 0), 7), with
+  e = floor(log2(peak_x)) of that window.
 
-A window that closed counts whatever its verdict, so a closed window that
-the qualifier rejected still sets p for the next one.
-
-Window s - 1 is always the window just before, whatever the time between the
-two. A window that opens back to back after a close, in the slot after it,
-takes its p from that closed window, including its last pair. Table 7 lists
-p against e.
+Aborted windows leave the kept peak as it is, and so do gaps, HOLD and
+windows of other elements, so the scale carries over a burst end or an
+element switch. A window that opens back to back after a close of the same
+element, in the slot after it, takes its p from that closed window,
+including its last pair. Table 7 lists p against e.
 
 .. list-table:: Table 7. Phi scale
    :header-rows: 1
@@ -467,20 +464,25 @@ p against e.
      - 131,072 and above
      - 0
 
-p is fixed on fe_bus, not in the framer. The peak is kept in S3 and p is
-formed there from the peak, the element and the end of the window before, in
-the cycle in which the first pair of the new window moves from S3 to S4. The
+p is fixed on fe_bus, not in the framer. The peaks are kept in S3 and p is
+formed there from the peak kept for the window's element, in the cycle in
+which the first pair of the new window moves from S3 to S4. The
 framer's own state, the delay line and the timing of every event are
 unchanged by p. Every fe_bus entry of a window (its pairs and its abort) and
 its fe_tail event carry the same p. At -12 dBFS rms the peak \|x\|^2 of a
 1,024-pair window lies near 2^17, so p is 0 or 1 at the reference level and
 rises for weaker signals, to 7 at 0.05 of full scale rms.
 
-The rule puts the peak \|phi\| of the window before between 2^12 and 2^14,
-so a window can saturate phi only when its own peak \|x\|^3 exceeds that of
-the window before by more than a factor of two, which is 2 dB in peak power.
-The qualifier rejects such a window with its own cause, so saturation costs
-only that window.
+The rule puts the peak \|phi\| of the window that set p between 2^12 and
+2^14, so a window can saturate phi only when its own peak \|x\|^3 exceeds
+that one by more than a factor of two, which is 2 dB in peak power. The
+qualifier rejects such a window with its own cause, so saturation costs only
+that window, and a burst that is louder than the one before costs at most its
+first window. A window with too small a p is not rejected. At a weak level
+its r3 carries the full rounding error of phi (several LSB-equivalents at
+0.05 of full scale rms with p = 0), and the controller would apply it. The
+scale is therefore kept across gaps, aborts and switches rather than
+cleared.
 
 10. Outputs
 ===========
@@ -606,7 +608,7 @@ Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
 the pair count and next_seq are 0, no window is open, no tail guard runs and
-no earlier window is known to the phi scale, so the first window has p = 0.
+no element has a kept peak, so the first window of each element has p = 0.
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
 12. Limitations

@@ -1,6 +1,6 @@
 // =============================================================================
 // nsd_fe_phi_scale.sv
-// Phi scale of each window from the previous peak
+// Phi scale of each window from its element's last peak
 // =============================================================================
 
 module nsd_fe_phi_scale
@@ -11,10 +11,10 @@ module nsd_fe_phi_scale
 
     // Only the window flags, the clip flag and the tag are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input sample_bus_t bus_s3,
-    input tail_event_t tail_s3,
+    input sample_bus_t             bus_s3,
+    input tail_event_t             tail_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [POW_W-1:0] x_pow_s3,
+    input logic        [POW_W-1:0] x_pow_s3,
 
     output logic [PHI_SHIFT_W-1:0] bus_phi_shift,
     output logic [PHI_SHIFT_W-1:0] tail_phi_shift
@@ -27,11 +27,11 @@ module nsd_fe_phi_scale
   localparam logic [POW_W-1:0] PEAK_P6 = POW_W'(1) << 13;
 
   logic [      POW_W-1:0] peak;
+  logic [      POW_W-1:0] peak_next;
   logic [      POW_W-1:0] x_pow_used;
-  logic                   prev_closed;
-  logic [     ELEM_W-1:0] prev_elem;
+  logic [      POW_W-1:0] elem_peak    [MAX_ELEMENTS];
+  logic [      POW_W-1:0] open_peak;
   logic [PHI_SHIFT_W-1:0] peak_shift;
-  logic [PHI_SHIFT_W-1:0] open_shift;
   logic [PHI_SHIFT_W-1:0] window_shift;
   logic [PHI_SHIFT_W-1:0] closed_shift;
   logic                   tail_own;
@@ -40,22 +40,23 @@ module nsd_fe_phi_scale
   // Peak of the window in S3
   // ---------------------------------------------------------------------------
   assign x_pow_used = bus_s3.clip ? '0 : x_pow_s3;
+  assign peak_next  = (bus_s3.first || (x_pow_used > peak)) ? x_pow_used : peak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak        <= '0;
-      prev_closed <= 1'b0;
-      prev_elem   <= '0;
-    end else begin
-      if (bus_s3.pair && (bus_s3.first || (x_pow_used > peak))) begin
-        peak <= x_pow_used;
-      end
-      if (bus_s3.pair && bus_s3.last) begin
-        prev_closed <= 1'b1;
-        prev_elem   <= bus_s3.tag.elem;
-      end else if (bus_s3.abort) begin
-        prev_closed <= 1'b0;
-      end
+      peak <= '0;
+    end else if (bus_s3.pair) begin
+      peak <= peak_next;
+    end
+  end
+
+  // A zero peak stands for an element without a closed window since reset,
+  // because both give p = 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_peak <= '{default: '0};
+    end else if (bus_s3.pair && bus_s3.last) begin
+      elem_peak[bus_s3.tag.elem] <= peak_next;
     end
   end
 
@@ -63,24 +64,25 @@ module nsd_fe_phi_scale
   // Scale at open
   // ---------------------------------------------------------------------------
   // p = min(max(floor((51 - 3 e) / 2), 0), 7) with e = floor(log2(peak))
+  assign open_peak = elem_peak[bus_s3.tag.elem];
+
   always_comb begin
-    if (peak >= PEAK_P0) begin
+    if (open_peak >= PEAK_P0) begin
       peak_shift = 3'd0;
-    end else if (peak >= PEAK_P1) begin
+    end else if (open_peak >= PEAK_P1) begin
       peak_shift = 3'd1;
-    end else if (peak >= PEAK_P3) begin
+    end else if (open_peak >= PEAK_P3) begin
       peak_shift = 3'd3;
-    end else if (peak >= PEAK_P4) begin
+    end else if (open_peak >= PEAK_P4) begin
       peak_shift = 3'd4;
-    end else if (peak >= PEAK_P6) begin
+    end else if (open_peak >= PEAK_P6) begin
       peak_shift = 3'd6;
-    end else begin
+    end else if (open_peak != '0) begin
       peak_shift = 3'd7;
+    end else begin
+      peak_shift = 3'd0;
     end
   end
-
-  assign open_shift = (prev_closed && (prev_elem == bus_s3.tag.elem) && (peak != '0))
-                    ? peak_shift : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,7 +90,7 @@ module nsd_fe_phi_scale
       closed_shift <= '0;
     end else begin
       if (bus_s3.pair && bus_s3.first) begin
-        window_shift <= open_shift;
+        window_shift <= peak_shift;
       end
       if (bus_s3.pair && bus_s3.last) begin
         closed_shift <= window_shift;
@@ -106,7 +108,7 @@ module nsd_fe_phi_scale
   always_comb begin
     bus_phi_shift = '0;
     if (bus_s3.pair && bus_s3.first) begin
-      bus_phi_shift = open_shift;
+      bus_phi_shift = peak_shift;
     end else if (bus_s3.pair || bus_s3.abort) begin
       bus_phi_shift = window_shift;
     end

@@ -201,43 +201,39 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Phi scale
   // ---------------------------------------------------------------------------
-  // The scale of a window follows from the peak of the window just before it.
-  logic [ POW_W-1:0] scale_peak;
-  logic [ POW_W-1:0] scale_pair_power;
-  logic              scale_closed;
-  logic [ELEM_W-1:0] scale_elem;
-  int                scale_exponent;
-  int                scale_expected;
+  // The scale of a window follows from the last closed window of its element.
+  logic [POW_W-1:0] scale_run_peak;
+  logic [POW_W-1:0] scale_run_next;
+  logic [POW_W-1:0] scale_pair_power;
+  logic [POW_W-1:0] scale_elem_peak  [MAX_ELEMENTS];
+  logic [POW_W-1:0] scale_open_peak;
+  int               scale_exponent;
+  int               scale_expected;
 
   assign scale_pair_power = fe_bus.clip ? '0 : fe_bus.x_pow;
+  assign scale_run_next   = (fe_bus.first || scale_pair_power > scale_run_peak)
+                          ? scale_pair_power : scale_run_peak;
+  assign scale_open_peak = scale_elem_peak[fe_bus.tag.elem];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_peak   <= '0;
-      scale_closed <= 1'b0;
-      scale_elem   <= '0;
-    end else begin
-      if (fe_bus.pair && (fe_bus.first || scale_pair_power > scale_peak)) begin
-        scale_peak <= scale_pair_power;
-      end
-      if (fe_bus.pair && fe_bus.last) begin
-        scale_closed <= 1'b1;
-        scale_elem   <= fe_bus.tag.elem;
-      end else if (fe_bus.abort) begin
-        scale_closed <= 1'b0;
-      end
+      scale_run_peak  <= '0;
+      scale_elem_peak <= '{default: '0};
+    end else if (fe_bus.pair) begin
+      scale_run_peak <= scale_run_next;
+      if (fe_bus.last) scale_elem_peak[fe_bus.tag.elem] <= scale_run_next;
     end
   end
 
   always_comb begin
     scale_exponent = 0;
     for (int bit_index = 0; bit_index < POW_W; bit_index++) begin
-      if (scale_peak[bit_index]) scale_exponent = bit_index;
+      if (scale_open_peak[bit_index]) scale_exponent = bit_index;
     end
     scale_expected = (51 - 3 * scale_exponent) >>> 1;
     if (scale_expected < 0) scale_expected = 0;
     if (scale_expected > 7) scale_expected = 7;
-    if (!scale_closed || scale_peak == '0 || scale_elem != fe_bus.tag.elem) scale_expected = 0;
+    if (scale_open_peak == '0) scale_expected = 0;
   end
 
   a_phi_shift_at_open :
