@@ -904,11 +904,15 @@ LSB squared).
        accumulator noise at the default level, and code changes there can
        come more often than once in 64 windows
    * - good_thresh
-     - 0x0C00
-     - 0.75 code, 0.25 code above the half-LSB quantization floor, which is
-       about 1.4 sigma of f at the default level. A code one step off
-       (0.5 to 1 code) fails the test more often than not, so TRACK is
-       rarely entered away from the nearest code
+     - 0x0900
+     - 0.5625 code, just above the half-LSB quantization floor. TRACK
+       holds a code that is off by less than 0.5 + h, so a threshold of
+       0.75 let elements enter TRACK one code from the optimum (0.57 to
+       0.78 code off) before the ADAPT accumulator had moved them, and the
+       convergence target was missed. With sigma of f near 0.19 LSB at
+       N = 16,384, a code 0.7 code off now passes in about one update in
+       four, and a code at the nearest code with the optimum at a half code
+       in about two in three
    * - track_count
      - 4
      - Four consecutive good updates on top of the filter

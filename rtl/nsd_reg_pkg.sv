@@ -320,7 +320,7 @@ package nsd_reg_pkg;
   localparam int RESET_MU_TRACK_LOG2    = 6;
   localparam int RESET_MU_HALVE_UPDATES = 4;
   localparam int RESET_TRACK_HYST       = 'h400;
-  localparam int RESET_GOOD_THRESH      = 'h0C00;
+  localparam int RESET_GOOD_THRESH      = 'h0900;
   localparam int RESET_TRACK_COUNT      = 4;
   localparam int RESET_SAVE_COUNT       = 8;
   localparam int RESET_IDENT_HOLDOFF    = 16;
