@@ -14,6 +14,7 @@
  * Sizes and timing
  * --------------------------------------------------------------------------- */
 #define HISTORY        128
+#define MAX_ELEMENTS   4
 #define DELAY_LINE     64
 #define SCHEDULE       64
 #define RAILS          4
@@ -146,9 +147,7 @@ static struct {
   int     tail_left;
   int     tail_tag;
   int     open_peak;
-  int     scale_valid;
-  int     scale_peak;
-  int     scale_elem;
+  int     scale_peak[MAX_ELEMENTS];
 
   fe_entry_t   fe_sched[SCHEDULE];
   tail_entry_t tail_sched[SCHEDULE];
@@ -278,9 +277,7 @@ static void clear_state(void) {
   m.tail_left = 0;
   m.tail_tag = 0;
   m.open_peak = 0;
-  m.scale_valid = 0;
-  m.scale_peak = 0;
-  m.scale_elem = 0;
+  memset(m.scale_peak, 0, sizeof(m.scale_peak));
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
   memset(m.tail_sched, 0, sizeof(m.tail_sched));
   m.q_index = 0;
@@ -368,8 +365,9 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
  * Phi scale of a new window
  * --------------------------------------------------------------------------- */
 static int phi_shift_at_open(int elem) {
-  if (!m.scale_valid || m.scale_peak == 0 || m.scale_elem != elem) return 0;
-  int exponent = 31 - __builtin_clz((unsigned)m.scale_peak);
+  int peak = m.scale_peak[elem & (MAX_ELEMENTS - 1)];
+  if (peak == 0) return 0;
+  int exponent = 31 - __builtin_clz((unsigned)peak);
   return clamp_int((PHI_SCALE_BASE - 3 * exponent) >> 1, 0, 7);
 }
 
@@ -509,14 +507,8 @@ static void frontend_slot(int64_t slot) {
     if (!entry.clip && entry.x_pow > m.open_peak) m.open_peak = entry.x_pow;
   }
 
-  /* Peak and element that set the next window's phi scale */
-  if (entry.last) {
-    m.scale_valid = 1;
-    m.scale_peak = m.open_peak;
-    m.scale_elem = (m.open_tag >> OBS_TAG_ELEM_LSB) & 0x3;
-  } else if (entry.abort_flag) {
-    m.scale_valid = 0;
-  }
+  /* A close sets the phi scale of its element's next window; aborts leave it */
+  if (entry.last) m.scale_peak[(m.open_tag >> OBS_TAG_ELEM_LSB) & (MAX_ELEMENTS - 1)] = m.open_peak;
 
   int64_t out_cycle = slot + FE_LATENCY;
   m.fe_sched[out_cycle % SCHEDULE] = entry;

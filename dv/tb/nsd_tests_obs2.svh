@@ -87,7 +87,7 @@
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // Phi scale of the window after one with this peak
+  // Phi scale of a window whose element last closed a window with this peak
   function automatic int obs2_phi_shift(input int peak);
     int exponent = $clog2(peak + 1) - 1;
     int shift = (51 - 3 * exponent) >>> 1;
@@ -139,11 +139,10 @@
   // ---------------------------------------------------------------------------
   // Phi scale against the signal level
   // ---------------------------------------------------------------------------
-  // Every window takes p from the peak of the window before it, and no clean
-  // window saturates phi.
+  // Every window takes p from the peak of its element's last closed window,
+  // and no clean window saturates phi.
   task automatic test_obs2_phi_scale(input real rms_fs, input int windows);
-    int previous = -1;
-    int checked = 0;
+    int kept   [MAX_ELEMENTS] = '{default: -1};
     int scaled = 0;
 
     void'(nsd_plant_set("x_gain", rms_fs / OBS2_STIM_RMS));
@@ -154,16 +153,12 @@
 
     foreach (obs2_order[index]) begin
       obs2_window_t w = obs2_windows[obs2_order[index]];
-      if (index == 0)
-        expect_true(w.tag.phi_shift == 0, $sformatf(
-                    "first window after reset has p %0d", w.tag.phi_shift));
-      if (previous >= 0 && obs2_windows[previous].closed && w.tag.seq == 8'(previous + 1)) begin
-        int expected = obs2_phi_shift(obs2_windows[previous].peak_x);
-        expect_true(int'(w.tag.phi_shift) == expected, $sformatf(
-                    "window %0d has p %0d after a peak of %0d, expected %0d", w.tag.seq,
-                    w.tag.phi_shift, obs2_windows[previous].peak_x, expected));
-        checked++;
-      end
+      int peak = kept[w.tag.elem];
+      int expected = peak < 0 ? 0 : obs2_phi_shift(peak);
+      expect_true(int'(w.tag.phi_shift) == expected, $sformatf(
+                  "window %0d has p %0d after a kept peak of %0d, expected %0d", w.tag.seq,
+                  w.tag.phi_shift, peak, expected));
+      if (w.closed) kept[w.tag.elem] = w.peak_x;
       if (w.tag.phi_shift != 0) scaled++;
       expect_true(!w.mask[CAUSE_PHI_SAT], $sformatf(
                   "clean window %0d at %0.2f FS rms saturated phi with p %0d", w.tag.seq, rms_fs,
@@ -172,9 +167,9 @@
                   "clean window %0d at %0.2f FS rms rejected with %s", w.tag.seq, rms_fs,
                   cause_name(int'(w.cause))));
       obs2_report("phi_scale", int'(w.tag.seq));
-      previous = int'(w.tag.seq);
     end
-    expect_true(checked >= windows - 2, $sformatf("p checked on only %0d windows", checked));
+    expect_true(obs2_order.size() >= windows, $sformatf(
+                "p checked on only %0d windows", obs2_order.size()));
     if (rms_fs <= 0.1)
       expect_true(scaled >= windows - 2, $sformatf(
                   "only %0d windows scaled phi at %0.2f FS rms", scaled, rms_fs));
