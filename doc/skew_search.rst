@@ -183,8 +183,9 @@ A result is taken for element e in cycle R when all of the following hold in
 that cycle:
 
 * solver_result.valid is high and solver_result.jacobian is low,
-* its status is RES_OK or RES_RESIDUAL, because a skew error adds residual
-  power that no cubic fit removes and a poor fit still carries ρ²,
+* its status is RES_OK, RES_RESIDUAL or RES_BLOCK_STEP, because a skew
+  error adds residual power that no cubic fit removes and makes the short
+  block ratios noisy, and a poor fit or a block step still carries ρ²,
 * tag.elem equals e and seq_ctrl_obs_elem, and seq_ctrl_obs_settled is high,
 * active is set and some point is still under measurement,
 * the window is fresh (section 4.3).

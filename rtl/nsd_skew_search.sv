@@ -112,7 +112,7 @@ module nsd_skew_search
 
   assign result_usable = solver_result.valid
                       && !solver_result.jacobian
-                      && (solver_result.status inside {RES_OK, RES_RESIDUAL})
+                      && (solver_result.status inside {RES_OK, RES_RESIDUAL, RES_BLOCK_STEP})
                       && seq_ctrl_obs_settled
                       && (solver_result.tag.elem == seq_ctrl_obs_elem)
                       && !result_stale;

@@ -36,7 +36,7 @@ module nsd_skew_search_sva
 
   // Freshness is left out here, so this is the superset of taken results
   assign usable = solver_result.valid && !solver_result.jacobian
-               && (solver_result.status inside {RES_OK, RES_RESIDUAL})
+               && (solver_result.status inside {RES_OK, RES_RESIDUAL, RES_BLOCK_STEP})
                && seq_ctrl_obs_settled && (solver_result.tag.elem == seq_ctrl_obs_elem);
 
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_element

@@ -221,6 +221,11 @@ module nsd_tb;
     cycles(DRAIN_CYCLES);
   endtask
 
+  // Statuses of window results, the Jacobian job statuses excepted
+  localparam res_status_e WINDOW_STATUSES[5] = '{
+      RES_OK, RES_SINGULAR, RES_RANGE, RES_RESIDUAL, RES_BLOCK_STEP
+  };
+
   // Event counters against the model's outcomes, with the engine idle
   task automatic check_counters();
     int unsigned value;
@@ -241,12 +246,13 @@ module nsd_tb;
                   "CNT_CAUSE(%0d) reads %0d, %0d verdicts", cause, value, obs_cause_count[cause]));
     end
     solved = 0;
-    for (int status = 0; status <= int'(RES_RESIDUAL); status++) begin
-      reg_read(REG_CNT_STATUS_BASE + reg_addr_t'(2 * status), value);
+    foreach (WINDOW_STATUSES[index]) begin
+      reg_read(REG_CNT_STATUS_BASE + reg_addr_t'(2 * int'(WINDOW_STATUSES[index])), value);
       solved += value;
     end
     expect_true(solved == obs_accepts, $sformatf(
-                "CNT_STATUS(0) to (3) add up to %0d, %0d accepted", solved, obs_accepts));
+                "CNT_STATUS of the window statuses add up to %0d, %0d accepted", solved,
+                obs_accepts));
   endtask
 
   task automatic finish_test();
