@@ -245,6 +245,9 @@ the terms of the bound.
      - d + 768
 
 guard_off does not enter the bound, because the halt ends a tail guard at once.
+Nor does the qualifier's look-ahead block, because the fall of seq_fe_look_en
+ends it in the same front-end entry as the halt, and the last verdict then
+still comes within the front-end term of Table 3.
 The bound rests on the following conditions on the other units, counted from
 the DRAIN entry cycle D. They hold for every build with a minimum window of
 1,024 pairs, because windows then close at least 769 cycles apart at the
@@ -511,7 +514,11 @@ cycles also end the drain.
 
 The drain leaves no open window, no tail guard, no held snapshot, no solve,
 update or Jacobian job in flight, so every result of the old element has been
-applied before obs_sel moves. The controller's bank-write rule then holds for
+applied before obs_sel moves. Because seq_fe_look_en stays high during a
+switch drain, the verdict of the last window waits for its look-ahead block,
+up to 64 service pairs and 7 cycles after its close (Qualifier
+Specification, verdict timing), and qual_seq_busy keeps the drain from
+ending before it. The controller's bank-write rule then holds for
 every result, and no window carries pairs of two elements.
 
 9. Status
