@@ -331,8 +331,10 @@
                      int'(nsd_elem_pkg::elem_updates[elem]) - first, limit));
   endtask
 
-  // Optimum seen by the element itself: its exact solves within 3 codes of
-  // the final codes, moved to r3 = 0 through the plant's slope there
+  // Optimum seen by the element itself, for comparison: its exact solves
+  // within 3 codes of the final codes, moved to r3 = 0 through the plant's
+  // slope there. It carries the noise of those windows, so the judgement
+  // uses the noise-free optimum of the plant.
   function automatic int operating_own_optimum(input int elem, output real optimum[2]);
     real jac[4];
     real det;
@@ -379,7 +381,7 @@
 
   task automatic test_operating_converge(input real rotation, input bit swap, input bit far);
     int     updates[4];
-    int     plant_updates;
+    int     own_updates;
     int     count;
     int     worst;
     int     worst_elem;
@@ -405,14 +407,14 @@
     worst      = 0;
     worst_elem = 0;
     for (int e = 0; e < ELEMENTS; e++) begin
-      count         = operating_own_optimum(e, own);
-      updates[e]    = operating_updates_to(e, own);
-      plant_updates = operating_updates_to(e, operating_optimum[e]);
-      $display("%s: element %0d optimum %.2f %.2f over its own %0d windows, %.2f %.2f over the stimulus (%.1f %.1f codes from mid-scale), codes %0d %0d, %0d updates to the half-LSB floor (target %0d), %0d to the stimulus optimum",
-               test_name, e, own[0], own[1], count, operating_optimum[e][0],
-               operating_optimum[e][1], operating_optimum[e][0] - 128.0,
-               operating_optimum[e][1] - 128.0, dac_i[e], dac_q[e], updates[e],
-               OPERATING_UPDATE_TARGET, plant_updates);
+      count       = operating_own_optimum(e, own);
+      updates[e]  = operating_updates_to(e, operating_optimum[e]);
+      own_updates = operating_updates_to(e, own);
+      $display("%s: element %0d optimum %.2f %.2f (%.1f %.1f codes from mid-scale), codes %0d %0d, %0d updates to the half-LSB floor (target %0d); optimum over its own %0d windows near the end %.2f %.2f, %0d updates to that",
+               test_name, e, operating_optimum[e][0], operating_optimum[e][1],
+               operating_optimum[e][0] - 128.0, operating_optimum[e][1] - 128.0, dac_i[e],
+               dac_q[e], updates[e], OPERATING_UPDATE_TARGET, count, own[0], own[1],
+               own_updates);
       if (count < 4) fail($sformatf("element %0d: only %0d windows near its final codes", e, count));
       if (updates[e] < 0) begin
         fail($sformatf("element %0d not at the half-LSB floor within %0d updates", e,
