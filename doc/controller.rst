@@ -870,14 +870,18 @@ LSB squared).
        the target of 10 updates for the Jacobian error and the noise. With 8
        the same optimum needs 7 updates before noise and halving are counted.
    * - delta_log2
-     - 4
-     - delta = 16 codes, the largest. A J column is the difference of two
-       means of M windows over 2 delta, so its rms error is
-       sigma_e * sqrt(2 / M) / (2 delta), sigma_e / 64 codes per code with
+     - 3
+     - delta = 8 codes. A J column is the difference of two means of M
+       windows over 2 delta, so its rms error is
+       sigma_e * sqrt(2 / M) / (2 delta), sigma_e / 32 codes per code with
        M = 8. At -15 dBFS and N = 1,024 (sigma_e about 5 LSB) that is
-       8 percent of the slope, where delta = 4 would leave 30 percent and
-       an occasional column near zero, whose K then multiplies the window
-       noise and holds the element in ADAPT until the ADAPT limit trips
+       16 percent of the slope, where delta = 4 left 30 percent and now and
+       then a column near zero, whose K multiplies the window noise and
+       holds the element in ADAPT until the ADAPT limit rolls it back.
+       delta = 16 would halve the error again, but a plant step of about
+       26 LSB between the plus and minus points of an axis would then no
+       longer turn the column's sign, and the ADAPT watchdog would not see
+       the fault that it exists for
    * - ident_avg_log2
      - 3
      - M = 8 windows per point keeps identification at 32 windows

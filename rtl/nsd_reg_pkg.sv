@@ -314,7 +314,7 @@ package nsd_reg_pkg;
   localparam int RESET_CODE_MIN         = 0;
   localparam int RESET_CODE_MAX         = 255;
   localparam int RESET_STEP_MAX         = 15;
-  localparam int RESET_DELTA_LOG2       = 4;
+  localparam int RESET_DELTA_LOG2       = 3;
   localparam int RESET_IDENT_AVG_LOG2   = 3;
   localparam int RESET_MU_ADAPT_LOG2    = 0;
   localparam int RESET_MU_TRACK_LOG2    = 6;
