@@ -606,6 +606,9 @@ module nsd_tb;
 `ifdef NSD_TB_OPERATING_TESTS
   `include "nsd_tests_operating.svh"
 `endif
+`ifdef NSD_TB_REJECT2_TESTS
+  `include "nsd_tests_reject2.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -668,6 +671,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_OPERATING_TESTS
     if (!known) run_operating_test(test_name, known);
+`endif
+`ifdef NSD_TB_REJECT2_TESTS
+    if (!known) run_reject2_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
