@@ -609,6 +609,9 @@ module nsd_tb;
 `ifdef NSD_TB_REJECT2_TESTS
   `include "nsd_tests_reject2.svh"
 `endif
+`ifdef NSD_TB_OBS2_TESTS
+  `include "nsd_tests_obs2.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -674,6 +677,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_REJECT2_TESTS
     if (!known) run_reject2_test(test_name, known);
+`endif
+`ifdef NSD_TB_OBS2_TESTS
+    if (!known) run_obs2_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
