@@ -859,19 +859,19 @@ Specification.
      - STEP_MAX
      - RL
      - 3:0
-     - 8
+     - 15
      - Largest code step of one update, in codes
    * - 0x0405
      - DELTA_LOG2
      - RL
      - 2:0
-     - 2
-     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 4)
+     - 3
+     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 8)
    * - 0x0406
      - IDENT_AVG_LOG2
      - RW
      - 2:0
-     - 2
+     - 3
      - M = 2^m windows averaged at each identification point
    * - 0x0407
      - MU_ADAPT_LOG2
@@ -883,7 +883,7 @@ Specification.
      - MU_TRACK_LOG2
      - RW
      - 2:0
-     - 4
+     - 6
      - TRACK step μ = 2^-m, m from 0 to 6
    * - 0x0409
      - MU_HALVE_UPDATES
@@ -902,8 +902,9 @@ Specification.
      - GOOD_THRESH
      - RW
      - 15:0
-     - 0x0800
-     - Good threshold on \|e\|, in 2^-12 code (0.5 code)
+     - 0x0900
+     - Good threshold on the filtered error \|f\|, in 2^-12 code
+       (0.5625 code)
    * - 0x040C
      - TRACK_COUNT
      - RW
@@ -933,14 +934,14 @@ Specification.
      - WD_COUNT
      - RW
      - 7:0
-     - 4
+     - 3
      - Consecutive accepted results above the threshold that trip the
        watchdog
    * - 0x0411
      - ADAPT_LIMIT
      - RW
      - 7:0
-     - 64
+     - 255
      - Accepted updates in ADAPT without TRACK entry that trip the watchdog
    * - 0x0412
      - TRIP_LIMIT
@@ -953,14 +954,14 @@ Specification.
      - CONV_FILT_LOG2
      - RW
      - 2:0
-     - 5
+     - 6
      - Exponent k of the filtered error that judges convergence, weight
        2^-k at N = 1,024 (Controller Specification)
    * - 0x0420
      - WD_FLOOR
      - RW
      - 31:0
-     - 0x100
+     - 0x40000
      - Watchdog floor metric (two words)
    * - 0x0480 + 0x10·e
      - START_I(e)

@@ -364,22 +364,22 @@
 #define NSD_RESET_JAC_TAU          0x1000u
 #define NSD_RESET_CODE_MIN         0u
 #define NSD_RESET_CODE_MAX         255u
-#define NSD_RESET_STEP_MAX         8u
-#define NSD_RESET_DELTA_LOG2       2u
-#define NSD_RESET_IDENT_AVG_LOG2   2u
+#define NSD_RESET_STEP_MAX         15u
+#define NSD_RESET_DELTA_LOG2       3u
+#define NSD_RESET_IDENT_AVG_LOG2   3u
 #define NSD_RESET_MU_ADAPT_LOG2    0u
-#define NSD_RESET_MU_TRACK_LOG2    4u
+#define NSD_RESET_MU_TRACK_LOG2    6u
 #define NSD_RESET_MU_HALVE_UPDATES 4u
 #define NSD_RESET_TRACK_HYST       0x400u
-#define NSD_RESET_GOOD_THRESH      0x0800u
+#define NSD_RESET_GOOD_THRESH      0x0900u
 #define NSD_RESET_TRACK_COUNT      4u
 #define NSD_RESET_SAVE_COUNT       8u
 #define NSD_RESET_IDENT_HOLDOFF    16u
 #define NSD_RESET_WD_GAIN_LOG2     2u
-#define NSD_RESET_WD_COUNT         4u
-#define NSD_RESET_ADAPT_LIMIT      64u
+#define NSD_RESET_WD_COUNT         3u
+#define NSD_RESET_ADAPT_LIMIT      255u
 #define NSD_RESET_TRIP_LIMIT       3u
-#define NSD_RESET_WD_FLOOR         0x00000100u
+#define NSD_RESET_WD_FLOOR         0x00040000u
 #define NSD_RESET_START_CODE       128u
 #define NSD_RESET_DWELL_RESULTS    8u
 #define NSD_RESET_DWELL_WINDOWS    32u
@@ -392,6 +392,6 @@
 #define NSD_RESET_RESID_REF_LOG2   3u
 #define NSD_RESET_RESID_REF_GAIN_LOG2 2u
 #define NSD_RESET_POOR_FIT_RESEED  16u
-#define NSD_RESET_CONV_FILT_LOG2   5u
+#define NSD_RESET_CONV_FILT_LOG2   6u
 
 #endif
