@@ -269,7 +269,8 @@
 #define NSD_CAUSE_PAPR_LOW   10u
 #define NSD_CAUSE_PAPR_HIGH  11u
 #define NSD_CAUSE_OCCUPANCY  12u
-#define NSD_CAUSES           13u
+#define NSD_CAUSE_PHI_SAT    13u
+#define NSD_CAUSES           14u
 
 /* Histogram copy, bin b as two words */
 #define NSD_REG_HIST_BASE 0x2100u
@@ -309,6 +310,7 @@
 #define NSD_RES_RESIDUAL 3u
 #define NSD_RES_JAC_OK   4u
 #define NSD_RES_JAC_ILL  5u
+#define NSD_RES_BLOCK_STEP 6u
 
 /* -----------------------------------------------------------------------------
  * Event counters, two words each
