@@ -482,8 +482,8 @@ testbench plant of 1/512 full-scale a3 per code) at the reset value k = 6.
      - 0.25
      - 0.25
 
-The error noise grows as the stimulus falls, about twofold at -15 dBFS, so
-the filtered noise there is near 0.37 LSB.
+The error noise grows as the stimulus falls, to about 5 LSB at -15 dBFS and
+N = 1,024, so the filtered noise there is near 0.45 LSB.
 
 5.5 TRACK entry
 ---------------
@@ -938,28 +938,26 @@ LSB squared).
    * - wd_floor
      - 0x4_0000
      - 256 LSB squared, an r3 magnitude of 16 LSB. A clean window at
-       -15 dBFS and N = 1,024 (sigma_e about 4 LSB per axis) has a mean
-       metric of 32 LSB squared, so it exceeds the floor with a probability
-       of about e^-8 per window, and still e^-5 if the noise is 25 percent
-       higher than estimated
+       -15 dBFS and N = 1,024 (about 5 LSB of r3 noise per axis) has a
+       mean metric near 50 LSB squared, so it exceeds the floor with a
+       probability of about e^-5 per window
    * - wd_count
      - 3
      - Three consecutive windows above the threshold. With the floor above,
-       a clean run trips with a probability below 10^-5 in 2,000 windows.
-       In ADAPT the adapt step of 1 and a step limit of 15 follow a plant
-       step, so the metric stays above the floor for only about
-       (D - 16) / 15 + 1 updates after a step of D LSB. Three updates catch
-       a step of about 46 LSB or more in ADAPT, such as a step of 0.1 in a3
-       (about 51 LSB). In
-       TRACK the step of 2^-6 follows slowly, and any step that lifts r3
-       past 16 LSB trips once the watchdog is armed
+       a clean run at -15 dBFS and N = 1,024 trips with a probability near
+       10^-3 in 2,000 windows, and far less at higher levels or longer
+       windows. In ADAPT the adapt step of 1 and a step limit of 15 follow
+       a plant step, so the metric stays above the floor for only about
+       (D - 16) / 15 + 1 updates after a step of D LSB. Three updates
+       catch a step of about 46 LSB or more in ADAPT, such as a step of 0.1
+       in a3 (about 51 LSB). In TRACK the step of 2^-6 follows slowly, and
+       any step that lifts r3 past 16 LSB trips once the watchdog is armed
    * - adapt_limit
      - 255
      - The largest value of the field. The filter starts from the error of
        one window and forgets it with a time constant of 2^keff updates, so
        at -15 dBFS and N = 1,024 TRACK entry can come well after the 64
-       updates that the minimum asks for (145 updates in the closed-loop
-       run of make test, operating_stable_1k_m15_dpd1)
+       updates that the minimum asks for
    * - trip_limit
      - 3
      - Three trips without a save park the element
