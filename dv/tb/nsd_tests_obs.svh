@@ -546,6 +546,7 @@ task automatic test_tlm_hold();
   int unsigned expected_verdict;
   int unsigned expected_seq;
   int unsigned expected_mask;
+  win_tag_t    last_tag;
 
   start_engine();
   wait_verdicts(3, 5 * n + 20_000);
@@ -555,11 +556,11 @@ task automatic test_tlm_hold();
   nsd_obs_stats(tag, stats[0], stats[1], stats[2], stats[3], stats[4], stats[5], stats[6], stats[7],
                 stats[8], stats[9]);
   foreach (hist_counts[bin]) hist_counts[bin] = nsd_obs_hist(bin);
-  expected_seq = (obs_last_tag >> 7) & 8'hFF;
+  last_tag = win_tag_t'(obs_last_tag);
+  expected_seq = last_tag.seq | (int'(last_tag.phi_shift) << VERDICT_SEQ_PHI_SHIFT_LSB);
   expected_mask = obs_last_mask;
   expected_verdict = obs_last_accept | (obs_last_cause << VERDICT_CAUSE_LSB) |
-        (((obs_last_tag >> 5) & 3) << VERDICT_ELEM_LSB) |
-        ((obs_last_tag & 5'h1F) << VERDICT_LOG2N_LSB);
+        (int'(last_tag.elem) << VERDICT_ELEM_LSB) | (int'(last_tag.log2n) << VERDICT_LOG2N_LSB);
 
   cfg.tlm_hold = 1'b1;
   reg_write(REG_CTRL, ctrl_word());
@@ -608,9 +609,10 @@ task automatic test_tlm_hold();
   wait_verdicts(2, 4 * n + 20_000);
   drain();
   reg_read(REG_VERDICT_SEQ, value);
-  expect_true(
-      value == ((obs_last_tag >> 7) & 8'hFF), $sformatf(
-      "VERDICT_SEQ reads %0d after the hold, last window %0d", value, (obs_last_tag >> 7) & 8'hFF));
+  last_tag = win_tag_t'(obs_last_tag);
+  expected_seq = last_tag.seq | (int'(last_tag.phi_shift) << VERDICT_SEQ_PHI_SHIFT_LSB);
+  expect_true(value == expected_seq, $sformatf(
+              "VERDICT_SEQ reads 0x%04h after the hold, expected 0x%04h", value, expected_seq));
 endtask
 
 // ---------------------------------------------------------------------------
