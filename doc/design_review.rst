@@ -247,10 +247,13 @@ findings.
        twice within a few windows.
      - Target missed (stability)
      - The filter weight and the least number of updates before TRACK entry
-       use k_eff = max(0, k - max(0, L - 10)).
-     - operating_stable_16k (three levels, both builds; the four-element
-       runs in the nightly list); loop_optimum_c03_dpd1 and
-       loop_optimum_c05_dpd1 at reset values
+       use k_eff = max(0, k - max(0, L - 10)), with L the window exponent of
+       the result. At the reset value k = 6 an element needs 4 updates at
+       N = 16,384 and 64 at N = 1,024.
+     - Unit tests ctrl_filter and ctrl_reset_clean; loop_optimum_c03_dpd1
+       and loop_optimum_c05_dpd1 (no code change in 64 windows);
+       operating_stable_16k at three levels (the four-element runs in the
+       nightly list)
    * - 23
      - A poor-fit reference seeded from the first ADAPT windows, judged by
        the absolute limit alone, accepts a 10-pair -6 dB dip at N = 1,024
