@@ -267,22 +267,28 @@ without division.
    * - CAUSE_CLIP
      - clip_pair * 2^(16-L) > clip_frac
    * - CAUSE_OCCUPANCY
-     - occ_count < occ_min
+     - occ_count < occ_min, or N - clip_pair - occ_count < occ_min
    * - CAUSE_GAP
      - seg_x[s] < gap_floor * 2^(L-3) for any segment s
    * - CAUSE_GAIN_STEP
      - abs(d[s]) > gain_tol for any segment s from 1 to 7 (section 7)
 
+The occupancy test needs occ_min unclipped pairs on each side of the edge of
+bin occ_bin, so it refuses a window whose envelope stays on one side of the
+edge, as a constant envelope does over most of a window, at any level.
+
 At the reset values (Interface Specification) the power and occupancy limits
 set the weakest window that is accepted. pwr_min = 256 refuses windows below
 0.031 of full scale rms (16 counts). With hist_shift = 11, occ_bin = 1 and
-occ_min = 16, at least 16 pairs need \|x\|^2 >= 2,048 (\|x\| >= 45 counts). For a
-Gaussian-like OFDM window of mean power P this count is about
+occ_min = 16, the edge lies at \|x\|^2 = 2,048 (\|x\| = 45 counts). For a
+Gaussian-like OFDM window of mean power P the count above the edge is about
 N exp(-2,048 / P), so the occupancy limit lies near 0.043 of full scale rms at
-N = 1,024 and 0.038 at N = 4,096. Clean windows from 0.05 of full scale rms
-(-26 dBFS) up therefore pass at every N. Idle windows fail the power and
-occupancy limits, and constant-envelope windows fail PAPR_LOW at every level
-and the occupancy limit below 0.088 of full scale.
+N = 1,024 and 0.038 at N = 4,096. The count below the edge is about
+N (1 - exp(-2,048 / P)), which stays above 16 up to about 0.7 of full scale
+rms at N = 1,024. Clean windows from 0.05 of full scale rms (-26 dBFS) up
+therefore pass at every N. Idle windows fail the power and occupancy limits,
+and constant-envelope windows fail PAPR_LOW and the occupancy limit at every
+level.
 
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A

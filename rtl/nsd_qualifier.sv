@@ -186,6 +186,7 @@ module nsd_qualifier
   logic          [  PAPR_SUM_W-1:0] papr_ceiling_q3;
   logic          [CLIP_SCALE_W-1:0] clip_scaled_q3;
   logic                             occ_fail_q3;
+  logic          [     COUNT_W-1:0] occ_below;
   logic          [       POW_W-1:0] pwr_min_q3;
   logic          [       POW_W-1:0] pwr_max_q3;
   logic          [ CLIP_FRAC_W-1:0] clip_frac_q3;
@@ -442,18 +443,23 @@ module nsd_qualifier
     end
   end
 
+  // Unclipped pairs below the occupied bins. A constant envelope leaves one
+  // side of the bin edge empty, so both sides must hold occ_min pairs.
+  assign occ_below = (COUNT_W'(1) << close_tag.log2n) - close_sums.clip_pair - close_sums.occ_count;
+
   always_ff @(posedge clk) begin
     if (close_valid_q2) begin
-      pwr_x_q3        <= POW_W'(close_sums.sum_x >> close_tag.log2n);
-      pwr_y_q3        <= POW_W'(close_sums.sum_y >> close_tag.log2n);
-      papr_peak_q3    <= PAPR_PEAK_W'(close_sums.peak_x) << (close_tag.log2n + PAPR_LOG2N);
-      papr_floor_q3   <= PAPR_SUM_W'(close_limits.papr_min) * PAPR_SUM_W'(close_sums.sum_x);
+      pwr_x_q3 <= POW_W'(close_sums.sum_x >> close_tag.log2n);
+      pwr_y_q3 <= POW_W'(close_sums.sum_y >> close_tag.log2n);
+      papr_peak_q3 <= PAPR_PEAK_W'(close_sums.peak_x) << (close_tag.log2n + PAPR_LOG2N);
+      papr_floor_q3 <= PAPR_SUM_W'(close_limits.papr_min) * PAPR_SUM_W'(close_sums.sum_x);
       papr_ceiling_q3 <= PAPR_SUM_W'(close_limits.papr_max) * PAPR_SUM_W'(close_sums.sum_x);
-      clip_scaled_q3  <= CLIP_SCALE_W'(close_sums.clip_pair) << (CLIP_LOG2N - close_tag.log2n);
-      occ_fail_q3     <= close_sums.occ_count < close_limits.occ_min;
-      pwr_min_q3      <= close_limits.pwr_min;
-      pwr_max_q3      <= close_limits.pwr_max;
-      clip_frac_q3    <= close_limits.clip_frac;
+      clip_scaled_q3 <= CLIP_SCALE_W'(close_sums.clip_pair) << (CLIP_LOG2N - close_tag.log2n);
+      occ_fail_q3     <= (close_sums.occ_count < close_limits.occ_min)
+                         || (occ_below < close_limits.occ_min);
+      pwr_min_q3 <= close_limits.pwr_min;
+      pwr_max_q3 <= close_limits.pwr_max;
+      clip_frac_q3 <= close_limits.clip_frac;
     end
   end
 
