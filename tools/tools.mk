@@ -8,18 +8,33 @@ SIM_TOOL      := poppy
 SIM_RUN       := poppy sim
 SIM_RUN_FLAGS := --timescale 1ns/1ps
 
+# Gate-level runs: cell models as a library, timing checks and paths off
+SIM_LIBRARY   := -v
+SIM_GATE_FLAGS := -nospecify --threads 2
+
 # Synthesis lint: no latch, loop, undriven or multiply driven net
 ELAB_TOOL     := gatesyn
 ELAB_RUN       = gatesyn lint --top $(1) --rules chip --no-latches -F $(2)
 
-# Synthesis
+# Synthesis on at most four threads
 SYN_TOOL      := gatesyn
-SYN_RUN        = gatesyn tools/synth.tcl $(1) $(2) $(3)
+SYN_THREADS   ?= 4
+SYN_RUN        = gatesyn tools/synth.tcl $(1) $(2) $(3) $(SYN_THREADS)
+
+# Layout: the stock OpenROAD flow with the router in place of openroad
+PNR_TOOL      := laypnr
+PNR_CORES     ?= 4
+PNR_RUN        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) WORK_HOME=$(2) \
+                 SYNTH_NETLIST_FILES=$(3) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
+
+# Equivalence of a netlist with its RTL
+EQ_TOOL       := eqcheck
+EQ_RUN         = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 TOOL_VERSIONS  = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 .PHONY: tool-check
 tool-check:
-	@for tool in poppy gatesyn; do \
+	@for tool in poppy gatesyn laypnr eqcheck; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
