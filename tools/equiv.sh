@@ -3,7 +3,7 @@
 # equiv.sh
 # Equivalence of a routed netlist with its RTL
 # =============================================================================
-# Usage: tools/equiv.sh TOP FILELIST NETLIST STAGES WORKDIR
+# Usage: tools/equiv.sh TOP FILELIST NETLIST STAGES WORKDIR [THREADS]
 #
 # gatesyn writes the RTL reference and eqcheck proves the netlist against it.
 # eqcheck refuses inputs in its own folder and paths through links, so the
@@ -16,6 +16,7 @@ filelist=$2
 netlist=$3
 stages=$4
 work=$5
+threads=${6:-4}
 lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 rm -rf "$work"
@@ -52,7 +53,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-threads: 4
+threads: $threads
 budget_wall_s: 3600
 report_json: report.json
 log_file: eqcheck.log

@@ -29,7 +29,8 @@ PNR_RUN        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CO
 
 # Equivalence of a netlist with its RTL
 EQ_TOOL       := eqcheck
-EQ_RUN         = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+EQ_THREADS    ?= 4
+EQ_RUN         = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(EQ_THREADS)
 
 TOOL_VERSIONS  = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
