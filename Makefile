@@ -15,7 +15,7 @@ TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang docs elab test formal mutants mutant-proofs synth clean
+.PHONY: all lint lint-verilator lint-slang docs elab test formal mutants mutant-proofs synth pnr netlist-check netlist-equiv netlist-sim clean
 
 all: lint docs elab test mutants
 
@@ -111,14 +111,83 @@ mutant-proofs: | $(BUILD)
 	done < $(BUILD)/mutant_proofs.txt
 
 # -----------------------------------------------------------------------------
-# Synthesis at the slow corner
+# Synthesis at the slow corner, outside the per-landing run
 # -----------------------------------------------------------------------------
 synth: | $(BUILD)
 	@for b in $(BUILDS); do \
-	  mkdir -p $(BUILD)/synth/$$b; \
+	  rm -rf $(BUILD)/synth/$$b; mkdir -p $(BUILD)/synth/$$b; \
+	  start=$$(date +%s); \
 	  $(call SYN_RUN,nsd_$$b,rtl/nsd_$$b.f,$(BUILD)/synth/$$b) > $(BUILD)/synth/$$b/run.log 2>&1 \
 	    || { tail -20 $(BUILD)/synth/$$b/run.log; exit 1; }; \
+	  echo "seconds $$(( $$(date +%s) - start ))" > $(BUILD)/synth/$$b/time.txt; \
+	  $(PYTHON) syn/unit_counts.py $(BUILD)/synth/$$b/nsd_$$b.v nsd_$$b > $(BUILD)/synth/$$b/units.txt || exit 1; \
+	  echo "synthesis nsd_$$b"; cat $(BUILD)/synth/$$b/results.txt; \
 	done
+
+# -----------------------------------------------------------------------------
+# Layout of each build at the slow and fast corners, outside the per-landing run
+# -----------------------------------------------------------------------------
+PNR_BUILDS ?= $(BUILDS)
+
+pnr: synth tool-check
+	@for b in $(PNR_BUILDS); do \
+	  rm -rf $(BUILD)/pnr/$$b; mkdir -p $(BUILD)/pnr/$$b; \
+	  start=$$(date +%s); \
+	  $(call PNR_RUN,$(CURDIR)/pnr/$$b/config.mk,$(CURDIR)/$(BUILD)/pnr/$$b,$(CURDIR)/$(BUILD)/synth/$$b/nsd_$$b.v) \
+	    > $(BUILD)/pnr/$$b/run.log 2>&1 || echo "layout flow of nsd_$$b failed" >> $(BUILD)/pnr/$$b/run.log; \
+	  echo "seconds $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$$b/time.txt; \
+	done
+	@status=0; for b in $(PNR_BUILDS); do \
+	  echo "layout nsd_$$b"; \
+	  $(PYTHON) pnr/check_reports.py --work $(BUILD)/pnr/$$b --design $$b || status=1; \
+	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Netlist checks, outside the per-landing run
+# -----------------------------------------------------------------------------
+# netlist-equiv proves each routed netlist of make pnr equal to its RTL.
+# netlist-sim runs one top-level test of each build with the synthesized
+# netlist beside the RTL top, from unknown values. The netlist's outputs must
+# equal the RTL's in every cycle from the first reset on, and be known from
+# the end of reset on.
+GATE_TESTS   ?= clean_1k_dpd1 clean_1k_dpd4
+GATE_TIMEOUT ?= 3600
+GATE_JOBS    ?= 2
+CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+PNR_RESULTS   = $(BUILD)/pnr/$(1)/results/ihp-sg13g2/$(1)/base
+
+netlist-check: netlist-equiv netlist-sim
+
+netlist-equiv: | $(BUILD)
+	@status=0; for b in $(BUILDS); do \
+	  test -s $(call PNR_RESULTS,$$b)/6_final.v || { echo "no routed netlist of nsd_$$b: run make pnr"; status=1; continue; }; \
+	  $(call EQ_RUN,nsd_$$b,rtl/nsd_$$b.f,$(call PNR_RESULTS,$$b)/6_final.v,$(BUILD)/synth/$$b/stages,$(BUILD)/netlist/equiv_$$b) \
+	    || status=1; \
+	done; exit $$status
+
+netlist-sim: | $(BUILD)
+	@mkdir -p $(BUILD)/netlist
+	@rm -f $(BUILD)/netlist/gates.list
+	@for b in $(BUILDS); do \
+	  test -s $(BUILD)/synth/$$b/nsd_$$b.v || { echo "no netlist of nsd_$$b: run make synth"; exit 1; }; \
+	  mkdir -p $(BUILD)/netlist/$$b; \
+	  $(PYTHON) syn/gate_netlist.py $(BUILD)/synth/$$b/nsd_$$b.v $(BUILD)/netlist/$$b/gates.v || exit 1; \
+	  { echo "-F $(CURDIR)/dv/tb/nsd_tb.f"; \
+	    if [ $$b = dpd4 ]; then echo "+define+NSD_GATES_DPD4"; fi; \
+	    echo "$(SIM_LIBRARY) $(CELL_MODELS)/sg13g2_stdcell.v"; \
+	    echo "$(SIM_LIBRARY) $(CELL_MODELS)/sg13g2_udp.v"; \
+	    echo "$(CURDIR)/$(BUILD)/netlist/$$b/gates.v"; \
+	    echo "$(CURDIR)/syn/nsd_gate_compare.sv"; } > $(BUILD)/netlist/$$b/gates.f; \
+	done
+	@for t in $(GATE_TESTS); do \
+	  b=$${t##*_}; \
+	  line=$$(awk -v name=$$t '$$1 == name' dv/tests/tests.list); \
+	  test -n "$$line" || { echo "no test $$t in dv/tests/tests.list"; exit 1; }; \
+	  echo "$$line" | awk -v list=$(BUILD)/netlist/$$b/gates.f -v limit=$(GATE_TIMEOUT) \
+	    '{ $$2 = list; sub(/timeout=[0-9]+/, "timeout=" limit); print }' >> $(BUILD)/netlist/gates.list; \
+	done
+	$(PYTHON) dv/run_tests.py --jobs $(GATE_JOBS) --list $(BUILD)/netlist/gates.list \
+	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_GATE_FLAGS)" --out $(BUILD)/netlist/test
 
 clean:
 	rm -rf $(BUILD)
