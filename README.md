@@ -100,12 +100,46 @@ customer requirements.
 | Solver latency | 112 cycles for a solved window, 43 for a Jacobian job | at most 400 and 200 | `make test` (solver_latency) |
 | Controller update latency | 16 cycles | at most 64 | `make test` (ctrl_ident) |
 | Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
-| Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.003 ns slack, 96,312 cells | 12.5 ns | `make synth` |
-| Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.03 ns slack, 113,844 cells | 12.5 ns | `make synth` |
+| Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.11 ns slack, 96,449 cells, 12,239 registers | 12.5 ns | `make synth` |
+| Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.008 ns slack, 113,890 cells, 14,526 registers | 12.5 ns | `make synth` |
+| Layout, Nisida-DPD-1, setup slack at the slow and fast corners | 1.41 ns and 2.15 ns at 12.5 ns | no negative slack | `make pnr` |
+| Layout, Nisida-DPD-1, hold slack at the slow and fast corners | 0.44 ns and 0.17 ns | no negative slack | `make pnr` |
+| Layout, Nisida-DPD-1, routing | 116,101 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | every net routed, no DRC violation | `make pnr` |
+| Layout, Nisida-DPD-4, setup slack at the slow and fast corners | 1.26 ns and 2.08 ns at 12.5 ns | no negative slack | `make pnr` |
+| Layout, Nisida-DPD-4, hold slack at the slow and fast corners | 0.27 ns and 0.15 ns | no negative slack | `make pnr` |
+| Layout, Nisida-DPD-4, routing | 138,167 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | every net routed, no DRC violation | `make pnr` |
+| Layout size | Nisida-DPD-1 116,053 cells without fill in a 2.72 mm² core, Nisida-DPD-4 138,149 cells in 3.23 mm², both at 59 % utilization | none stated | `make pnr` |
+| Equivalence of each routed netlist with its RTL | proved for both builds, with registers free, from any power-up of the netlist, and an unknown value of the RTL free to take any value | proved | `make netlist-equiv` |
+| Synthesized netlist in one top-level test of each build, from unknown values | `clean_1k_dpd1` and `clean_1k_dpd4` pass with the netlist run beside the RTL, its outputs equal to the RTL's in all 27,215 and 28,888 cycles from the first reset, and known from the end of reset | passes, every control output known after reset | `make netlist-sim` |
 | Mutants (deliberate test bugs) | 27 of 32 killed by their tests (the sequencer's three in separate runs of `dv/mutants/run.py`), 2 proved equivalent, 2 waived as equivalent, 1 surviving | no survivor | `make mutants`, `make mutant-proofs` |
 
 Synthesis trades spare time for area, so the slack it reports is small by
-design. The timing figures are synthesis estimates; no layout has been run.
+design. The layout figures are the router's timing of the routed design with
+extracted wires, at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C)
+corners. Hold repair aims at 0.2 ns of margin, which adds about 13,000 hold
+buffers to Nisida-DPD-1. The gate-level run compares MISO and its enable one
+cycle late and accepts a value one cycle either side of the RTL's, because the
+testbench can change an asynchronous SPI pin in the same time step as a clock
+edge, and the RTL and the netlist then sample it in different cycles (once in
+`clean_1k_dpd4`).
+
+The table below gives the cells and registers of each unit, from `make synth`.
+A unit's count includes its own submodules, and the core row holds the logic
+between the units.
+
+| Unit | Module | Nisida-DPD-1 cells | Registers | Nisida-DPD-4 cells | Registers |
+|------|--------|-------------------:|----------:|-------------------:|----------:|
+| Observation front end | `nsd_obs_frontend` | 4,907 | 804 | 5,132 | 942 |
+| Window qualifier | `nsd_qualifier` | 22,005 | 3,850 | 21,944 | 3,848 |
+| Correlation engine | `nsd_corr` | 18,061 | 1,938 | 17,989 | 1,950 |
+| Solver | `nsd_solver` | 21,398 | 1,818 | 21,888 | 1,820 |
+| Coefficient controller | `nsd_coef_ctrl` | 14,552 | 1,557 | 24,010 | 3,193 |
+| Skew search | `nsd_skew_search` | 1,274 | 109 | 5,691 | 409 |
+| Sequencer | `nsd_sequencer` | 575 | 34 | 1,123 | 109 |
+| Registers | `nsd_regs` | 13,049 | 2,127 | 15,078 | 2,253 |
+| Reset synchronizer | `nsd_reset_sync` | 2 | 2 | 2 | 2 |
+| Core | `nsd_core` | 623 | 0 | 1,022 | 0 |
+| Total | | 96,449 | 12,239 | 113,890 | 14,526 |
 
 ## Known issues
 
