@@ -281,7 +281,7 @@
     target   = -1;
     ok       = 1'b0;
 
-    for (int attempt = 0; attempt < REJECT2_ATTEMPTS && !ok; attempt++) begin
+    for (int attempt = 0; attempt < REJECT2_ATTEMPTS * ELEMENTS && !ok; attempt++) begin
       bit     found;
       bit     clear;
       int     seq;
