@@ -269,7 +269,8 @@ without division.
    * - CAUSE_OCCUPANCY
      - occ_count < occ_min, or N - clip_pair - occ_count < occ_min
    * - CAUSE_GAP
-     - seg_x[s] < gap_floor * 2^(L-3) for any segment s
+     - seg_x[s] < gap_floor * 2^(L-3) for any segment s, or skip[k] = 1 for
+       any block k of the window (section 8.1)
    * - CAUSE_GAIN_STEP
      - abs(d[s]) > gain_tol for any segment s from 1 to 7 (section 7)
 
@@ -296,7 +297,10 @@ window whose every pair is clipped has peak_x = sum_x = 0 and fails neither
 PAPR test. The clip test fails when the clipped fraction clip_pair / N
 exceeds clip_frac / 2^16, so clip_frac = 0 rejects any clipped pair. The gap
 test is the same as floor(seg_x[s] / 2^(L-3)) < gap_floor, the segment mean
-of \|x\|^2 below the floor.
+of \|x\|^2 below the floor. The block form applies the same floor to every
+block of B pairs, so a gap that covers a whole block fails even when the
+rest of its segment keeps the segment mean above the floor. A gap covers a
+whole block once it spans 2B - 1 pairs (127 at B = 64), wherever it lies.
 
 7. Gain-step detection
 ======================
@@ -346,17 +350,18 @@ the qualifier forms
 * skip[k] = 1 when bx[k] < gap_floor * B, a block mean below the gap floor,
 * r[k] = lg(by[k]) - lg(bx[k]), with lg() of section 7.
 
-Blocks with skip[k] = 1 take no part in the test. Every other block is
-compared with the previous block of the same window that was not skipped,
-when there is one:
+Blocks with skip[k] = 1 take no part in the gain comparisons, and they fail
+the window with CAUSE_GAP (section 6). Every other block is compared with
+the previous block of the same window that was not skipped, when there is
+one:
 
 * d = r[k] - r[j], with j the latest unskipped block before k,
 * the comparison fails when abs(d) > block_tol.
 
 The first unskipped block of a window is compared with nothing. gap_floor
 and block_tol are the window's own, sampled with its first pair (section 3).
-A window below the gap floor throughout still fails CAUSE_GAP of section 6,
-and its block test makes no comparison.
+A window below the gap floor throughout fails CAUSE_GAP, and its block test
+makes no comparison. The look-ahead block never sets CAUSE_GAP.
 
 8.2 Look-ahead block
 --------------------

@@ -19,6 +19,7 @@ module nsd_qual_block
     input logic        [      7:0] block_tol,
 
     output logic                    closed_fail,
+    output logic                    closed_gap,
     output logic signed [DEV_W-1:0] closed_dev,
 
     output logic                    look_done,
@@ -133,6 +134,7 @@ module nsd_qual_block
   logic                              chain_valid;
   logic signed  [       RATIO_W-1:0] chain_ratio;
   logic                              chain_fail;
+  logic                              chain_gap;
   logic signed  [         DEV_W-1:0] chain_dev;
   logic         [         DEV_W-1:0] chain_magnitude;
   logic                              chain_base_valid;
@@ -144,6 +146,7 @@ module nsd_qual_block
   logic                              chain_valid_next;
   logic signed  [       RATIO_W-1:0] chain_ratio_next;
   logic                              chain_fail_next;
+  logic                              chain_gap_next;
   logic signed  [         DEV_W-1:0] chain_dev_next;
   logic         [         DEV_W-1:0] chain_magnitude_next;
   logic                              closed_valid;
@@ -379,7 +382,8 @@ module nsd_qual_block
   // Block chain
   // ---------------------------------------------------------------------------
   // The first block of a window restarts the chain, and each unskipped block
-  // is compared with the latest unskipped block before it.
+  // is compared with the latest unskipped block before it. A skipped block
+  // also marks the window as a gap.
   always_comb begin
     chain_base_valid     = side_out.first ? 1'b0 : chain_valid;
     chain_base_fail      = side_out.first ? 1'b0 : chain_fail;
@@ -392,6 +396,7 @@ module nsd_qual_block
     chain_valid_next     = chain_base_valid;
     chain_ratio_next     = chain_ratio;
     chain_fail_next      = chain_base_fail;
+    chain_gap_next       = (!side_out.first && chain_gap) || side_out.skip;
     chain_dev_next       = chain_base_dev;
     chain_magnitude_next = chain_base_magnitude;
     if (!side_out.skip) begin
@@ -412,22 +417,26 @@ module nsd_qual_block
       chain_valid     <= 1'b0;
       chain_ratio     <= '0;
       chain_fail      <= 1'b0;
+      chain_gap       <= 1'b0;
       chain_dev       <= '0;
       chain_magnitude <= '0;
       closed_valid    <= 1'b0;
       closed_ratio    <= '0;
       closed_fail     <= 1'b0;
+      closed_gap      <= 1'b0;
       closed_dev      <= '0;
     end else if (log_out_valid && !side_out.look) begin
       chain_valid     <= chain_valid_next;
       chain_ratio     <= chain_ratio_next;
       chain_fail      <= chain_fail_next;
+      chain_gap       <= chain_gap_next;
       chain_dev       <= chain_dev_next;
       chain_magnitude <= chain_magnitude_next;
       if (side_out.last) begin
         closed_valid <= chain_valid_next;
         closed_ratio <= chain_ratio_next;
         closed_fail  <= chain_fail_next;
+        closed_gap   <= chain_gap_next;
         closed_dev   <= chain_dev_next;
       end
     end

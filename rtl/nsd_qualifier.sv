@@ -199,6 +199,7 @@ module nsd_qualifier
   logic                             fail_occ_q4;
 
   logic                             block_closed_fail;
+  logic                             block_closed_gap;
   logic signed   [       DEV_W-1:0] block_closed_dev;
   look_flags_t                      look_in;
   look_flags_t                      look_held;
@@ -425,6 +426,7 @@ module nsd_qualifier
       .gap_floor    (cfg.gap_floor),
       .block_tol    (cfg.block_tol),
       .closed_fail  (block_closed_fail),
+      .closed_gap   (block_closed_gap),
       .closed_dev   (block_closed_dev),
       .look_done    (look_in.valid),
       .look_fail    (look_in.fail),
@@ -517,7 +519,7 @@ module nsd_qualifier
 
   always_comb begin
     stats_mask                   = '0;
-    stats_mask[CAUSE_GAP]        = seg_win_gap;
+    stats_mask[CAUSE_GAP]        = seg_win_gap || block_closed_gap;
     stats_mask[CAUSE_GAIN_STEP]  = seg_win_gain_step;
     stats_mask[CAUSE_CLIP]       = fail_clip_q4;
     stats_mask[CAUSE_POWER_LOW]  = fail_power_low_q4;
