@@ -8,6 +8,10 @@ SIM_TOOL      := poppy
 SIM_RUN       := poppy sim
 SIM_RUN_FLAGS := --timescale 1ns/1ps
 
+# Random start state: the registers of the core take random values before
+# reset, drawn from the test's seed ({seed} is filled in by the test runner)
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module nsd_core
+
 # Synthesis lint: no latch, loop, undriven or multiply driven net
 ELAB_TOOL     := gatesyn
 ELAB_RUN       = gatesyn lint --top $(1) --rules chip --no-latches -F $(2)
