@@ -20,19 +20,16 @@ centre: depth 24
 smtbmc yices
 
 [script]
-results: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
-centre: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness nsd_pkg.sv nsd_coef_update_timed.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_bank_harness.sv
+results: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness -F nsd_ctrl_formal.f nsd_coef_update_timed.sv nsd_bank_harness.sv
+centre: read_slang -G NUM_ELEMENTS=4 --top nsd_bank_harness -F nsd_ctrl_formal.f nsd_coef_update_timed.sv nsd_bank_harness.sv
 # Undriven values become free values in every cycle, which leaves the update
 # arithmetic and the results unconstrained.
 setundef -anyseq
 prep -top nsd_bank_harness
 
 [files]
-../../rtl/nsd_pkg.sv
+rtl ../../rtl
+../common/nsd_ctrl_formal.f
+../common/nsd_ctrl_formal.sv
 nsd_coef_update_timed.sv
-../../rtl/nsd_ctrl_dac.sv
-../../rtl/nsd_ctrl_move.sv
-../../rtl/nsd_ctrl_job.sv
-../../rtl/nsd_ctrl_watchdog.sv
-../../rtl/nsd_coef_ctrl.sv
 nsd_bank_harness.sv

@@ -8,88 +8,53 @@ module nsd_bank_harness
 #(
     parameter int NUM_ELEMENTS = 4
 ) (
-    input logic clk,
-
-    input cfg_t                       cfg,
-    input result_t                    solver_result,
-    input logic                       solver_jac_ready,
-    input logic    [       SEQ_W-1:0] fe_next_seq,
-    input mode_e   [NUM_ELEMENTS-1:0] seq_ctrl_mode,
-    input logic    [NUM_ELEMENTS-1:0] seq_ctrl_enable,
-    input logic    [NUM_ELEMENTS-1:0] seq_ctrl_ident_start,
-    input logic    [NUM_ELEMENTS-1:0] seq_ctrl_abandon,
-    input logic    [NUM_ELEMENTS-1:0] seq_ctrl_grant,
-    input logic    [      ELEM_W-1:0] seq_ctrl_obs_elem,
-    input logic                       seq_ctrl_obs_settled
+    input logic clk
 );
 
   localparam int IDLE_CYCLES = 4;
   localparam int IDLE_W = 3;
 
   // ---------------------------------------------------------------------------
-  // Reset in the first cycle
+  // Controller with free inputs
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-  logic rst_n;
+  logic                        rst_n;
+  result_t                     solver_result;
+  logic                        solver_jac_ready;
+  logic     [NUM_ELEMENTS-1:0] seq_ctrl_enable;
+  logic     [NUM_ELEMENTS-1:0] seq_ctrl_ident_start;
+  logic     [NUM_ELEMENTS-1:0] seq_ctrl_abandon;
+  logic     [ELEM_W-1:0]       seq_ctrl_obs_elem;
+  logic                        seq_ctrl_obs_settled;
+  jac_req_t                    ctrl_jac_req;
+  logic                        ctrl_seq_busy;
+  logic                        ctrl_seq_jac_pending;
+  logic     [NUM_ELEMENTS-1:0] bank_write;
+  logic                        update_take;
+  logic                        update_busy;
+  logic     [ELEM_W-1:0]       update_elem;
+  logic                        update_running;
 
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  assign rst_n = started;
-
-  // ---------------------------------------------------------------------------
-  // Controller
-  // ---------------------------------------------------------------------------
-  jac_req_t                                         ctrl_jac_req;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_ident_done;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_ident_fail;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_converge;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_rollback;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_park;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_load_pending;
-  logic         [NUM_ELEMENTS-1:0]                  ctrl_seq_restore_pending;
-  logic                                             ctrl_seq_busy;
-  logic                                             ctrl_seq_jac_pending;
-  logic         [NUM_ELEMENTS-1:0][     CODE_W-1:0] dac_i;
-  logic         [NUM_ELEMENTS-1:0][     CODE_W-1:0] dac_q;
-  logic         [NUM_ELEMENTS-1:0]                  dac_load;
-  bank_status_t [NUM_ELEMENTS-1:0]                  ctrl_bank_status;
-  logic         [NUM_ELEMENTS-1:0][EVENT_CNT_W-1:0] ctrl_load_count;
-  ctrl_event_t                                      ctrl_event;
-
-  nsd_coef_ctrl #(
-      .NUM_ELEMENTS(NUM_ELEMENTS)
-  ) u_coef_ctrl (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg                     (cfg),
-      .solver_result           (solver_result),
-      .ctrl_jac_req            (ctrl_jac_req),
-      .solver_jac_ready        (solver_jac_ready),
-      .fe_next_seq             (fe_next_seq),
-      .seq_ctrl_mode           (seq_ctrl_mode),
-      .seq_ctrl_enable         (seq_ctrl_enable),
-      .seq_ctrl_ident_start    (seq_ctrl_ident_start),
-      .seq_ctrl_abandon        (seq_ctrl_abandon),
-      .seq_ctrl_grant          (seq_ctrl_grant),
-      .seq_ctrl_obs_elem       (seq_ctrl_obs_elem),
-      .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
-      .ctrl_seq_ident_done     (ctrl_seq_ident_done),
-      .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
-      .ctrl_seq_converge       (ctrl_seq_converge),
-      .ctrl_seq_rollback       (ctrl_seq_rollback),
-      .ctrl_seq_park           (ctrl_seq_park),
-      .ctrl_seq_load_pending   (ctrl_seq_load_pending),
-      .ctrl_seq_restore_pending(ctrl_seq_restore_pending),
-      .ctrl_seq_busy           (ctrl_seq_busy),
-      .ctrl_seq_jac_pending    (ctrl_seq_jac_pending),
-      .dac_i                   (dac_i),
-      .dac_q                   (dac_q),
-      .dac_load                (dac_load),
-      .ctrl_bank_status        (ctrl_bank_status),
-      .ctrl_load_count         (ctrl_load_count),
-      .ctrl_event              (ctrl_event)
+  nsd_ctrl_formal #(
+      .NUM_ELEMENTS(NUM_ELEMENTS),
+      .TIMED_UPDATE(1'b1)
+  ) u_ctrl (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .solver_result        (solver_result),
+      .solver_jac_ready     (solver_jac_ready),
+      .seq_ctrl_enable      (seq_ctrl_enable),
+      .seq_ctrl_ident_start (seq_ctrl_ident_start),
+      .seq_ctrl_abandon     (seq_ctrl_abandon),
+      .seq_ctrl_obs_elem    (seq_ctrl_obs_elem),
+      .seq_ctrl_obs_settled (seq_ctrl_obs_settled),
+      .ctrl_jac_req         (ctrl_jac_req),
+      .ctrl_seq_busy        (ctrl_seq_busy),
+      .ctrl_seq_jac_pending (ctrl_seq_jac_pending),
+      .bank_write           (bank_write),
+      .update_take          (update_take),
+      .update_busy          (update_busy),
+      .update_elem          (update_elem),
+      .update_running       (update_running)
   );
 
   // ---------------------------------------------------------------------------
@@ -164,11 +129,11 @@ module nsd_bank_harness
   // the controller to go idle, and this helper makes that inductive for
   // updates of any length.
   always_comb begin
-    if (rst_n && u_coef_ctrl.upd_busy_q && !u_coef_ctrl.in_update_a) begin
-      assert (seq_ctrl_obs_settled && seq_ctrl_obs_elem == u_coef_ctrl.upd_elem_q);
+    if (rst_n && update_busy && !update_take) begin
+      assert (seq_ctrl_obs_settled && seq_ctrl_obs_elem == update_elem);
     end
-    if (rst_n && (u_coef_ctrl.u_coef_update.running_q || u_coef_ctrl.move_valid_m1)) begin
-      assert (u_coef_ctrl.upd_busy_q);
+    if (rst_n && (update_running)) begin
+      assert (update_busy);
     end
   end
 
@@ -180,7 +145,7 @@ module nsd_bank_harness
     assign observed = seq_ctrl_obs_settled && seq_ctrl_obs_elem == ELEM_W'(unsigned'(e));
 
     always_comb begin
-      if (rst_n && u_coef_ctrl.bank_we[e] && !host_write) begin
+      if (rst_n && bank_write[e] && !host_write) begin
         assert (observed);
       end
     end

@@ -15,19 +15,16 @@ depth 4
 smtbmc yices
 
 [script]
-e1: read_slang -G NUM_ELEMENTS=1 --top nsd_rollback_harness nsd_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
-e4: read_slang -G NUM_ELEMENTS=4 --top nsd_rollback_harness nsd_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_rollback_harness.sv
+e1: read_slang -G NUM_ELEMENTS=1 --top nsd_rollback_harness -F nsd_ctrl_formal.f nsd_coef_update_free.sv nsd_rollback_harness.sv
+e4: read_slang -G NUM_ELEMENTS=4 --top nsd_rollback_harness -F nsd_ctrl_formal.f nsd_coef_update_free.sv nsd_rollback_harness.sv
 # Undriven values become free values in every cycle, which leaves the update
 # arithmetic of the stand-in unconstrained.
 setundef -anyseq
 prep -top nsd_rollback_harness
 
 [files]
-../../rtl/nsd_pkg.sv
+rtl ../../rtl
+../common/nsd_ctrl_formal.f
+../common/nsd_ctrl_formal.sv
 ../steps/nsd_coef_update_free.sv
-../../rtl/nsd_ctrl_dac.sv
-../../rtl/nsd_ctrl_move.sv
-../../rtl/nsd_ctrl_job.sv
-../../rtl/nsd_ctrl_watchdog.sv
-../../rtl/nsd_coef_ctrl.sv
 nsd_rollback_harness.sv

@@ -15,8 +15,8 @@ depth 6
 smtbmc yices
 
 [script]
-e1: read_slang -G NUM_ELEMENTS=1 --top nsd_steps_harness nsd_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_steps_harness.sv
-e4: read_slang -G NUM_ELEMENTS=4 --top nsd_steps_harness nsd_pkg.sv nsd_coef_update_free.sv nsd_ctrl_dac.sv nsd_ctrl_move.sv nsd_ctrl_job.sv nsd_ctrl_watchdog.sv nsd_coef_ctrl.sv nsd_steps_harness.sv
+e1: read_slang -G NUM_ELEMENTS=1 --top nsd_steps_harness -F nsd_ctrl_formal.f nsd_coef_update_free.sv nsd_steps_harness.sv
+e4: read_slang -G NUM_ELEMENTS=4 --top nsd_steps_harness -F nsd_ctrl_formal.f nsd_coef_update_free.sv nsd_steps_harness.sv
 # The front end drives undriven values with x, and optimization would fold
 # them to constants. Turn them into free values first, which frees the
 # outputs of the update stand-in.
@@ -24,11 +24,8 @@ setundef -anyseq
 prep -top nsd_steps_harness
 
 [files]
-../../rtl/nsd_pkg.sv
+rtl ../../rtl
+../common/nsd_ctrl_formal.f
+../common/nsd_ctrl_formal.sv
 nsd_coef_update_free.sv
-../../rtl/nsd_ctrl_dac.sv
-../../rtl/nsd_ctrl_move.sv
-../../rtl/nsd_ctrl_job.sv
-../../rtl/nsd_ctrl_watchdog.sv
-../../rtl/nsd_coef_ctrl.sv
 nsd_steps_harness.sv

@@ -1,0 +1,7 @@
+rtl/nsd_pkg.sv
+rtl/nsd_ctrl_dac.sv
+rtl/nsd_ctrl_move.sv
+rtl/nsd_ctrl_job.sv
+rtl/nsd_ctrl_watchdog.sv
+rtl/nsd_coef_ctrl.sv
+nsd_ctrl_formal.sv
