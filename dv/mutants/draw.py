@@ -10,6 +10,12 @@ assign or test a state, flag, valid, enable, count or pointer) and half in the
 datapath. The lines are drawn with shuf from a fixed random source, so a draw
 is repeatable. Rows already in the table are kept, and a line is never drawn
 twice.
+
+With --live N the script instead tops the table up to N live rows, those that
+a test is meant to kill (no proof and no waiver). Each added row goes to the
+unit furthest below its share of N, and to control or datapath, whichever
+has fewer live rows, so that the live rows come as close to half in control
+logic as rows that are only added allow.
 """
 
 import argparse
@@ -99,6 +105,7 @@ def main():
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--units", default=",".join(UNITS), help="units to draw for")
     parser.add_argument("--seed", default="nisida")
+    parser.add_argument("--live", type=int, default=0, help="top up to this many live rows")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -117,7 +124,7 @@ def main():
     for unit in sorted(quota, key=lambda u: quota[u] - shares[u], reverse=True)[:args.total - sum(shares.values())]:
         shares[unit] += 1
 
-    for unit in args.units.split(","):
+    for unit in ([] if args.live else args.units.split(",")):
         pool = [c for c in per_unit[unit] if (c[0], str(c[1])) not in taken]
         share = shares[unit] - sum(1 for r in rows if r["unit"] == unit)
         if share <= 0:
@@ -130,6 +137,26 @@ def main():
             rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
                          "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
                          "proof": "", "waiver": ""})
+
+    # Top-up of the live rows, one row at a time
+    units = args.units.split(",")
+    while args.live:
+        live = [r for r in rows if not r["proof"] and not r["waiver"]]
+        if len(live) >= args.live:
+            break
+        control = sum(1 for r in live if r["kind"] == "control")
+        kind = "control" if control < len(live) - control else "data"
+        taken = {(r["file"], r["line"]) for r in rows}
+        pools = {u: [c for c in per_unit[u] if c[4] == kind and (c[0], str(c[1])) not in taken] for u in units}
+        open_units = [u for u in units if pools[u]]
+        if not open_units:
+            raise SystemExit(f"no {kind} line left to draw")
+        unit = max(open_units, key=lambda u: (args.live * len(per_unit[u]) / total_lines
+                                              - sum(1 for r in live if r["unit"] == u), -units.index(u)))
+        path, number, text, mutated, _ = shuf(pools[unit], 1, f"{args.seed}:{unit}:{kind}:live{len(rows) + 1}")[0]
+        rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+                     "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
+                     "proof": "", "waiver": ""})
 
     with table.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
