@@ -21,7 +21,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 import run_tests  # noqa: E402
+from draw import UNITS  # noqa: E402
 
 COPIED = ["rtl", "dv", "sw"]
 
@@ -35,12 +37,31 @@ def find_line(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def locate(row, root):
+    """File and line index of a row under root. The drawn file comes first;
+    when the line has left it, the row follows its text to the one file of
+    the same unit that holds it exactly once."""
+    path = root / row["file"]
+    if path.exists():
+        index = find_line(path.read_text().splitlines(), row)
+        if index is not None:
+            return path, index
+    found = []
+    for pattern in UNITS.get(row["unit"], []):
+        for other in sorted(root.glob(pattern)):
+            if other == path:
+                continue
+            lines = other.read_text().splitlines()
+            hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            found += [(other, i) for i in hits]
+    return found[0] if len(found) == 1 else (None, None)
+
+
 def apply(row, copy):
-    path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = find_line(lines, row)
-    if index is None:
+    path, index = locate(row, copy)
+    if path is None:
         return False
+    lines = path.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
