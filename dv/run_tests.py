@@ -11,6 +11,12 @@ A test passes only when its simulator exits 0 and its log holds exactly one
 "TEST PASSED <name>" line and no "TEST FAILED", error or assertion line.
 Tests named in the known-failures list are run and reported, but their result
 does not fail the run. Anything that cannot run counts as a failure.
+
+With --prebuild, every distinct build of the selected tests (file list, top
+and defines) is made first by the simulator command with --build-only, so a
+test's time-out covers its run alone. The simulator command may hold {seed}, which becomes the test's seed. Each run
+writes results.tsv into its output folder, and --compare takes two of these
+files and fails when a test ended differently in the two runs.
 """
 
 import argparse
@@ -76,6 +82,32 @@ def judge(name, rc, log):
     return True, "passed"
 
 
+def prebuild(tests, args):
+    builds = {}
+    for test in tests:
+        defines = tuple(a for a in test["args"] if a.startswith(("+define+", "-D")))
+        builds.setdefault((test["filelist"], test["top"], defines), test)
+    failed = []
+
+    def build(key):
+        filelist, top, defines = key
+        cmd = shlex.split(args.sim.replace("{seed}", "1")) + ["-F", str(ROOT / filelist), "--top", top,
+                                                             "--build-only"] + list(defines)
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+        return key, proc.returncode, proc.stdout + proc.stderr
+
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for (filelist, top, defines), rc, log in pool.map(build, builds):
+            name = " ".join((top,) + defines)
+            print(f"{'BUILT' if rc == 0 else 'NO BUILD':12s} {name}", flush=True)
+            if rc != 0:
+                print(log[-2000:])
+                failed.append(name)
+    print(f"{len(builds)} builds in {time.time() - start:.0f} s", flush=True)
+    return failed
+
+
 def run_one(test, args, root=ROOT):
     work = Path(args.out).resolve() / test["name"]
     work.mkdir(parents=True, exist_ok=True)
@@ -90,7 +122,7 @@ def run_one(test, args, root=ROOT):
                 log_path.write_text(stim.stdout + stim.stderr)
                 return test["name"], False, "stimulus generation failed", time.time() - start
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
-        cmd = shlex.split(args.sim) + ["-F", str(root / test["filelist"]), "--top", test["top"],
+        cmd = shlex.split(args.sim.replace("{seed}", str(test["seed"]))) + ["-F", str(root / test["filelist"]), "--top", test["top"],
                                        "--seed", str(test["seed"])] + plusargs
         proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=test["timeout"])
         log = proc.stdout + proc.stderr
@@ -103,16 +135,38 @@ def run_one(test, args, root=ROOT):
     return test["name"], ok, why, time.time() - start
 
 
+def compare(first, second):
+    runs = []
+    for path in (first, second):
+        if not Path(path).exists():
+            sys.exit(f"no results in {path}")
+        runs.append(dict(line.split("\t")[:2] for line in Path(path).read_text().splitlines() if line))
+    differ = 0
+    for name in sorted(set(runs[0]) | set(runs[1])):
+        one, two = runs[0].get(name, "not run"), runs[1].get(name, "not run")
+        if one != two:
+            print(f"DIFFERS      {name:36s} {one} in {first}, {two} in {second}")
+            differ += 1
+    print(f"{len(runs[0])} and {len(runs[1])} tests, {differ} ended differently")
+    sys.exit(1 if differ else 0)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True, action="append", help="test list, may be given more than once")
+    parser.add_argument("--list", action="append", help="test list, may be given more than once")
     parser.add_argument("--known")
-    parser.add_argument("--sim", required=True)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--sim")
+    parser.add_argument("--out")
+    parser.add_argument("--compare", nargs=2, metavar="RESULTS", help="two results.tsv files to compare")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
+    parser.add_argument("--prebuild", action="store_true", help="build every model before the runs")
     args = parser.parse_args()
+    if args.compare:
+        compare(*args.compare)
+    if not (args.list and args.sim and args.out):
+        parser.error("--list, --sim and --out are needed to run tests")
 
     tests = [t for path in args.list for t in read_list(path) if re.search(args.only, t["name"])]
     if len({t["name"] for t in tests}) != len(tests):
@@ -120,6 +174,9 @@ def main():
     known = read_known(args.known)
     if not tests:
         sys.exit("no tests selected")
+
+    if args.prebuild and prebuild(tests, args):
+        sys.exit("a build failed")
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -129,6 +186,10 @@ def main():
                 tag = "PASS (listed as known failure)"
             print(f"{tag:12s} {name:36s} {secs:7.1f} s  {why}", flush=True)
             results.append((name, ok))
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if ok else 'fail'}\n" for name, ok in results))
 
     failed = [n for n, ok in results if not ok and n not in known]
     print(f"{len(results)} tests, {sum(ok for _, ok in results)} passed, "

@@ -13,6 +13,7 @@ verilator=${VERILATOR:-verilator}
 list=""
 top=""
 seed=1
+build_only=0
 defines=()
 plusargs=()
 
@@ -22,6 +23,7 @@ while [ $# -gt 0 ]; do
     -F | -f) list=$(realpath "$2"); shift 2 ;;
     --top | -top) top=$2; shift 2 ;;
     --seed | -seed) seed=$2; shift 2 ;;
+    --build-only) build_only=1; shift ;;
     -D*) defines+=("$1"); shift ;;
     +define+*) defines+=("-D${1#+define+}"); shift ;;
     +*) plusargs+=("$1"); shift ;;
@@ -29,9 +31,18 @@ while [ $# -gt 0 ]; do
   esac
 done
 [ -n "$list" ] && [ -n "$top" ] || {
-  echo "usage: vsim.sh -F LIST --top TOP [--seed N] [-DNAME[=V]] [+plusarg...]" >&2
+  echo "usage: vsim.sh -F LIST --top TOP [--build-only] [--seed N] [-DNAME[=V]] [+plusarg...]" >&2
   exit 2
 }
+
+# A define that the file list sets already changes nothing, so it is dropped
+# to let those tests share one build
+listed=$(sed -n 's/^+define+//p' "$list")
+kept=()
+for define in "${defines[@]+"${defines[@]}"}"; do
+  grep -qxF -- "${define#-D}" <<< "$listed" || kept+=("$define")
+done
+defines=("${kept[@]+"${kept[@]}"}")
 
 coverage=()
 if [ "${VSIM_COVERAGE:-0}" = 1 ]; then
@@ -50,14 +61,28 @@ mkdir -p "$obj"
       -newer "$obj/stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' \
       -o -name '*.f' \) -print -quit)" ]; then
     touch "$obj/stamp.next"
-    "$verilator" --binary --timing --assert --x-assign unique --x-initial unique \
+    "$verilator" --main --exe --timing --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --error-limit 20 -O2 --Mdir "$obj" --top-module "$top" \
-      -j 4 -CFLAGS "-O1" -LDFLAGS -lm \
-      "${coverage[@]+"${coverage[@]}"}" "${defines[@]+"${defines[@]}"}" -F "$list" \
+      -LDFLAGS -lm "${coverage[@]+"${coverage[@]}"}" "${defines[@]+"${defines[@]}"}" -F "$list" \
       > "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
+    # The test program becomes one coroutine of several megabytes, which the
+    # compiler takes many minutes to optimize, so such files are compiled
+    # without optimization. They cannot use the precompiled header made for
+    # -O1, so the header's text is placed where the compiler then looks.
+    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 "V${top}__pch.h.fast.gch" >> "$obj/build.log" 2>&1 \
+      || { tail -40 "$obj/build.log" >&2; exit 1; }
+    cp "$obj/V${top}__pch.h" "$obj/V${top}__pch.h.fast"
+    find "$obj" -maxdepth 1 -name "V${top}___024root__*.cpp" ! -name '*Slow*' -size +4M | while read -r big; do
+      make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 USER_CPPFLAGS=-O0 "$(basename "${big%.cpp}").o" \
+        >> "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
+    done
+    make -C "$obj" -f "V$top.mk" -j "${VSIM_BUILD_JOBS:-4}" OPT_FAST=-O1 OPT_SLOW=-O1 "V$top" \
+      >> "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
     mv "$obj/stamp.next" "$obj/stamp"
   fi
 ) 9> "$obj.lock"
+
+[ "$build_only" = 1 ] && exit 0
 
 # Run. Verilator ends with status 0 after $error, so the result line decides.
 status=0
