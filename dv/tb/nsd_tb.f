@@ -18,6 +18,7 @@ nsd_tb_spi_timed.sv
 ../sva/nsd_solver_sva.sv
 ../sva/nsd_skew_search_sva.sv
 ../sva/nsd_formal_props_sva.sv
+../sva/nsd_plan_cov.sv
 ../model/nsd_plant.c
 ../model/nsd_model_obs.c
 ../model/nsd_model_loop.c
