@@ -11,7 +11,6 @@ BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
 TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
               dv/tests/targets.list dv/tests/elem_targets.list dv/tests/upkeep.list
-NIGHTLY_LISTS ?= dv/tests/nightly.list
 KNOWN     := dv/tests/known_failures.list
 VSIM      := $(CURDIR)/dv/tests/vsim.sh
 
@@ -93,12 +92,13 @@ test-verilator: | $(BUILD)
 	VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vtest
 
-# Long runs outside the half-hour CI, under both simulators
+# Tests marked nightly in the lists run here, outside the half-hour CI, under
+# both simulators
 nightly: | $(BUILD)
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(addprefix --list ,$(NIGHTLY_LISTS)) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) \
 	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)" --out $(BUILD)/nightly
-	VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild \
-	  $(addprefix --list ,$(NIGHTLY_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vnightly
+	VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild \
+	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vnightly
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/nightly/results.tsv $(BUILD)/vnightly/results.tsv
 
 # -----------------------------------------------------------------------------

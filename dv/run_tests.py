@@ -5,12 +5,14 @@
 # =============================================================================
 """Each line of a test list reads
 
-    name  filelist  top  seed  [timeout=S] [stim="ARGS"] [plusargs and -D/-G options...]
+    name  filelist  top  seed  [timeout=S] [stim="ARGS"] [nightly] [plusargs and -D/-G options...]
 
 A test passes only when its simulator exits 0 and its log holds exactly one
 "TEST PASSED <name>" line and no "TEST FAILED", error or assertion line.
 Tests named in the known-failures list are run and reported, but their result
-does not fail the run. Anything that cannot run counts as a failure.
+does not fail the run. Anything that cannot run counts as a failure. A test
+marked nightly is left to the nightly run (--nightly), which runs only such
+tests.
 
 With --prebuild, every distinct build of the selected tests (file list, top
 and defines) is made first by the simulator command with --build-only, so a
@@ -44,12 +46,14 @@ def read_list(path):
         if len(words) < 4:
             sys.exit(f"{path}:{lineno}: too few fields")
         test = {"name": words[0], "filelist": words[1], "top": words[2], "seed": int(words[3]),
-                "timeout": 600, "stim": None, "args": []}
+                "timeout": 600, "stim": None, "nightly": False, "args": []}
         for word in words[4:]:
             if word.startswith("timeout="):
                 test["timeout"] = int(word.split("=", 1)[1])
             elif word.startswith("stim="):
                 test["stim"] = word.split("=", 1)[1]
+            elif word == "nightly":
+                test["nightly"] = True
             else:
                 test["args"].append(word)
         tests.append(test)
@@ -162,13 +166,15 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
     parser.add_argument("--prebuild", action="store_true", help="build every model before the runs")
+    parser.add_argument("--nightly", action="store_true", help="run only the tests marked nightly")
     args = parser.parse_args()
     if args.compare:
         compare(*args.compare)
     if not (args.list and args.sim and args.out):
         parser.error("--list, --sim and --out are needed to run tests")
 
-    tests = [t for path in args.list for t in read_list(path) if re.search(args.only, t["name"])]
+    tests = [t for path in args.list for t in read_list(path)
+             if re.search(args.only, t["name"]) and t["nightly"] == args.nightly]
     if len({t["name"] for t in tests}) != len(tests):
         sys.exit("a test name appears in two lists")
     known = read_known(args.known)
