@@ -95,12 +95,14 @@ def main():
         for fields, count in read_data(path):
             kind = fields.get("t", "")
             if kind in ("covergroup", "user"):
-                name = fields.get("h", "?")
-                # One name per bin or property, whatever instance it sits in
+                # One name per bin or property, summed over instances and builds
                 if kind == "user":
-                    name = fields.get("page", "").split("/", 1)[-1] + "." + fields.get("o", "?")
+                    module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
+                    name = module + "." + fields.get("o", "?")
+                    if fields.get("o", "cover") == "cover":
+                        name += "@" + fields.get("l", "?")
                 else:
-                    name = fields.get("page", "").split("/", 1)[-1] + "::" + name
+                    name = fields.get("h", "?")
                 covers[name] += count
                 continue
             if kind not in ("line", "branch"):
