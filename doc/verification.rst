@@ -106,14 +106,20 @@ Every test runs on the builds of Table 2, chosen by defines of the testbench.
      - NSD_TB_LOG2N_LOW=4, and NSD_TB_ELEMENTS=4 for dpd4r
      - Reduced build, N = 16
 
-make test runs every list of dv/tests under the simulator named in tools/,
-each test on a fixed seed with assertions on. The SPI master starts every frame at
-a random phase against clk, except the first frame after a reset, which
-starts 4.1 ns after the first edge that accepts it. dv/tests/vsim.sh builds the same
-file list with Verilator (--binary --timing --assert, DPI C, random initial
-state through --x-initial unique and +verilator+rand+reset+2) and takes the
-same arguments, so the list also runs under Verilator for line, branch and
-cover-point coverage (VSIM_COVERAGE=1).
+make test runs every list of dv/tests twice, under the simulator named in
+tools/ and under Verilator, from the same file lists and seeds with
+assertions on, and then compares the two runs. A test that passes in one and
+fails in the other fails make test, even when it is a known failure. Both
+runs start the core from a random state: the simulator sets every register of
+nsd_core to a value drawn from the test's seed before the first reset, and
+Verilator does the same through --x-initial unique and
++verilator+rand+reset+2. The SPI master starts every frame at a random phase
+against clk, except the first frame after a reset, which starts 4.1 ns after
+the first edge that accepts it. dv/tests/vsim.sh builds each file list with
+Verilator (--timing --assert, DPI C, line and user coverage) once per set of
+defines and takes the simulator's arguments, so the same lists run unchanged.
+The Verilator run also writes the coverage data that make coverage reads
+(section 10).
 
 3. Top-Level Tests
 ==================
@@ -542,8 +548,14 @@ placed to a fraction of the clk period, and check MISO timing at every edge.
 =========
 
 make formal runs the SymbiYosys proofs of Table 9 at the reduced size
-N = 16, with arithmetic left free. Each property is also a concurrent
-assertion of a bound checker and runs in every top-level test.
+N = 16, with arithmetic left free, and is part of the per-landing run. A
+proof that fails, ends undecided or times out fails the target. The four
+controller proofs instantiate the controller through one wrapper,
+formal/common/nsd_ctrl_formal.sv, which leaves every controller input free
+and brings out the internal state that the proofs read, with its file list
+formal/common/nsd_ctrl_formal.f. Each property is also a concurrent assertion
+of a bound checker (nsd_formal_props_sva, nsd_coef_ctrl_sva and
+nsd_sequencer_sva) and runs in every top-level test under the simulator.
 
 .. list-table:: Table 9. Proofs
    :header-rows: 1
@@ -575,12 +587,27 @@ assertion of a bound checker and runs in every top-level test.
      - k-induction depth 8 for results, and a bounded run to depth 24 for
        the identification centre load
 
-10. Cover Points
-================
+10. Coverage and Cover Points
+=============================
 
-The checker holds the covergroups and cover properties of Table 10. Their
-counts are read from the coverage data of a Verilator run
-(VSIM_COVERAGE=1), with one count per bin.
+make coverage reads the coverage data of the Verilator run of make test,
+adds the counts of every point over all tests, instances and both builds, and
+reports line and branch coverage of the RTL per file and in total, with
+every point that was not hit (build/coverage/report.txt). Line points are
+Verilator's blocks of statements. Branch points are Verilator's branch points
+and the arms of every if, else and case item. The target is 90 % of the
+lines and 90 % of the branches. A point is left out only by a row of
+dv/tests/coverage_exclusions.list, which names the file, the exact text of
+the line and the reason, so a row follows its line when the RTL moves.
+Verilator counts no hits inside a function that a continuous assignment
+calls (the solver's operand select), so those points stay in the figures as
+missed although the tests use them.
+
+The report also lists every cover point with its hit count: the covergroup
+bins and cover properties of the bound checkers, built with --coverage-user.
+A cover point with no hit fails the target unless a row of the same file
+allows it, with its reason. The observation checker holds the cover points of
+Table 10, and nsd_plan_cov, bound into nsd_core, those of Table 11.
 
 .. list-table:: Table 10. Cover points of the observation path
    :header-rows: 1
@@ -621,13 +648,43 @@ counts are read from the coverage data of a Verilator run
    * - dc_estimate_moved
      - A change of a DC estimate
 
+.. list-table:: Table 11. Cover points of the loop, the sequencer and the DAC loads
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Event
+   * - result_cg.status
+     - A solver result of each status: solved, ill-conditioned, out of
+       range, poor fit, Jacobian accepted and Jacobian rejected
+   * - result_cg.kind_element
+     - A window result and a Jacobian job of each element (cross)
+   * - event_cg
+     - Each controller event: update, stale result, identification done and
+       failed, convergence, rollback, alarm and load
+   * - event_cg.update_element, event_cg.converge_element
+     - An update and a convergence of each element (crosses)
+   * - trip_cg
+     - A watchdog rollback and a parking
+   * - run_cg.step
+     - Each run-state step: RUN to DRAIN, DRAIN to HOLD, DRAIN back to RUN
+       and HOLD to RUN
+   * - run_cg.frozen
+     - A run-state step with and without the host freeze
+   * - load_cg.source
+     - A DAC load in a TX-off gap and at a commanded boundary
+   * - load_cg.several
+     - One element and several elements loaded in the same cycle
+   * - switch_cg.element
+     - A switch of the coupler to each element
+
 11. Results
 ===========
 
 make test runs every list of dv/tests under the simulator on fixed seeds.
-Table 11 gives the outcome of the lists as last run for this release.
+Table 12 gives the outcome of the lists as last run for this release.
 
-.. list-table:: Table 11. Test results under the simulator
+.. list-table:: Table 12. Test results under the simulator
    :header-rows: 1
    :widths: 25 15 15 45
 
@@ -674,13 +731,46 @@ The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
 README's known issues.
 
-dv/tests/vsim.sh runs the same lists under Verilator, from a random initial
-state and with line, branch and cover-point coverage. The observation tests
-of Table 3 covered every bin of Table 10 and reached full line and branch
-coverage of the front end, the qualifier and the correlation engine, except 3
-of 28 branches in nsd_fe_framer. Coverage of the other units has not been
-collected yet, and Verilator is not part of make test.
+The Verilator run of make test and its coverage are reported in section 10
+and in the README, with the tests that were run.
 
 The simulator ran the full Nisida-DPD-1 with plant, models and every checker
 at about 30,000 to 80,000 cycles per second, depending on the load of the
 machine. make test takes about six minutes of wall time on eight cores.
+
+12. Mutants
+===========
+
+make mutants runs every live row of dv/mutants/mutants.tsv, each a
+deliberate one-line fault applied to its own copy of the sources, against the
+test named in its row, with the same simulator options as make test. A row
+is killed only by a failed check, an assertion or the cycle watchdog of that
+test. The table holds 37 rows over all eight units. Thirty are live (17 in
+control logic and 13 in the datapath), five are proved equivalent by make
+mutant-proofs and two are waived as equivalent, each with its reason. Table
+13 gives the outcome.
+
+.. list-table:: Table 13. Mutant outcome
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Outcome
+     - Rows
+     - Rows and how they were run
+   * - Killed by their test
+     - 29
+     - M22, M23, M25, M34 and M37 in runs of dv/mutants/run.py on this
+       release; the other 24 in make mutants of the previous release, with
+       unchanged rows and tests
+   * - Surviving
+     - 1
+     - M35, an alarm of a rollback or failed identification alone earns no
+       priority pick; no four-element test checks the element picked after
+       an alarm
+   * - Proved equivalent
+     - 5
+     - M02, M30, M33 and M36 by eqy, M24 by a miter from reset with PDR
+   * - Waived as equivalent
+     - 2
+     - M16, M21
+

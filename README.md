@@ -65,20 +65,30 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
 ## Running the checks
 
-The continuous-integration run and the test command are
+The continuous-integration run (`.ci/run`) and the test command are
 
 ```
-make lint docs elab test mutants
+make lint docs elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make docs`
-parses every document, `make elab` runs the synthesis lint (no latch, loop,
-undriven or multiply driven net), `make test` runs the self-checking unit,
-top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds, and
-`make mutants` runs the mutants of the units whose own tests pass
-(`dv/mutants/README.rst`). `make formal` runs the proofs and `make synth`
-synthesis at the slow corner; neither is part of the per-landing run yet. The tools behind each target are listed in
-`tools/README.rst`.
+parses every document, and `make elab` runs the synthesis lint (no latch,
+loop, undriven or multiply driven net). `make test` runs the self-checking
+unit, top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds
+twice, under the simulator and under Verilator (`dv/tests/vsim.sh`), from
+the same sources and seeds, with the core's registers at random values before
+reset in both, and fails when a test ends differently in the two runs. The
+Verilator run also collects line, branch and cover-point coverage, which
+`make coverage` checks against 90 % of the RTL's lines and branches and a hit
+on every cover point; every exclusion stands with its reason in
+`dv/tests/coverage_exclusions.list`, and the report is
+`build/coverage/report.txt`. `make formal` runs the five proofs of the
+verification plan at N = 16 and fails on any proof that fails or stays
+undecided. `make mutants` runs the mutant table of every unit
+(`dv/mutants/README.rst`); `make mutant-proofs` runs the equivalence proofs
+of the mutants that no test can kill and is not part of the CI run.
+`make synth` runs synthesis at the slow corner. The tools behind each target
+are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -102,7 +112,8 @@ customer requirements.
 | Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
 | Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.003 ns slack, 96,312 cells | 12.5 ns | `make synth` |
 | Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.03 ns slack, 113,844 cells | 12.5 ns | `make synth` |
-| Mutants (deliberate test bugs) | 27 of 32 killed by their tests (the sequencer's three in separate runs of `dv/mutants/run.py`), 2 proved equivalent, 2 waived as equivalent, 1 surviving | no survivor | `make mutants`, `make mutant-proofs` |
+| Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6, chain from the qualifier bounded at 48 cycles from reset) | proved, depth stated where bounded | `make formal` |
+| Mutants (deliberate test bugs) | 37 rows, 30 live (17 in control logic): 29 killed by their tests (24 of them in the previous release's run, with unchanged rows and tests), 1 surviving (M35); 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 
 Synthesis trades spare time for area, so the slack it reports is small by
 design. The timing figures are synthesis estimates; no layout has been run.
@@ -135,10 +146,12 @@ without failing it):
 
 Weaknesses found by tests, proofs or reasoning:
 
-- Mutant M24 of the sequencer (an identification-active flag left set after a
-  disable) survives every test, including `loop_disable_ident`, and the
-  equivalence check could not match the changed flag, so the sequencer's
-  mutants do not run in the per-landing run yet.
+- Mutant M35 of the sequencer (an alarm of a rollback or of a failed
+  identification alone earns no priority pick) survives `elem_starve_dpd4`
+  and the other four-element tests tried (`elem_bank_settle`,
+  `elem_switch_delay`, `skew_elements`, `target_converge_16k_limit`),
+  because no test checks which element is picked after an alarm, so
+  `make mutants` fails.
 
 - At the default stimulus level (-12 dBFS) the per-window r3 noise is close to
   the reset good threshold of half an LSB at N = 16,384, and above it at
@@ -175,12 +188,8 @@ Weaknesses found by tests, proofs or reasoning:
 
 Not built or not run:
 
-- The tests run under Verilator through `dv/tests/vsim.sh` for line, branch
-  and cover-point coverage, but the per-landing run uses the simulator only,
-  and coverage is not yet collected there.
-- `make formal` passes and is not part of the per-landing run yet. The two
-  mutant equivalence proofs passed when run through `dv/mutants/prove.py`
-  with the arguments of the table, which is what `make mutant-proofs` does;
-  the target itself has not been run as a whole.
+- `make mutant-proofs` was run as a whole for this release; its result is in
+  the measured results above. It stays outside the CI run because one eqy
+  check of the front end takes about half an hour.
 - The layout flow (`make pnr`), the gate-level simulation and the equivalence
   check of a netlist are not built.
