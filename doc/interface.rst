@@ -725,7 +725,7 @@ Qualifier Specification. All are sampled when a window opens.
      - BLOCK_TOL
      - RW
      - 7:0
-     - 16
+     - 8
      - Short-block gain-step tolerance, in units of 1/64 octave of power
        ratio (Qualifier Specification)
    * - 0x0210

@@ -430,7 +430,7 @@ for 3 dB. A step of duration D pairs that straddles two blocks evenly gives
 each of them the ratio change 64 log2(1 + (g - 1) D / (2B)). A step that
 begins inside the last block of a window and persists raises the look-ahead
 against that block by the rest of 64 log2(g). Table 6 gives the smallest
-steps that are caught anywhere in a window for three tolerances, assuming a
+steps that are caught anywhere in a window for four tolerances, assuming a
 clean block spread far below the tolerance.
 
 .. list-table:: Table 6. Smallest steps caught at B = 64
@@ -441,6 +441,10 @@ clean block spread far below the tolerance.
      - 64-pair step, gain up
      - 64-pair step, gain down
      - 3 dB step, shortest duration (up, down)
+   * - 8
+     - 0.72 dB
+     - 0.79 dB
+     - 12 pairs, 22 pairs
    * - 16
      - 1.39 dB
      - 1.66 dB
@@ -463,13 +467,16 @@ and ends inside the last block of a window and stays below the tolerance
 there is not caught, and neither is a step followed by fewer than M service
 pairs.
 
-The reset value of block_tol is 16 (0.75 dB). The clean spread of d at
+The reset value of block_tol is 8 (0.38 dB). The clean spread of d at
 -12 dBFS rms and 35 dB SNR is set mostly by the quantization of lg(), whose
 four terms in d add about 0.8 units rms, while noise adds about 0.4 units
-rms over 64 pairs. The tolerance lies far above that spread, and 10 units
-below the 26.6 units of the worst-placed 64-pair 3 dB step. The margin
-covers a step that falls on the weaker samples of the two blocks it
-straddles, which changes their power ratios by less than its share of the
+rms over 64 pairs, so a clean comparison beyond 8 units needs an error of
+about nine times its rms value. A persistent step of 0.4 dB already moves r3
+by more than the noise of one 1,024-pair window, and the tolerance is set as
+low as the clean spread allows so that steps near that size are caught. It
+lies 18 units below the 26.6 units of the worst-placed 64-pair 3 dB step,
+which covers a step that falls on the weaker samples of the two blocks it
+straddles and changes their power ratios by less than its share of the
 pairs.
 
 9. Verdict

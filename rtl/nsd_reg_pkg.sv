@@ -337,7 +337,7 @@ package nsd_reg_pkg;
   localparam int RESET_SKEW_MARGIN      = 'h0010;
   localparam int RESET_SKEW_BUDGET      = 16;
   localparam int RESET_SKEW_START       = 32;
-  localparam int RESET_BLOCK_TOL        = 16;
+  localparam int RESET_BLOCK_TOL        = 8;
   localparam int RESET_RESID_REF_LOG2   = 3;
   localparam int RESET_RESID_REF_GAIN_LOG2 = 2;
   localparam int RESET_POOR_FIT_RESEED  = 16;
