@@ -59,13 +59,14 @@
     reject2_fault_t fault;
     longint         n;
     longint         segment;
-    longint         live;
+    longint         block;
     longint         clip_count;
 
     n          = longint'(1) << log2n;
     segment    = n / 8;
-    live       = log2n <= 10 ? 16 : 128;
-    clip_count = n / 256 + (caught ? 1 : 0);
+    block      = n >= 512 ? 64 : n / 8;
+    clip_count = n / 256 + 1 < block ? n / 256 + 1 : block;
+    if (!caught) clip_count--;
 
     fault.plant_kind   = "";
     fault.defence_kind = nsd_defence_pkg::FAULT_NONE;
@@ -82,7 +83,8 @@
 
     case (kind)
       // Pairs with a raw word at the rail are clipped and freeze the DC estimate,
-      // so the count of clipped pairs is exact.
+      // so the count of clipped pairs is exact. A run that fills a whole block
+      // fails the gap test first, which is the smaller size from N = 16,384 up.
       REJECT2_CLIP_BOTH, REJECT2_CLIP_ONE: begin
         fault.plant_kind   = "dc_jump";
         fault.defence_kind = kind == REJECT2_CLIP_BOTH ? nsd_defence_pkg::FAULT_CLIP_BOTH :
@@ -91,7 +93,7 @@
         fault.rail2        = kind == REJECT2_CLIP_BOTH ? RAIL_REF_I : -1;
         fault.length       = clip_count;
         fault.value        = REJECT2_RAIL_OFFSET;
-        fault.cause        = int'(CAUSE_CLIP);
+        fault.cause        = n / 256 + 1 < block ? int'(CAUSE_CLIP) : int'(CAUSE_GAP);
         fault.size         = $sformatf("%0d clipped pairs", clip_count);
       end
 
@@ -118,15 +120,15 @@
                                        kind == REJECT2_GAIN_LATE ? " to the close" : " on");
       end
 
-      // x = 0 over segment 6, or over all of it but live pairs
+      // x = 0 over a whole block, or over all of it but 8 pairs
       REJECT2_TX_GAP: begin
         fault.plant_kind   = "gap";
         fault.defence_kind = nsd_defence_pkg::FAULT_TX_GAP;
         fault.on_x         = 1'b1;
-        fault.first        = 6 * segment + (caught ? 0 : live / 2);
-        fault.length       = caught ? segment : segment - live;
+        fault.first        = 6 * segment + (caught ? 0 : 4);
+        fault.length       = caught ? block : block - 8;
         fault.cause        = int'(CAUSE_GAP);
-        fault.size         = $sformatf("%0d pairs of a %0d-pair segment", fault.length, segment);
+        fault.size         = $sformatf("%0d pairs of a %0d-pair block", fault.length, block);
       end
 
       // Whole windows scaled down; below the power limit, or just above the
@@ -295,10 +297,11 @@
       if (!reject2_usable(nsd_defence_pkg::defence_open_elem)) continue;
 
       // The first ADAPT updates are held at step_max, which would hide a
-      // changed r3, so the size below waits for the step schedule to run
+      // changed r3, so the size below waits for the step schedule to run.
+      // Four elements share the windows and wait for a quarter of the updates.
       if (!caught && nsd_loop_pkg::loop_mode[nsd_defence_pkg::defence_open_elem] == int'(MODE_ADAPT)
           && nsd_loop_pkg::nsd_loop_ctrl_get(nsd_defence_pkg::defence_open_elem, "adapt_count") <
-          REJECT2_ADAPTED)
+          REJECT2_ADAPTED / ELEMENTS)
         continue;
       reject2_target_elem = nsd_defence_pkg::defence_open_elem;
 
@@ -524,6 +527,14 @@
         expect_true(nsd_defence_pkg::defence_cause[target] == caught.cause, $sformatf(
                     "%s (%s): expected %s, seen %s", REJECT2_NAMES[kind], caught.size,
                     cause_name(caught.cause), seen));
+      // An offset also moves the block ratios, and a failed block test takes
+      // precedence over the poor fit in the solver status
+      else if (kind == REJECT2_DC_JUMP)
+        expect_true(nsd_defence_pkg::defence_cause[target] == int'(CAUSE_NONE) &&
+                    nsd_defence_pkg::defence_status[target] inside
+                    {int'(RES_RESIDUAL), int'(RES_BLOCK_STEP)}, $sformatf(
+                    "%s (%s): expected accepted with status RES_RESIDUAL or RES_BLOCK_STEP, seen %s",
+                    REJECT2_NAMES[kind], caught.size, seen));
       else
         expect_true(nsd_defence_pkg::defence_cause[target] == int'(CAUSE_NONE) &&
                     nsd_defence_pkg::defence_status[target] == caught.status, $sformatf(
