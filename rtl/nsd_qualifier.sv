@@ -57,6 +57,7 @@ module nsd_qualifier
 
   localparam logic [HIST_BIN_W-1:0] BIN_TOP = HIST_BIN_W'(HIST_BINS - 1);
   localparam logic [INDEX_W-1:0] INDEX_ONE = 1;
+  localparam logic [COUNT_W-1:0] COUNT_ONE = 1;
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEG_LOG2);
   localparam logic [LOG2N_W-1:0] PAPR_LOG2N = LOG2N_W'(PAPR_FRAC);
   localparam logic [LOG2N_W-1:0] CLIP_LOG2N = LOG2N_W'(CLIP_FRAC_W);
@@ -447,7 +448,7 @@ module nsd_qualifier
 
   // Unclipped pairs below the occupied bins. A constant envelope leaves one
   // side of the bin edge empty, so both sides must hold occ_min pairs.
-  assign occ_below = (COUNT_W'(1) << close_tag.log2n) - close_sums.clip_pair - close_sums.occ_count;
+  assign occ_below = (COUNT_ONE << close_tag.log2n) - close_sums.clip_pair - close_sums.occ_count;
 
   always_ff @(posedge clk) begin
     if (close_valid_q2) begin
