@@ -103,7 +103,7 @@
         fault.defence_kind = nsd_defence_pkg::FAULT_GAIN_MID;
         fault.span         = nsd_defence_pkg::SPAN_STEP;
         fault.length       = n - fault.first;
-        fault.value        = caught ? 1.2 : 0.4;
+        fault.value        = caught ? 0.6 : 0.2;
         fault.status       = int'(RES_BLOCK_STEP);
         fault.size         = $sformatf("%.1f dB from pair %0d", fault.value, fault.first);
       end
@@ -113,8 +113,8 @@
         fault.span         = nsd_defence_pkg::SPAN_STEP;
         fault.first        = n - 20;
         fault.length       = kind == REJECT2_GAIN_LATE ? 20 : REJECT2_FOREVER;
-        if (kind == REJECT2_GAIN_LATE) fault.value = caught ? 3.0 : 1.2;
-        else fault.value = caught ? 2.0 : 0.8;
+        if (kind == REJECT2_GAIN_LATE) fault.value = caught ? 1.8 : 0.6;
+        else fault.value = caught ? 1.0 : 0.3;
         fault.status       = int'(RES_BLOCK_STEP);
         fault.size         = $sformatf("%.1f dB from pair %0d%s", fault.value, fault.first,
                                        kind == REJECT2_GAIN_LATE ? " to the close" : " on");
