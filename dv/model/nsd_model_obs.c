@@ -73,6 +73,7 @@ typedef struct {
   int     has_ratio;
   int     ratio;
   int     fail;
+  int     skipped;
   int     dev;
   int     gap_floor, tol;
 } block_test_t;
@@ -597,7 +598,10 @@ static void limit_tests(closed_t *w) {
   if ((int64_t)m.peak_x << (log2n + 3) > (int64_t)c->papr_max * m.sum_x)
     mask |= 1 << OBS_CAUSE_PAPR_HIGH;
   if ((int64_t)m.clip_pair << (16 - log2n) > c->clip_frac) mask |= 1 << OBS_CAUSE_CLIP;
-  if (m.occ_count < c->occ_min) mask |= 1 << OBS_CAUSE_OCCUPANCY;
+  /* occupied pairs on each side of the edge of bin occ_bin */
+  if (m.occ_count < c->occ_min || ((1 << log2n) - m.clip_pair - m.occ_count) < c->occ_min)
+    mask |= 1 << OBS_CAUSE_OCCUPANCY;
+  if (m.block.skipped) mask |= 1 << OBS_CAUSE_GAP;
 
   int r0 = lg(m.seg_y[0]) - lg(m.seg_x[0]);
   int worst = 0;
@@ -648,6 +652,8 @@ static void block_pair(block_test_t *b, const fe_entry_t *e) {
     if (b->has_ratio) block_compare(b, ratio - b->ratio);
     b->ratio = ratio;
     b->has_ratio = 1;
+  } else {
+    b->skipped = 1;
   }
   b->position = 0;
   b->sum_x = b->sum_y = 0;
