@@ -1023,7 +1023,8 @@
     result = nsd_loop_pkg::loop_results[index];
     state  = regs_results[index];
     u_spi.read(REG_TLM_INFO, REG_TLM_MISSED - REG_TLM_INFO, words);
-    info = result.status | (result.elem << TLM_ELEM_LSB) | (result.mode << TLM_MODE_LSB);
+    info = result.status | (int'(result.seeding) << TLM_SEEDING_BIT) | (result.elem << TLM_ELEM_LSB) |
+        (result.mode << TLM_MODE_LSB) | (result.phi_shift << TLM_PHI_SHIFT_LSB);
     expect_true(words[0] == info, $sformatf(
                 "%s: TLM_INFO 0x%04h, expected 0x%04h", what, words[0], info));
     expect_true(words[1] == result.seq, $sformatf(
@@ -1213,11 +1214,14 @@
     expect_counter(REG_CNT_IDENT_DONE, "CNT_IDENT_DONE");
     expect_counter(REG_CNT_ROLLBACKS, "CNT_ROLLBACKS");
 
-    // Convergence from the plant's optimum with a wide good threshold
+    // Convergence from the plant's optimum with a wide good threshold. The
+    // unfiltered judgement lets TRACK come at the first update, within the
+    // wait of this scenario.
     opt_i = int'(nsd_plant_get(0, "opt_i") + 0.5);
     opt_q = int'(nsd_plant_get(0, "opt_q") + 0.5);
     cfg.good_thresh = 16'hFFFF;
     cfg.track_count = 8'd1;
+    cfg.conv_filt_log2 = 3'd0;
     cfg.adapt_limit = 8'(RESET_ADAPT_LIMIT);
     for (int element = 0; element < ELEMENTS; element++) begin
       cfg.start_i[element] = CODE_W'(opt_i);
@@ -1231,6 +1235,7 @@
     expect_counter(REG_CNT_CONVERGE, "CNT_CONVERGE");
 
     // A Jacobian limit that no matrix passes
+    cfg.conv_filt_log2 = 3'(RESET_CONV_FILT_LOG2);
     cfg.jac_tau = 16'hFFFF;
     start_engine();
     irq_wait(IRQ_IDENT_FAIL_BIT, 80 * n, "identification failed");
