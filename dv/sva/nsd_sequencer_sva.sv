@@ -35,6 +35,7 @@ module nsd_sequencer_sva
     input result_t  solver_result,
 
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_done,
+    input logic [NUM_ELEMENTS-1:0] ctrl_seq_ident_fail,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_converge,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_rollback,
     input logic [NUM_ELEMENTS-1:0] ctrl_seq_park,
@@ -57,6 +58,7 @@ module nsd_sequencer_sva
     input logic                     seq_ctrl_obs_settled,
     input logic  [NUM_ELEMENTS-1:0] seq_skew_start,
     input logic                     switch_pending,
+    input logic  [NUM_ELEMENTS-1:0] priority_pick,
 
     input logic              seq_fe_win_en,
     input logic [ELEM_W-1:0] seq_fe_elem,
@@ -509,6 +511,11 @@ module nsd_sequencer_sva
       end
     end
 
+    // Each alarm event earns its element one priority pick
+    a_alarm_earns_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_seq_ident_fail[e] || ctrl_seq_rollback[e] || ctrl_seq_park[e] |=> priority_pick[e]);
+
     a_round_robin_fair :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over_q) <= 2 * NUM_ELEMENTS);
 
@@ -642,6 +649,7 @@ bind nsd_core nsd_sequencer_sva #(
     .qual_verdict            (qual_verdict),
     .solver_result           (solver_result),
     .ctrl_seq_ident_done     (ctrl_seq_ident_done),
+    .ctrl_seq_ident_fail     (ctrl_seq_ident_fail),
     .ctrl_seq_converge       (ctrl_seq_converge),
     .ctrl_seq_rollback       (ctrl_seq_rollback),
     .ctrl_seq_park           (ctrl_seq_park),
@@ -662,6 +670,7 @@ bind nsd_core nsd_sequencer_sva #(
     .seq_ctrl_obs_settled    (seq_ctrl_obs_settled),
     .seq_skew_start          (seq_skew_start),
     .switch_pending          (u_sequencer.switch_pending_q),
+    .priority_pick           (u_sequencer.pick_q),
     .seq_fe_win_en           (seq_fe_win_en),
     .seq_fe_elem             (seq_fe_elem),
     .seq_fe_blank_start      (seq_fe_blank_start),
