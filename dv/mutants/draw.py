@@ -99,6 +99,11 @@ def shuf(items, count, seed):
     return [items[int(i)] for i in out.split()]
 
 
+def next_id(rows):
+    """Row ids are never reused, so a new row takes the number after the highest"""
+    return f"M{max((int(r['id'][1:]) for r in rows), default=0) + 1:02d}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
@@ -134,7 +139,7 @@ def main():
         drawn = shuf(control, (share + 1) // 2, f"{args.seed}:{unit}:control") + \
             shuf(data, share // 2, f"{args.seed}:{unit}:data")
         for path, number, text, mutated, kind in drawn:
-            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+            rows.append({"id": next_id(rows), "unit": unit, "kind": kind, "file": path,
                          "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
                          "proof": "", "waiver": ""})
 
@@ -154,7 +159,7 @@ def main():
         unit = max(open_units, key=lambda u: (args.live * len(per_unit[u]) / total_lines
                                               - sum(1 for r in live if r["unit"] == u), -units.index(u)))
         path, number, text, mutated, _ = shuf(pools[unit], 1, f"{args.seed}:{unit}:{kind}:live{len(rows) + 1}")[0]
-        rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+        rows.append({"id": next_id(rows), "unit": unit, "kind": kind, "file": path,
                      "line": str(number), "old": text.strip(), "new": mutated.strip(), "test": "",
                      "proof": "", "waiver": ""})
 
