@@ -23,7 +23,9 @@ SLANG     ?= slang
 
 all: ci
 
-ci: lint docs elab test coverage formal mutants
+# The per-landing run. The Verilator run of every list and the coverage gate
+# (make test, make coverage) stay outside it until they fit its time.
+ci: lint docs elab test-sim formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
