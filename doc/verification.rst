@@ -69,10 +69,19 @@ tx_en is lowered for 3,000 cycles, and the event counters are then read
 through SPI and compared with the model's outcomes: CNT_WINDOWS and
 CNT_OUTCOMES with the windows opened, CNT_ACCEPTS with the accepts, each
 CNT_CAUSE with the verdicts of that primary cause, and the sum of
-CNT_STATUS(0) to CNT_STATUS(3) with the accepts.
+CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6) with the accepts.
 
 The loop checker of the solver, controller and sequencer (nsd_loop_checker)
-is compiled into the same testbench and runs in every test.
+is compiled into the same testbench and runs in every test. It also predicts
+the seeding and reseed flags of every window result from its own copy of the
+per-element poor-fit references, read at the solver's start and written at
+the result, compares solver_resid_ref and solver_ref_valid with that copy,
+checks that ctrl_solver_ref_clear pulses the cycle after an enable or an
+identification start, with a trip, or after a hold-off restart, and compares
+the filtered errors of every bank. The accuracy tests compare the magnitude
+of the complex r3 error with a double-precision least-squares fit that forms
+phi without rounding or phi scale, and refuse windows shorter than 4,096
+pairs.
 
 The plant contains the coefficient DACs with DNL at a programmable loop
 rotation, the analog predistorter u = x + a3·x·\|x\|², a PA with drifting
