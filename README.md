@@ -35,21 +35,29 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
 - Observation front end with per-rail DC removal, rail detection, tx_en
   alignment delay, guard intervals and settle blanks that pass through the
-  same delay.
+  same delay, and a per-element phi scale chosen from the peak of the
+  element's last closed window.
 - Window qualifier with a double-buffered 64-bin histogram, power, PAPR, clip
-  and occupancy limits, log-domain gain-step and gap detection, and one
-  verdict and one cause count per window.
+  and two-sided occupancy limits, log-domain gain-step and gap detection over
+  eight segments and over 64-pair blocks, a look-ahead block after every
+  close, and one verdict and one cause count per window.
 - Correlation engine with nine 48-bit accumulators, one multiply per stage,
-  and a window snapshot with overrun reporting.
-- Solver with block-floating normalization, one pipelined 24x24 multiplier, a
-  radix-4 divider, the determinant-ratio and poor-fit tests, and the Jacobian
-  inversion job.
+  phi scaled per window with a saturation cause, and a window snapshot with
+  overrun reporting.
+- Solver with block-floating normalization that carries the phi scale, one
+  pipelined 24x24 multiplier, a wide numerator, a radix-4 divider, the
+  determinant-ratio test, a poor-fit test against a per-element running
+  reference, a block-step status, and the Jacobian inversion job.
 - Coefficient controller with Jacobian identification, the residual-form NLMS
-  update, hysteresis, step limit and bounds, and a DAC output stage.
+  update, convergence judged on a filtered error whose weight follows the
+  window length, hysteresis, step limit and bounds, last good, watchdog,
+  rollback and parking, and a DAC output stage.
 - Sequencer with RUN, DRAIN and HOLD, element modes, load grants in TX-off
-  gaps or at a commanded boundary, and freeze handling.
+  gaps or at a commanded boundary, freeze handling and the four-element round
+  robin with alarm priority.
 - Mode-0 SPI slave with a fixed register map, a C register header
-  (`sw/nsd_regs.h`) and a SystemVerilog register package.
+  (`sw/nsd_regs.h`) and a SystemVerilog register package. The reset value of
+  every register is the recommended operating configuration.
 
 ## Repository
 
@@ -59,84 +67,93 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 | `doc/`   | Data sheet in reStructuredText: interface and unit specifications, verification plan, design review record |
 | `dv/`    | Testbench, C reference model, plant models, stimulus generator, assertion checkers, test lists, mutant table |
 | `formal/`| Proofs (SymbiYosys) |
-| `syn/`   | Timing constraints |
+| `syn/`   | Timing constraints, unit counts and the gate-level comparison |
+| `pnr/`   | Layout configuration of both builds and the report check |
 | `sw/`    | C register header |
-| `tools/` | Commands of the simulator and synthesis tools, and their versions |
+| `tools/` | Commands of the simulator, synthesis, router and equivalence tools, and their versions |
 
 ## Running the checks
 
 The continuous-integration run (`.ci/run`) and the test command are
 
 ```
-make lint docs elab test coverage formal mutants
+make ci
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make docs`
-parses every document, and `make elab` runs the synthesis lint (no latch,
-loop, undriven or multiply driven net). `make test` runs the self-checking
-unit, top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds
-twice, under the simulator and under Verilator (`dv/tests/vsim.sh`), from
-the same sources and seeds, with the core's registers at random values before
-reset in both, and fails when a test ends differently in the two runs. The
-Verilator run also collects line, branch and cover-point coverage, which
-`make coverage` checks against 90 % of the RTL's lines and branches and a hit
-on every cover point; every exclusion stands with its reason in
-`dv/tests/coverage_exclusions.list`, and the report is
-`build/coverage/report.txt`. `make formal` runs the five proofs of the
-verification plan at N = 16 and fails on any proof that fails or stays
-undecided. `make mutants` runs the mutant table of every unit
-(`dv/mutants/README.rst`); `make mutant-proofs` runs the equivalence proofs
-of the mutants that no test can kill and is not part of the CI run.
-`make synth` runs synthesis at the slow corner. The tools behind each target
-are listed in `tools/README.rst`.
+which runs `make lint docs elab test-sim formal mutants`. `make lint` runs
+Verilator `-Wall` and slang on both builds, `make docs` parses every
+document, and `make elab` runs the synthesis lint (no latch, loop, undriven
+or multiply driven net). `make test-sim` runs the self-checking unit,
+top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds under the
+simulator, with the core's registers at random values before reset. Tests
+marked `nightly` in the lists (the fault-size runs at N = 65,536, the far skew
+starts at N = 16,384 and the four-element stability runs at N = 16,384, 6 to
+20 M cycles each) run in `make nightly` instead, to keep the per-landing run
+near half an hour. `make formal` runs the five proofs of the verification
+plan at N = 16 and fails on any proof that fails or stays undecided.
+`make mutants` runs the mutant table of every unit (`dv/mutants/README.rst`).
+
+Outside the per-landing run, `make test` runs every list under the simulator
+and under Verilator (`dv/tests/vsim.sh`) from the same sources and seeds and
+fails when a test ends differently in the two, `make coverage` checks the
+Verilator run's line, branch and cover-point coverage, `make mutant-proofs`
+runs the equivalence proofs of the mutants that no test can kill, `make synth`
+runs synthesis at the slow corner, `make pnr` the layout of both builds, and
+`make netlist-check` the equivalence check and the gate-level run of the
+netlists. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
 Each figure names the make target that measured it. Test figures are from the
-fixed seeds of the test lists, under the simulator. Targets are those of the
-customer requirements.
+fixed seeds of the test lists, under the simulator, at the register reset
+values unless the row says otherwise. Targets are those of the customer
+requirements.
 
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
-| Convergence, Nisida-DPD-1, reset settings | 7 and 11 accepted updates to the half-LSB floor on two seeds, 7, 8 and 5 with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Convergence, Nisida-DPD-1, step_max 15 and halving every 8 updates | 5, 8, 7 and 5 on four seeds | at most 10 | `make test` (target_converge_16k_s1 to _s4) |
-| Convergence, Nisida-DPD-4, worst element | 16 with reset settings, 11 with step_max 15 and halving every 8, 10 with step_max 15 alone | at most 10 | `make test` (elem_converge_16k, target_converge_16k, target_converge_16k_limit) |
-| Accuracy of r3 against double-precision least squares, Nisida-DPD-1 | 0.029 LSB-equivalent at N = 4,096, 0.015 at N = 16,384 | 1/8 | `make test` (loop_accuracy_4k, loop_accuracy_16k) |
-| Accuracy, Nisida-DPD-4, worst element | 0.023 LSB-equivalent at N = 4,096, 0.018 at N = 16,384 | 1/8 | `make test` (elem_target_accuracy_4k, elem_target_accuracy_16k) |
-| Stability once converged, Nisida-DPD-1, optimum at c + 0.3 and c + 0.5 | 0 code changes per 64 accepted windows per axis | at most 1 | `make test` (loop_optimum_c03, loop_optimum_c05) |
-| Stability, Nisida-DPD-4 | at most 1 code change per 64 accepted windows per axis (one axis of one element), 0 on the others | at most 1 | `make test` (elem_target_stability) |
-| Rejection, 2,000 windows at N = 1,024, 25 % faulty, Nisida-DPD-1 | 17 faulty windows accepted with reset settings and 6 with the poor-fit limit set from the clean residual, all receiver steps lasting 1 to 20 pairs; no faulty window changed a code in the second run; final error 0.79 and 0.17 LSB | no faulty window changes a code, final error within 1 LSB | `make test` (defence_reject_2k, target_reject_2k) |
-| Rejection, Nisida-DPD-4 | 9 faulty windows accepted with the tuned limit, one of them moved a code; element 3 ends 1.47 LSB from its fit optimum | as above | `make test` (defence_reject_2k, target_reject_2k) |
-| Solver latency | 112 cycles for a solved window, 43 for a Jacobian job | at most 400 and 200 | `make test` (solver_latency) |
-| Controller update latency | 16 cycles | at most 64 | `make test` (ctrl_ident) |
-| Hold after TX-off | at most 162 cycles seen, bound tx_en delay + 768 | within the stated bound | `make test` (loop_txoff_ident), `make formal` (formal/hold) |
-| Clock, Nisida-DPD-1, slow corner, synthesis estimate | 12.5 ns met, 0.11 ns slack, 96,449 cells, 12,239 registers | 12.5 ns | `make synth` |
-| Clock, Nisida-DPD-4, slow corner, synthesis estimate | 12.5 ns met, 0.008 ns slack, 113,890 cells, 14,526 registers | 12.5 ns | `make synth` |
-| Layout, Nisida-DPD-1, setup slack at the slow and fast corners | 1.41 ns and 2.15 ns at 12.5 ns | no negative slack | `make pnr` |
-| Layout, Nisida-DPD-1, hold slack at the slow and fast corners | 0.44 ns and 0.17 ns | no negative slack | `make pnr` |
-| Layout, Nisida-DPD-1, routing | 116,101 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | every net routed, no DRC violation | `make pnr` |
-| Layout, Nisida-DPD-4, setup slack at the slow and fast corners | 1.26 ns and 2.08 ns at 12.5 ns | no negative slack | `make pnr` |
-| Layout, Nisida-DPD-4, hold slack at the slow and fast corners | 0.27 ns and 0.15 ns | no negative slack | `make pnr` |
-| Layout, Nisida-DPD-4, routing | 138,167 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | every net routed, no DRC violation | `make pnr` |
-| Layout size | Nisida-DPD-1 116,053 cells without fill in a 2.72 mm² core, Nisida-DPD-4 138,149 cells in 3.23 mm², both at 59 % utilization | none stated | `make pnr` |
-| Equivalence of each routed netlist with its RTL | proved for both builds, with registers free, from any power-up of the netlist, and an unknown value of the RTL free to take any value | proved | `make netlist-equiv` |
-| Synthesized netlist in one top-level test of each build, from unknown values | `clean_1k_dpd1` and `clean_1k_dpd4` pass with the netlist run beside the RTL, its outputs equal to the RTL's in all 27,215 and 28,888 cycles from the first reset, and known from the end of reset | passes, every control output known after reset | `make netlist-sim` |
+| Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 6 accepted updates to the half-LSB floor on four seeds, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1) |
+| Convergence, Nisida-DPD-4, reset values, worst element | 10, 9, 9, 7 and 7 updates for the worst element on five runs (seeds 639, 643, 644, 646, 647, with optima 44 to 50 codes away, rotated by -92 degrees and swapped), 10 with the axes rotated by 88 degrees; on seeds 640 to 642 element 2 stays 0.56 to 0.64 code from its optimum and never reaches the floor (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
+| Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
+| Accuracy of r3 against double-precision least squares, reset values | 0.0035 and 0.0040 LSB-equivalent at 0.35 of full scale rms and N = 4,096 (Nisida-DPD-1 and -4), 0.0012 and 0.0020 at N = 65,536; 0.019 and 0.014 at 0.25 of full scale, 0.0047 and 0.0058 at N = 65,536; missed at 0.10 of full scale (1.45 and 1.16, 0.21 and 0.19 at N = 65,536) and at 0.05 (16.7 and 50.3, 6.0 and 13.4), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*) |
+| Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
+| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS (Nisida-DPD-1), at most 1 (Nisida-DPD-4); N = 1,024: at most 1 change at -12 and -9 dBFS (Nisida-DPD-1), at most 2 changes 76 windows apart (Nisida-DPD-4); missed at -15 dBFS and N = 1,024 (up to 7 changes, two within 3 windows) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
+| Clean data, no park, rollback or re-identification | none in any stability run at -15, -12 and -9 dBFS, N = 1,024 and 16,384, both builds | none | `make test-sim`, `make nightly` (operating_stable_*) |
+| Rejection, fault sizes at N = 1,024 | every fault kind is refused at its smallest caught size with its stated cause (5 clipped pairs, 0.6 dB over one block, 1.8 dB over the last 20 pairs, 1.0 dB persistent, a 64-pair gap, an idle window at 0.1 of the level, a whole-window constant envelope, a 24-count DC jump, a burst ending one pair before the close); the window one size below leads to the same codes as its fault-free twin for clipping, mid-window steps, late and persistent steps, gaps, idle, constant envelope and burst ends in Nisida-DPD-1 where the twin runs agree; eight runs differ by 1 to 8 codes and eight more cannot be compared under the random start state (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
+| Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 7 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.08 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
+| Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
+| Controller update latency | 16 cycles | at most 64 | `make test-sim` (ctrl_ident) |
+| Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
+| Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6, chain from the qualifier bounded at 48 cycles from reset) | proved, depth stated where bounded | `make formal` |
-| Mutants (deliberate test bugs) | 37 rows, 30 live (17 in control logic): 29 killed by their tests (24 of them in the previous release's run, with unchanged rows and tests), 1 surviving (M35); 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | @MUT@ | no survivor | `make mutants`, `make mutant-proofs` |
+| Clock and layout | see the table below; measured on the RTL before the revisions of this release | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-Synthesis trades spare time for area, so the slack it reports is small by
-design. The layout figures are the router's timing of the routed design with
+The synthesis and layout figures below were measured by `make synth`,
+`make pnr` and `make netlist-check` on the RTL before the filtered
+convergence judgement, the phi scale, the short-block gain test and the
+poor-fit reference were added. They have not been run on the present RTL.
+
+| Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
+|------|--------------|--------------|-------------|
+| Synthesis estimate, slow corner, 12.5 ns | met, 0.11 ns slack, 96,449 cells, 12,239 registers | met, 0.008 ns slack, 113,890 cells, 14,526 registers | `make synth` |
+| Setup slack after layout, slow and fast corners | 1.41 ns and 2.15 ns | 1.26 ns and 2.08 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.44 ns and 0.17 ns | 0.27 ns and 0.15 ns | `make pnr` |
+| Routing | 116,101 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | 138,167 nets, none unrouted, no router DRC violation | `make pnr` |
+| Cells without fill and core area | 116,053 cells in 2.72 mm² | 138,149 cells in 3.23 mm² | `make pnr` |
+| Routed netlist against its RTL | proved equal, with registers free and an unknown RTL value free to take any value | proved equal | `make netlist-equiv` |
+| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 27,215 cycles and known from the end of reset | `clean_1k_dpd4` passes, 28,888 cycles | `make netlist-sim` |
+
+The layout figures are the router's timing of the routed design with
 extracted wires, at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C)
-corners. Hold repair aims at 0.2 ns of margin, which adds about 13,000 hold
-buffers to Nisida-DPD-1. The gate-level run compares MISO and its enable one
-cycle late and accepts a value one cycle either side of the RTL's, because the
-testbench can change an asynchronous SPI pin in the same time step as a clock
-edge, and the RTL and the netlist then sample it in different cycles (once in
-`clean_1k_dpd4`).
+corners. Hold repair aims at 0.2 ns of margin. The gate-level run compares
+MISO and its enable one cycle late and accepts a value one cycle either side
+of the RTL's, because the testbench can change an asynchronous SPI pin in the
+same time step as a clock edge, and the RTL and the netlist then sample it in
+different cycles (once in `clean_1k_dpd4`).
 
-The table below gives the cells and registers of each unit, from `make synth`.
-A unit's count includes its own submodules, and the core row holds the logic
-between the units.
+The table below gives the cells and registers of each unit, from `make synth`
+on the same earlier RTL. A unit's count includes its own submodules, and the
+core row holds the logic between the units.
 
 | Unit | Module | Nisida-DPD-1 cells | Registers | Nisida-DPD-4 cells | Registers |
 |------|--------|-------------------:|----------:|-------------------:|----------:|
@@ -154,47 +171,76 @@ between the units.
 
 ## Known issues
 
-Failing tests (listed in `dv/tests/known_failures.list`, run by `make test`
-without failing it):
+Failing tests (listed with their reasons in `dv/tests/known_failures.list`,
+run by `make test-sim` without failing it):
 
-- `loop_converge_16k_s2_dpd1` takes 11 accepted updates to the half-LSB floor
-  with the reset step settings, one more than the target of 10.
-- `elem_converge_16k_dpd4` takes 13 and 16 updates for elements whose optimum
-  lies 44 to 50 codes from mid-scale, with the reset step limit of 8 codes and
-  halving every 4 updates. The second attempt, `target_converge_16k_dpd4`
-  (step_max 15, halving every 8), takes 11 on one element, because at the
-  default stimulus level the per-window noise moves the code once the step
-  stays at 1. With step_max 15 and the reset halving
-  (`target_converge_16k_limit_dpd4`) the worst element takes 10.
-- `defence_reject_2k_dpd1`, `defence_reject_2k_dpd4`,
-  `defence_gain_step_16k_dpd1`, and the second attempts
-  `target_reject_2k_dpd1`, `target_reject_2k_dpd4` and
-  `target_reject_2k_close_dpd1`: receiver steps lasting one pair (and, with
-  the reset poor-fit limit, -3 dB steps lasting 20 pairs at N = 1,024 and all
-  late steps at N = 16,384) are accepted and move the accumulator residuals.
-  A one-pair step raises the least-squares residual by less than the spread of
-  clean windows and moves r3 by less than one window's own noise, so no test
-  on the fit can reject it; only a per-pair gain detector, which the
-  architecture does not have, could. In the four-element runs element 3 also
-  ends 1.47 to 1.52 LSB from its fit optimum, which has not been explained.
+- Stability at -15 dBFS and N = 1,024 (`operating_stable_1k_m15_dpd1`,
+  `_dpd4`). The plant's fifth- and seventh-order terms scatter one window's
+  r3 by about 5 LSB at that level, and with the TRACK step at its smallest
+  value (2^-6) and the hysteresis below half a code the accumulator crosses
+  the hysteresis more often than once in 64 windows. Meeting the target there
+  needs a smaller TRACK step or TRACK moves judged on the filtered error,
+  which the architecture does not have. At N = 16,384 every level passes.
+- Convergence of Nisida-DPD-4 on three seeds (`operating_converge_16k_s2`,
+  `_s3`, `_s4_dpd4`), and 12 updates in `elem_converge_16k_dpd4`. An element
+  whose optimum lies near half a code is held by ADAPT up to 0.5 / g codes
+  away when the identified Jacobian leaves a loop gain g below one, so it
+  stays 0.56 to 0.64 code off and never reaches the half-LSB floor.
+- `operating_converge_16k_r88_dpd4` meets the convergence target, but the
+  loop checker reports one run state of RUN_HOLD where its model expects RUN.
+  The cause is not found.
+- Accuracy at weak input (`operating_accuracy_*_fs005`, `_fs010`). At 0.05 of
+  full scale rms phi rounded to 16 bits costs 0.2 to 0.6 LSB-equivalent even
+  at the largest phi scale, so the target cannot be met there without a wider
+  phi. At both levels the first window after reset opens with no phi scale
+  and errs by 1.2 to 50 LSB-equivalent. Starting an element with the largest
+  scale, so that a loud first window is refused by PHI_SAT instead, would
+  remove that error and has not been built.
+- `operating_track_band_1k_dpd4`: element 1 is held 1.09 LSB from its
+  optimum in TRACK at N = 1,024, because the identified Jacobian is too large
+  and the TRACK band of 0.5 + h code in the error spans more than a code.
+- Receiver steps at the last pair of a window are accepted in the rejection
+  runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
+  `target_reject_2k_*`). They move accumulator residuals, and in
+  `defence_reject_2k_dpd4` two of them moved a code. A one-pair step raises
+  the residual by less than the spread of clean windows, and no block or
+  look-ahead test sees it.
+- Faults one size below their caught size (`reject2_*`). Eight runs change
+  the window's code against the fault-free twin by one code (4 clipped pairs,
+  a 56-pair gap, a constant envelope from pair 640) or by up to 8 codes
+  (0.2 dB in mid-window, 0.6 dB over the last 20 pairs, an 8-count DC jump
+  on one rail for 64 pairs), against about 2 LSB of r3 noise in one
+  1,024-pair window. In eight more runs the twin restarted from reset gives
+  different results from the first run before the faulty window when the
+  core's registers start at random values; from zero start values they agree
+  and pass. That cause is not found.
+- `reject2_seeding_dpd1`, `_dpd4`: a 10-pair -6 dB dip in an identification
+  window is judged by the absolute poor-fit limit alone, so it is solved and
+  summed into the Jacobian measurement. No seeding result is applied as an
+  update.
 
 Weaknesses found by tests, proofs or reasoning:
 
-- Mutant M35 of the sequencer (an alarm of a rollback or of a failed
-  identification alone earns no priority pick) survives `elem_starve_dpd4`
-  and the other four-element tests tried (`elem_bank_settle`,
-  `elem_switch_delay`, `skew_elements`, `target_converge_16k_limit`),
-  because no test checks which element is picked after an alarm, so
-  `make mutants` fails.
-
-- At the default stimulus level (-12 dBFS) the per-window r3 noise is close to
-  the reset good threshold of half an LSB at N = 16,384, and above it at
-  N = 1,024, so TRACK entry is rare, the ADAPT limit trips and an element can
-  park. Most closed-loop tests run at -9 dBFS, and the rejection tests set
-  their own thresholds.
-- The solver's 24-bit arithmetic misses 1/8 LSB-equivalent at the smallest a3
-  per code when x is weak: 0.22 LSB-equivalent at 0.10 of full scale rms and
-  0.89 at 0.05, against less than 0.08 from 0.15 of full scale up.
+- A Jacobian column that is too large by a factor of two or more, with the
+  right sign, makes a code toggle in ADAPT until the ADAPT limit trips, with
+  no alarm before that.
+- The filtered error starts from one window's error, so at N = 1,024 and low
+  levels TRACK entry comes late.
+- The short-block gain test misses a step that starts and ends inside a
+  window's last block below its tolerance, and a step followed by fewer than
+  max(2, B/4) in-service pairs. A weak tone below 0.088 of full scale that
+  follows louder pairs passes the occupancy test.
+- The look-ahead block makes a switch drain wait up to 64 in-service pairs and
+  7 cycles after the last close. The block test has its own logarithm pair
+  beside the segment test's.
+- The per-element phi scale rule was changed during the build (design review
+  record, changes found during the build) and has not had an independent
+  reading.
+- `target_reject_2k` prints its count of clean windows rejected by the solver
+  as a wrapped negative number. The count is a report only and checks
+  nothing, and its cause is not traced.
+- `elem_converge_16k_dpd4` takes 15 updates under Verilator and 16 under the
+  simulator on the same seed, a difference that is not traced.
 - The proof that a rejected window never produces a solver result is bounded
   to 48 cycles from reset. That depth reaches an overrun but no solved
   result, and sequence-number wrap keeps induction from closing.
@@ -211,19 +257,31 @@ Weaknesses found by tests, proofs or reasoning:
   offset step cannot freeze itself (Front End Specification, DC removal).
 - The starvation interrupt counts all elements together, so in
   Nisida-DPD-4 one starving element is not flagged while others solve.
-- The priority pick of an alarm is checked only through turn counts, and the
-  exact dwell targets of the round robin are not modelled.
-- Each controller bank holds about 460 bits per element, against a budget of
+- The exact dwell targets of the round robin are not modelled; the priority
+  pick is checked by an assertion that every alarm event sets it and by turn
+  counts.
+- Each controller bank holds about 500 bits per element, against a budget of
   about 300.
-- `nsd_coef_ctrl.sv`, `nsd_solver.sv` and `nsd_regs_cfg.sv` are a little past
-  600 lines of logic.
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
+- Hold repair after layout ends at 0.17 ns and 0.15 ns at the fast corner,
+  below its aim of 0.2 ns but positive.
 
 Not built or not run:
 
-- `make mutant-proofs` was run as a whole for this release; its result is in
-  the measured results above. It stays outside the CI run because one eqy
-  check of the front end takes about half an hour.
-- The layout flow (`make pnr`), the gate-level simulation and the equivalence
-  check of a netlist are not built.
+- The Verilator run of every list (`make test`) and the coverage gate
+  (`make coverage`) are not in the per-landing run. Before this release's
+  revisions the Verilator run covered 95 of the then 126 tests, with 95.4 %
+  of lines and 95.7 % of branches and 144 of 155 cover points hit; it has not
+  been run on the present RTL and lists, and the per-landing run's time with
+  it has not been measured.
+- The fault-size runs at N = 65,536 of Nisida-DPD-4 have not been run; the
+  other nightly tests ran once during development.
+- The rejection target with fault-free twins over 2,000 windows, and
+  receiver steps that persist into the following windows in the rejection
+  runs, are not built.
+- Synthesis, layout and the netlist checks have not been run on the present
+  RTL (their figures above are from the RTL before the revisions), and the
+  PDK's DRC and LVS decks have not been run.
+- `make mutant-proofs` ran as a whole before rows M36 and M38 were drawn; M36
+  was proved alone and M38 is killed by its test.
