@@ -553,6 +553,56 @@ placed to a fraction of the clk period, and check MISO timing at every edge.
        first cycle after reset
      - 74,930
 
+8.1 Operating configuration, observation and fault-size tests
+---------------------------------------------------------------
+
+Table 8a lists the groups of tests in dv/tests/obs2.list, operating.list,
+operating_nightly.list and reject2.list. Every test runs at the register
+reset values and sets only N, the element count, boundary loads, the
+stimulus level, the plant's optimum and rotation, and its fault. Each list
+gives the cycle count of its tests.
+
+.. list-table:: Table 8a. Operating configuration, observation and fault-size tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Stimulus and expected outcome
+   * - phi_scale at 0.05, 0.10, 0.25 and 0.35 of full scale
+     - The phi scale of every window follows the previous closed window's
+       peak, with no phi saturation on clean windows
+   * - phi_sat_reject
+     - A level jump saturates phi and the window is refused with PHI_SAT
+   * - block_step_1k, block_step_64k, step_last_pairs, step_dwell_end
+     - A 3 dB step over one block, in the last 20 pairs, and in the last
+       pairs of a dwell's last window, caught as a block step by the block
+       test or the look-ahead
+   * - look_burst_end, look_load_blank, look_freeze
+     - A burst end, a load blank and a freeze 8, 30 and 50 pairs after a
+       close with guard_off = 16, and the verdict within its bound
+   * - operating_stable at -15, -12 and -9 dBFS, N = 1,024 and 16,384
+     - TRACK on every element, then 200 accepted windows with no park,
+       rollback or re-identification and at most one code change in 64
+       windows per axis
+   * - operating_converge at N = 16,384
+     - Four seeds, optima 44 to 50 codes away, axes rotated by 88 and -92
+       degrees and swapped: the half-LSB floor around the plant's
+       least-squares optimum within 10 accepted updates per element
+   * - operating_accuracy at four levels, N = 4,096 and 65,536
+     - r3 of every solved window within 1/8 LSB-equivalent of the
+       double-precision fit of its pairs
+   * - operating_track_band_1k
+     - Every TRACK code within one LSB of the least-squares optimum over 256
+       accepted windows at N = 1,024
+   * - reject2 fault sizes at N = 1,024 and 65,536
+     - Each fault kind at its smallest caught size is refused with its cause
+       or status; one size below, the window leads to the codes of a
+       fault-free twin run restarted from reset
+   * - reject2_seeding, reject2_skew_far
+     - Faults in the seeding windows after identification, rollback and
+       reseed apply no update and move no code; a skew search 10 codes away
+       converges with the block test at its reset tolerance
+
 9. Proofs
 =========
 
@@ -690,8 +740,10 @@ Table 10, and nsd_plan_cov, bound into nsd_core, those of Table 11.
 11. Results
 ===========
 
-make test runs every list of dv/tests under the simulator on fixed seeds.
-Table 12 gives the outcome of the lists as last run for this release.
+make test-sim runs every list of dv/tests under the simulator on fixed seeds,
+with the core's registers at random values before reset. Table 12 gives the
+outcome of the lists as last run for this release. Tests marked nightly run
+in make nightly and are not counted here.
 
 .. list-table:: Table 12. Test results under the simulator
    :header-rows: 1
@@ -702,8 +754,8 @@ Table 12 gives the outcome of the lists as last run for this release.
      - Passing
      - Failing, each listed in dv/tests/known_failures.list
    * - unit.list
-     - 22
-     - 22
+     - 37
+     - 37
      - none
    * - tests.list
      - 49
@@ -711,8 +763,8 @@ Table 12 gives the outcome of the lists as last run for this release.
      - elem_converge_16k_dpd4 (convergence figure)
    * - loop.list
      - 19
-     - 18
-     - loop_converge_16k_s2_dpd1 (convergence figure)
+     - 19
+     - none
    * - regs.list
      - 10
      - 10
@@ -724,9 +776,9 @@ Table 12 gives the outcome of the lists as last run for this release.
        defence_gain_step_16k_dpd1 (one-pair receiver steps accepted)
    * - targets.list
      - 12
-     - 8
-     - target_converge_16k_dpd4, target_reject_2k_dpd1,
-       target_reject_2k_dpd4, target_reject_2k_close_dpd1
+     - 9
+     - target_reject_2k_dpd1, target_reject_2k_dpd4,
+       target_reject_2k_close_dpd1
    * - elem_targets.list
      - 3
      - 3
@@ -735,6 +787,25 @@ Table 12 gives the outcome of the lists as last run for this release.
      - 2
      - 2
      - none
+   * - obs2.list
+     - 23
+     - 23
+     - none
+   * - operating.list
+     - 45
+     - 30
+     - stability at -15 dBFS and N = 1,024, three four-element convergence
+       seeds and one with a checker mismatch, accuracy at 0.05 and 0.10 of
+       full scale, the four-element TRACK band
+   * - operating_nightly.list
+     - 3 nightly
+     - not counted
+     - none when last run during development
+   * - reject2.list
+     - 24, and 22 nightly
+     - 6
+     - twin differences one size below the caught size, twin runs that
+       differ under the random start state, dips in identification windows
 
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
@@ -745,7 +816,7 @@ and in the README, with the tests that were run.
 
 The simulator ran the full Nisida-DPD-1 with plant, models and every checker
 at about 30,000 to 80,000 cycles per second, depending on the load of the
-machine. make test takes about six minutes of wall time on eight cores.
+machine.
 
 12. Mutants
 ===========
