@@ -553,56 +553,6 @@ placed to a fraction of the clk period, and check MISO timing at every edge.
        first cycle after reset
      - 74,930
 
-8.1 Operating configuration, observation and fault-size tests
----------------------------------------------------------------
-
-Table 8a lists the groups of tests in dv/tests/obs2.list, operating.list,
-operating_nightly.list and reject2.list. Every test runs at the register
-reset values and sets only N, the element count, boundary loads, the
-stimulus level, the plant's optimum and rotation, and its fault. Each list
-gives the cycle count of its tests.
-
-.. list-table:: Table 8a. Operating configuration, observation and fault-size tests
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Tests
-     - Stimulus and expected outcome
-   * - phi_scale at 0.05, 0.10, 0.25 and 0.35 of full scale
-     - The phi scale of every window follows the previous closed window's
-       peak, with no phi saturation on clean windows
-   * - phi_sat_reject
-     - A level jump saturates phi and the window is refused with PHI_SAT
-   * - block_step_1k, block_step_64k, step_last_pairs, step_dwell_end
-     - A 3 dB step over one block, in the last 20 pairs, and in the last
-       pairs of a dwell's last window, caught as a block step by the block
-       test or the look-ahead
-   * - look_burst_end, look_load_blank, look_freeze
-     - A burst end, a load blank and a freeze 8, 30 and 50 pairs after a
-       close with guard_off = 16, and the verdict within its bound
-   * - operating_stable at -15, -12 and -9 dBFS, N = 1,024 and 16,384
-     - TRACK on every element, then 200 accepted windows with no park,
-       rollback or re-identification and at most one code change in 64
-       windows per axis
-   * - operating_converge at N = 16,384
-     - Four seeds, optima 44 to 50 codes away, axes rotated by 88 and -92
-       degrees and swapped: the half-LSB floor around the plant's
-       least-squares optimum within 10 accepted updates per element
-   * - operating_accuracy at four levels, N = 4,096 and 65,536
-     - r3 of every solved window within 1/8 LSB-equivalent of the
-       double-precision fit of its pairs
-   * - operating_track_band_1k
-     - Every TRACK code within one LSB of the least-squares optimum over 256
-       accepted windows at N = 1,024
-   * - reject2 fault sizes at N = 1,024 and 65,536
-     - Each fault kind at its smallest caught size is refused with its cause
-       or status; one size below, the window leads to the codes of a
-       fault-free twin run restarted from reset
-   * - reject2_seeding, reject2_skew_far
-     - Faults in the seeding windows after identification, rollback and
-       reseed apply no update and move no code; a skew search 10 codes away
-       converges with the block test at its reset tolerance
-
 9. Proofs
 =========
 
@@ -854,3 +804,52 @@ mutant-proofs and two are waived as equivalent, each with its reason. Table
      - 2
      - M16, M21
 
+13. Operating Configuration and Fault-Size Tests
+================================================
+
+Table 14 lists the groups of tests in dv/tests/obs2.list, operating.list,
+operating_nightly.list and reject2.list. Every test runs at the register
+reset values and sets only N, the element count, boundary loads, the
+stimulus level, the plant's optimum and rotation, and its fault. Each list
+gives the cycle count of its tests.
+
+.. list-table:: Table 14. Operating configuration, observation and fault-size tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Stimulus and expected outcome
+   * - phi_scale at 0.05, 0.10, 0.25 and 0.35 of full scale
+     - The phi scale of every window follows the previous closed window's
+       peak, with no phi saturation on clean windows
+   * - phi_sat_reject
+     - A level jump saturates phi and the window is refused with PHI_SAT
+   * - block_step_1k, block_step_64k, step_last_pairs, step_dwell_end
+     - A 3 dB step over one block, in the last 20 pairs, and in the last
+       pairs of a dwell's last window, caught as a block step by the block
+       test or the look-ahead
+   * - look_burst_end, look_load_blank, look_freeze
+     - A burst end, a load blank and a freeze 8, 30 and 50 pairs after a
+       close with guard_off = 16, and the verdict within its bound
+   * - operating_stable at -15, -12 and -9 dBFS, N = 1,024 and 16,384
+     - TRACK on every element, then 200 accepted windows with no park,
+       rollback or re-identification and at most one code change in 64
+       windows per axis
+   * - operating_converge at N = 16,384
+     - Four seeds, optima 44 to 50 codes away, axes rotated by 88 and -92
+       degrees and swapped: the half-LSB floor around the plant's
+       least-squares optimum within 10 accepted updates per element
+   * - operating_accuracy at four levels, N = 4,096 and 65,536
+     - r3 of every solved window within 1/8 LSB-equivalent of the
+       double-precision fit of its pairs
+   * - operating_track_band_1k
+     - Every TRACK code within one LSB of the least-squares optimum over 256
+       accepted windows at N = 1,024
+   * - reject2 fault sizes at N = 1,024 and 65,536
+     - Each fault kind at its smallest caught size is refused with its cause
+       or status; one size below, the window leads to the codes of a
+       fault-free twin run restarted from reset
+   * - reject2_seeding, reject2_skew_far
+     - Faults in the seeding windows after identification, rollback and
+       reseed apply no update and move no code; a skew search 10 codes away
+       converges with the block test at its reset tolerance
