@@ -265,8 +265,10 @@ findings.
        no code, and while a reseed collects the controller applies no
        update of that element.
      - Solver unit tests of seeding, reseed and clear; controller unit test
-       of seeding results. The top-level rejection run with faults in the
-       seeding windows is not built yet (known issues).
+       ctrl_seeding; reject2_seeding_dpd1 and _dpd4 (faults in the seeding
+       windows after identification, rollback and reseed: no seeding result
+       is applied, but a dip in an identification window is still summed
+       into the Jacobian, listed in the README's known issues)
    * - 24
      - SKEW mode at rho2 = 0.8: consecutive 64-pair block ratios differ by
        about 0.49 dB rms, so at N = 16,384 nearly every window fails the
@@ -276,9 +278,9 @@ findings.
      - A block-test failure is handled like a poor fit. The solver solves
        the window with status BLOCK_STEP and its own counter, the
        controller never uses it, and the skew search takes its rho2.
-     - block_step_1k and block_step_64k (status BLOCK_STEP, solved); the
-       skew search from 10 codes away at N = 1,024 and 16,384 with the block
-       test at its reset tolerance is not built yet (known issues)
+     - block_step_1k and block_step_64k (status BLOCK_STEP, solved);
+       reject2_skew_far at N = 1,024 (per landing) and 16,384 (nightly), both
+       builds, converging with the block test at its reset tolerance
    * - 25
      - DPD-4: the dwell's last accepted result arrives after window m has
        opened, the framer stops after m, so m has no successor and no
