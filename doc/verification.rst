@@ -775,10 +775,11 @@ make mutants runs every live row of dv/mutants/mutants.tsv, each a
 deliberate one-line fault applied to its own copy of the sources, against the
 test named in its row, with the same simulator options as make test. A row
 is killed only by a failed check, an assertion or the cycle watchdog of that
-test. The table holds 37 rows over all eight units. Thirty are live (17 in
-control logic and 13 in the datapath), five are proved equivalent by make
-mutant-proofs and two are waived as equivalent, each with its reason. Table
-13 gives the outcome.
+test. The table holds 37 rows over all eight units. Thirty are live (16 in
+control logic and 14 in the datapath), five are proved equivalent by make
+mutant-proofs and two are waived as equivalent, each with its reason. Row M08
+left the table when its line was gone, and M38 was drawn in its place. Table
+13 gives the outcome of make mutants on this release.
 
 .. list-table:: Table 13. Mutant outcome
    :header-rows: 1
@@ -788,15 +789,13 @@ mutant-proofs and two are waived as equivalent, each with its reason. Table
      - Rows
      - Rows and how they were run
    * - Killed by their test
-     - 29
-     - M22, M23, M25, M34 and M37 in runs of dv/mutants/run.py on this
-       release; the other 24 in make mutants of the previous release, with
-       unchanged rows and tests
+     - 30
+     - Every live row, in make mutants on this release. M35 is killed by
+       the sequencer checker's assertion that every alarm event earns a
+       priority pick.
    * - Surviving
-     - 1
-     - M35, an alarm of a rollback or failed identification alone earns no
-       priority pick; no four-element test checks the element picked after
-       an alarm
+     - 0
+     - none
    * - Proved equivalent
      - 5
      - M02, M30, M33 and M36 by eqy, M24 by a miter from reset with PDR

@@ -125,7 +125,7 @@ requirements.
 | Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
 | Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6, chain from the qualifier bounded at 48 cycles from reset) | proved, depth stated where bounded | `make formal` |
-| Mutants (deliberate test bugs) | @MUT@ | no survivor | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 | Clock and layout | see the table below; measured on the RTL before the revisions of this release | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures below were measured by `make synth`,
