@@ -6,6 +6,22 @@
 #include <math.h>
 #include <stdint.h>
 
+/* The testbench imports these by C linkage, also when built as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int nsd_solver_stim_window(int seed, int log2n, double amplitude, double r3_re,
+                           double r3_im, double snr_db, int phi_shift,
+                           long long *a, long long *b_re, long long *b_im, long long *c,
+                           long long *c1_re, long long *c1_im, long long *c2_re,
+                           long long *c2_im, long long *py);
+double nsd_solver_stim_r3(long long a, long long b_re, long long b_im, long long c,
+                          long long c1_re, long long c1_im, long long c2_re, long long c2_im,
+                          int phi_shift, int part);
+#ifdef __cplusplus
+}
+#endif
+
 typedef __int128 wide_t;
 
 static uint64_t stim_state;
