@@ -128,476 +128,62 @@ the first edge that accepts it. dv/tests/vsim.sh builds each file list with
 Verilator (--timing --assert, DPI C, line and user coverage) once per set of
 defines and takes the simulator's arguments, so the same lists run unchanged.
 The Verilator run also writes the coverage data that make coverage reads
-(section 10).
+(section 4).
 
-3. Top-Level Tests
-==================
-
-Table 3 lists the observation and register tests. The cycle count is the
-length of the run, including the final counter check, as measured by make
-test for the dpd1 build, or dpd1r for overrun_n16. The dpd4 runs are about
-1,300 to 5,000 cycles longer because of the longer configuration. Each test
-also passes only if no checker found a difference.
-
-.. list-table:: Table 3. Observation and register tests
-   :header-rows: 1
-   :widths: 20 11 49 10
-
-   * - Test
-     - Builds
-     - Stimulus and expected outcome
-     - Cycles
-   * - clean_1k
-     - dpd1, dpd4
-     - 12 windows of 1,024 pairs, all accepted, consecutive sequence
-       numbers, back to back in dpd1
-     - 27,075
-   * - clean_16k
-     - dpd1, dpd4
-     - 4 windows of 16,384 pairs, as above
-     - 80,318
-   * - reject_power_low, reject_power_high, reject_papr_low,
-       reject_papr_high, reject_occupancy
-     - dpd1, dpd4 (power_low)
-     - One limit set beyond the signal, every window rejected by that
-       cause alone
-     - 18,881
-   * - reject_clip
-     - dpd1
-     - x at 3 times its level for N/8 pairs, the window rejected with
-       CLIP as primary cause
-     - 18,883
-   * - reject_gain_step
-     - dpd1, dpd4
-     - −6 dB receiver step inside a window, GAIN_STEP as primary cause
-     - 18,883
-   * - reject_gap
-     - dpd1
-     - x = 0 for N/4 pairs with tx_en high, GAP as primary cause
-     - 18,882
-   * - reject_abort
-     - dpd1, dpd4
-     - adc_valid low for one cycle mid-window, ABORT
-     - 17,348
-   * - reject_tail
-     - dpd1
-     - adc_valid low for one cycle inside the tail guard, TAIL for the
-       closed window and ABORT for the open one
-     - 17,886
-   * - reject_halt
-     - dpd1, dpd4
-     - Freeze written during a 255-slot tail guard, HALT for the closed
-       and the open window
-     - 19,416
-   * - reject_tx_fall
-     - dpd1
-     - tx_en falls inside the tail guard, TAIL for the closed window and
-       ABORT for the open one
-     - 20,980
-   * - reject_const_env
-     - dpd1
-     - Constant-envelope tone of −12 dBFS for 3 windows, PAPR_LOW as
-       primary cause
-     - 19,908
-   * - burst_end_before
-     - dpd1, dpd4
-     - Last in-service pair is pair N − 1, the window aborts
-     - 20,919
-   * - burst_end_after
-     - dpd1, dpd4
-     - Last in-service pair is the first after the close, TAIL
-     - 20,921
-   * - overrun_n16
-     - dpd1r, dpd4r
-     - 400 windows of 16 pairs back to back, overruns occur and every
-       window has exactly one verdict
-     - 21,173
-   * - dc_steps
-     - dpd1, dpd4
-     - Offset steps of +40, +25, −35 and −60 counts on the four rails,
-       DC estimates read through SPI within 14 counts of the offset
-     - 28,658
-   * - reset_mid_window
-     - dpd1, dpd4
-     - rst_n asserted between edges in mid-window with pairs arriving, a
-       read of ID in the first frame the slave accepts after reset, then
-       three windows
-     - 26,588
-   * - reset_mid_frame
-     - dpd1, dpd4
-     - rst_n asserted during an SPI write of SCRATCH with windows running,
-       SCRATCH reads its reset value, then a write and read-back and three
-       windows
-     - 27,177
-   * - tlm_hold
-     - dpd1, dpd4
-     - TLM_HOLD set after the engine went idle, three more windows, then
-       VERDICT, VERDICT_SEQ, CAUSE_MASK, the statistics and all 64
-       histogram bins read against the model's last window before the hold,
-       and VERDICT_SEQ following again after the hold is cleared
-     - 39,544
-   * - obs_random
-     - dpd1, dpd4, dpd1r
-     - 150 seeded events between windows: adc_valid drops, tx_en gaps,
-       receiver gain steps, DC jumps, overdrive, data gaps, constant
-       envelope, writes of the window length, guards, settle time, tx_delay
-       and two-word limits, freezes and boundary load strobes. At least one
-       window accepted and one rejected.
-     - 331,680
-   * - reg_reset_values
-     - dpd1, dpd4
-     - Every configuration register, DAC and skew status and several
-       unmapped words read against their documented reset values, then a
-       locked write dropped and flagged
-     - 17,919
-   * - reg_readback
-     - dpd1, dpd4
-     - Every configuration register written with a seeded pattern and its
-       inverse, all written before any is read back
-     - 37,914
-
-Note that a tx_en fall cannot produce HALT. The sequencer lowers the window
-enable two cycles after tx_en falls at the earliest, and both pass through
-the same delay, so the guard sees an out-of-service slot first.
-reject_halt therefore uses a freeze.
-
-While a two-word limit (PWR_MIN, PWR_MAX, OCC_MIN, GAP_FLOOR, WD_FLOOR) is
-written, the testbench asserts in every cycle that the configuration seen by
-the units holds either the old or the new value, and afterwards the new
-value.
-
-4. Unit Tests
-=============
-
-Only the solver and the coefficient controller have testbenches of their
-own. Both drive the unit directly and compare every result with the loop
-model (nsd_model_loop) over DPI. Table 4 lists the tests of dv/tests/unit.list.
-
-.. list-table:: Table 4. Unit tests
-   :header-rows: 1
-   :widths: 22 58 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Cycles
-   * - solver_random
-     - 300 random windows (N from 2^10 to 2^16, aborts and rejects), every
-       result against the model
-     - 29,736
-   * - solver_singular
-     - Constant envelope gives RES_SINGULAR, a two-level envelope swept over
-       det_tau
-     - 4,967
-   * - solver_range
-     - r3 of ±8 and beyond gives RES_RANGE
-     - 2,246
-   * - solver_poor_fit
-     - resid_max sweep, a 6 dB step 20 pairs before the close is RES_RESIDUAL
-     - 4,751
-   * - solver_extremes
-     - Full-scale corners and 16-pair windows
-     - 5,762
-   * - solver_jacobian
-     - Rotated, swapped, ill-conditioned, zero and exponent-reject Jacobians
-     - 4,451
-   * - solver_latency
-     - Jobs and windows meeting, latency limits of the Solver Specification
-     - 6,627
-   * - solver_reset
-     - Reset mid-solve and mid-job, a verdict in the first cycle after reset
-     - 1,128
-   * - solver_directed
-     - Window sums with the phase of g1 near zero
-     - 4,874
-   * - ctrl_ident
-     - Identification and NLMS at 0, 35, 88 and −91 degrees and swapped axes
-     - 7,110
-   * - ctrl_rails
-     - Optimum beyond each rail and at a bound, a held axis reaches TRACK
-     - 15,989
-   * - ctrl_steps
-     - Random bounds, step limit and hysteresis, residual invariant
-     - 18,050
-   * - ctrl_stale
-     - Pending-load and older-window stale rule, sequence wrap
-     - 1,468
-   * - ctrl_schedule
-     - Step halving and the track exponent
-     - about 9,000
-   * - ctrl_ident_cases
-     - Ignored results, rejected Jacobian with hold-off, unsettled K, abandon
-       at identification steps 1 to 6
-     - 7,598
-   * - ctrl_elements
-     - Four banks with the switch moving
-     - 11,281
-   * - ctrl_reset
-     - Reset mid-update, a result in the first cycle after reset
-     - 1,320
-   * - ctrl_wd_start
-     - Four large start errors, one beyond a bound: no trip, TRACK, a save
-     - 22,977
-   * - ctrl_wd_restore
-     - Save in TRACK, a 40-code plant step, one trip restoring the saved
-       codes exactly, re-identification and a new save
-     - 9,467
-   * - ctrl_wd_adapt
-     - The ADAPT limit trips after exactly 12 updates, a wrong-sign Jacobian
-       trips the ADAPT metric test first
-     - 1,745
-   * - ctrl_wd_park
-     - trip_limit 3: two rollbacks, then parking at the last good with the
-       alarm
-     - 2,676
-   * - ctrl_wd_no_park
-     - trip_limit 0: six rollbacks, never parked
-     - 4,231
-
-5. Closed-Loop Tests
-====================
-
-The closed-loop tests of dv/tests/loop.list run Nisida-DPD-1 against the
-plant with the loop checker comparing every result, code, mode and load with
-the loop model. Convergence is judged against the optimum of the fit
-computed in double precision from the window sums, because the plant's own
-cubic optimum ignores its fifth-order terms. Most run at −9 dBFS (see the
-known issues of the README). Table 5 lists them.
-
-.. list-table:: Table 5. Closed-loop tests
-   :header-rows: 1
-   :widths: 25 55 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Cycles
-   * - loop_converge_16k, loop_converge_16k_s2
-     - Accepted updates to the half-LSB floor from mid-scale, N = 16,384,
-       35 dB, target at most 10
-     - 935,006 each
-   * - loop_accuracy_4k, loop_accuracy_16k
-     - r3 against the NumPy double-precision least squares, target 1/8
-       LSB-equivalent
-     - 113,910 and 212,209
-   * - loop_rotated_88, loop_rotated_m92, loop_swapped
-     - Convergence with DAC axes rotated by 88 and −92 degrees and swapped
-     - about 935,000 each
-   * - loop_rail_bounds, loop_rail_beyond
-     - Optimum beyond the bounds and beyond the rails, TRACK at the bound,
-       no trip
-     - 143,393 and 203,839
-   * - loop_optimum_c03, loop_optimum_c05
-     - Optimum at c + 0.3 and c + 0.5, at most one code change per 64
-       accepted windows per axis
-     - 2,195,355 and 2,424,956
-   * - loop_freeze_ident
-     - Freeze at identification steps 1 to 6, the centre held on the DAC
-     - 74,126
-   * - loop_refused_enable
-     - Start outside the bounds and bounds closer than 2 delta refused,
-       exactly 2 delta accepted
-     - 42,290
-   * - loop_txoff_ident
-     - TX-off during the last identification solve, hold bound, K written
-     - 35,032
-   * - loop_adapt_step
-     - Plant step in ADAPT: one rollback, re-identification, convergence
-     - 1,723,716
-   * - loop_steps_no_park, loop_steps_park
-     - Plant step between the plus and minus measurements of one axis,
-       repeated: trip_limit 0 never parks, trip_limit 2 parks at the last
-       good with the alarm
-     - 2,024,873 and 872,017
-   * - loop_freeze_ident_drain, loop_freeze_trip_drain
-     - Freeze in the drain after the last identification solve and after a
-       watchdog trip, the DAC holds the centre or the last good
-     - 152,833 and 174,408
-   * - loop_disable_ident (dv/tests/upkeep.list, both builds)
-     - Disable during identification and enable again, while frozen and
-       not: one abandon, the restoring centre load, a restart from the new
-       start codes, every command against the loop model
-     - about 600,000
-
-6. Bad-Data Defence Tests
-=========================
-
-The tests of dv/tests/defence.list inject faults through the plant and mark
-each window that carries one. The checker nsd_defence_checker asserts that
-every update comes from a solved window, that every window has one outcome
-and one count of its cause, and that no marked window moves a code or a
-residual. Table 6 lists them.
-
-.. list-table:: Table 6. Bad-data defence tests
-   :header-rows: 1
-   :widths: 22 58 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Cycles
-   * - defence_reject_2k
-     - 2,000 windows of 1,024 pairs, about a quarter faulty (clipping on one
-       and both ADCs, receiver steps of 3 and 6 dB inside the window and at
-       1, 20 and 100 pairs before the close, TX gap, idle, constant
-       envelope, DC jump, a burst ending one pair before the close). No
-       faulty window moves a code or residual, final code within 1 LSB
-     - 2,038,248
-   * - defence_gain_step_16k
-     - In TRACK, steps of −3 and −6 dB at 1, 20 and 100 pairs before the
-       close, each rejected, bank unchanged
-     - 2,314,721
-   * - defence_const_env
-     - A tone for six windows, every whole window RES_SINGULAR, no update
-     - 40,935
-   * - defence_one_rail
-     - Observation I rail held at full scale for five windows, all rejected
-     - 40,714
-   * - defence_gain_converge
-     - −6 dB step in ADAPT, undone two windows later, both step windows
-       rejected, TRACK within 1 LSB, no trip
-     - 1,229,950
-   * - defence_burst_end
-     - Three bursts ending one pair before the close in ADAPT, ABORT, bank
-       unchanged
-     - 39,555
-   * - defence_wd_far_start
-     - Start codes (60, 200), TRACK within 1 LSB, no rollback or parking
-     - 1,267,601
-   * - defence_wd_track_step
-     - PA step in TRACK after a save, one rollback to the last good read
-       over SPI, identification, a new save near the new optimum
-     - 1,675,369
-
-7. Four-Element and Skew Search Tests
-=====================================
-
-Table 7 lists the tests of the round robin, the switch and the skew search
-in dv/tests/tests.list. The checker nsd_elem_checker asserts that the
-element tag, the observed element and obs_sel agree, that a blank starts at
-every switch and skew change, and that a bank is written only while the
-switch has settled on its element.
-
-.. list-table:: Table 7. Four-element and skew search tests
-   :header-rows: 1
-   :widths: 25 55 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Cycles
-   * - elem_switch_delay
-     - 16 switches at tx_delay 63 with r3 very different per element, every
-       pair, outcome and snapshot against the observation model
-     - 60,954
-   * - elem_starve
-     - Element 1 always clipped, element 2 in lasting Jacobian alarm, the
-       others still reach 8 updates, dwell ends and picks bounded
-     - 229,587
-   * - elem_bank_settle
-     - Loads of unobserved elements in TX-off gaps and at boundary strobes,
-       no bank written away from its settled element
-     - 87,673
-   * - elem_converge_16k
-     - Accepted updates per element to the half-LSB floor, target at most 10
-     - 4,426,255
-   * - skew_starts
-     - Search from codes 22, 43 and 31 ends within one code of the best
-       code 32, no DAC change during the search
-     - 135,829
-   * - skew_elements
-     - Four elements search through the round robin from 22, 27, 38 and 42
-     - 184,155
-   * - skew_poor_fit
-     - resid_max at 3 times the aligned residual, a search from 22 converges
-       through 36 poor fits with no DAC change
-     - 81,524
-
-8. Register Tests
-=================
-
-Table 8 lists the tests of dv/tests/regs.list. They type the register map
-from the Interface Specification, drive SPI with a master whose edges can be
-placed to a fraction of the clk period, and check MISO timing at every edge.
-
-.. list-table:: Table 8. Register tests
-   :header-rows: 1
-   :widths: 22 58 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Cycles
-   * - regs_header
-     - Every constant of the C register header against the SystemVerilog
-       register package (300 values)
-     - 6,901
-   * - regs_spi_timing
-     - SCLK at 20 MHz at 12 phases against clk, uneven and slow shapes down
-       to 1 MHz, MISO within its window, cut words discarded, burst wrap,
-       read-only words unchanged
-     - 69,100
-   * - regs_map
-     - All 16,384 addresses read against the map, every read-only or
-       unmapped word written and the map read again unchanged
-     - 3,153,201
-   * - regs_wide_atomic
-     - PWR_MAX written 40 times during windows between values that differ in
-       both words, no torn value judged, read latch of a two-word result
-     - 58,079
-   * - regs_hist_tlm
-     - Histogram and telemetry read during windows without and with the
-       hold, missed-update count and its clear
-     - 49,718
-   * - regs_irq
-     - Every interrupt cause, status and enable, write-one-to-clear
-     - 142,204
-   * - regs_reset
-     - Reset mid-window, mid-frame, mid-solve, mid-identification and with a
-       load pending, pins held during reset, an SPI access and a pair in the
-       first cycle after reset
-     - 74,930
-
-9. Proofs
+3. Proofs
 =========
 
-make formal runs the SymbiYosys proofs of Table 9 at the reduced size
-N = 16, with arithmetic left free, and is part of the per-landing run. A
-proof that fails, ends undecided or times out fails the target. The four
-controller proofs instantiate the controller through one wrapper,
+make formal runs every proof file of Table 3 at the reduced size N = 16,
+with arithmetic left free, and is part of the per-landing run. A proof that
+fails, ends undecided or times out fails the target. The four controller
+proofs instantiate the controller through one wrapper,
 formal/common/nsd_ctrl_formal.sv, which leaves every controller input free
 and brings out the internal state that the proofs read, with its file list
 formal/common/nsd_ctrl_formal.f. Each property is also a concurrent assertion
 of a bound checker (nsd_formal_props_sva, nsd_coef_ctrl_sva and
 nsd_sequencer_sva) and runs in every top-level test under the simulator.
+The results are those that the README gives for make formal. For this table
+the cover runs of hold_cover.sby and reject_chain.sby were repeated alone
+with the command of make formal.
 
-.. list-table:: Table 9. Proofs
+.. list-table:: Table 3. Proofs
    :header-rows: 1
-   :widths: 22 48 30
+   :widths: 30 42 28
 
    * - Proof
      - Property
      - Method and result
-   * - formal/hold
+   * - formal/hold/hold.sby
      - HOLD is reached within the stated bound after TX-off, with at most
        one solve and then one job after hold entry
      - PDR, proved
-   * - formal/steps
+   * - formal/hold/hold_cover.sby
+     - A drain with one solve and then one job after hold entry is
+       reachable, so the assumptions of the hold proof leave that case open
+     - Cover to depth 48, reached in 9 steps
+   * - formal/steps/steps.sby
      - Code steps within the step limit and the bounds from any register
        sequence, residual within 0.5 + h
      - k-induction depth 6, proved for one and four elements
-   * - formal/rollback
+   * - formal/rollback/rollback.sby
      - A rollback restores the last-good codes exactly
      - k-induction depth 4, proved for one and four elements
-   * - formal/reject
-     - A window result needs an accept verdict of its window (chain of
-       qualifier, correlation engine and solver); only solved results move
-       the controller
-     - Chain bounded at 48 cycles from reset; controller link by
-       k-induction depth 6
-   * - formal/bank
+   * - formal/reject/reject_chain.sby
+     - A window result needs an accept verdict of its window, through the
+       qualifier, the correlation engine and the solver
+     - Bounded at 48 cycles from reset, and a cover run to depth 39 that
+       reaches a window result in 29 steps and an overrun close in 38
+   * - formal/reject/reject_ctrl.sby
+     - Only solved results move the controller
+     - k-induction depth 6
+   * - formal/bank/bank.sby
      - A bank is written from a result only while the switch has settled on
        its element
      - k-induction depth 8 for results, and a bounded run to depth 24 for
        the identification centre load
 
-10. Coverage and Cover Points
-=============================
+4. Coverage and Cover Points
+============================
 
 make coverage reads the coverage data of the Verilator run of make test,
 adds the counts of every point over all tests, instances and both builds, and
@@ -616,9 +202,9 @@ The report also lists every cover point with its hit count: the covergroup
 bins and cover properties of the bound checkers, built with --coverage-user.
 A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
-Table 10, and nsd_plan_cov, bound into nsd_core, those of Table 11.
+Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
 
-.. list-table:: Table 10. Cover points of the observation path
+.. list-table:: Table 4. Cover points of the observation path
    :header-rows: 1
    :widths: 35 65
 
@@ -657,7 +243,7 @@ Table 10, and nsd_plan_cov, bound into nsd_core, those of Table 11.
    * - dc_estimate_moved
      - A change of a DC estimate
 
-.. list-table:: Table 11. Cover points of the loop, the sequencer and the DAC loads
+.. list-table:: Table 5. Cover points of the loop, the sequencer and the DAC loads
    :header-rows: 1
    :widths: 35 65
 
@@ -687,15 +273,15 @@ Table 10, and nsd_plan_cov, bound into nsd_core, those of Table 11.
    * - switch_cg.element
      - A switch of the coupler to each element
 
-11. Results
-===========
+5. Results
+==========
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
-with the core's registers at random values before reset. Table 12 gives the
+with the core's registers at random values before reset. Table 6 gives the
 outcome of the lists as last run for this release. Tests marked nightly run
 in make nightly and are not counted here.
 
-.. list-table:: Table 12. Test results under the simulator
+.. list-table:: Table 6. Test results under the simulator
    :header-rows: 1
    :widths: 25 15 15 45
 
@@ -761,15 +347,15 @@ The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
 README's known issues.
 
-The Verilator run of make test and its coverage are reported in section 10
+The Verilator run of make test and its coverage are reported in section 4
 and in the README, with the tests that were run.
 
 The simulator ran the full Nisida-DPD-1 with plant, models and every checker
 at about 30,000 to 80,000 cycles per second, depending on the load of the
 machine.
 
-12. Mutants
-===========
+6. Mutants
+==========
 
 make mutants runs every live row of dv/mutants/mutants.tsv, each a
 deliberate one-line fault applied to its own copy of the sources, against the
@@ -781,7 +367,7 @@ mutant-proofs and two are waived as equivalent, each with its reason. Row M08
 left the table when its line was gone, and M38 was drawn in its place. Table
 13 gives the outcome of make mutants on this release.
 
-.. list-table:: Table 13. Mutant outcome
+.. list-table:: Table 7. Mutant outcome
    :header-rows: 1
    :widths: 30 15 55
 
@@ -803,52 +389,668 @@ left the table when its line was gone, and M38 was drawn in its place. Table
      - 2
      - M16, M21
 
-13. Operating Configuration and Fault-Size Tests
-================================================
+7. Top-Level Observation and Register Tests
+===========================================
 
-Table 14 lists the groups of tests in dv/tests/obs2.list, operating.list,
-operating_nightly.list and reject2.list. Every test runs at the register
-reset values and sets only N, the element count, boundary loads, the
-stimulus level, the plant's optimum and rotation, and its fault. Each list
-gives the cycle count of its tests.
+Every test of dv/tests has an entry in the tables of this and the following
+sections, under the name it has in its list, and make docs fails when one
+has none. A top-level test is named after its testbench test and its build
+(clean_1k_dpd4 is the test clean_1k on the dpd4 build). A name with a part
+in braces stands for every choice of that part, so that
+reject_{clip,gap}_dpd1 names reject_clip_dpd1 and reject_gap_dpd1.
 
-.. list-table:: Table 14. Operating configuration, observation and fault-size tests
+Table 8 lists the observation and register tests of dv/tests/tests.list. The
+cycle count is the length of the run, including the final counter check, as
+measured by make test for the dpd1 build, or dpd1r for overrun_n16. The dpd4 runs are about 1,300 to 5,000
+cycles longer because of the longer configuration. Each test also passes
+only if no checker found a difference.
+
+.. list-table:: Table 8. Observation and register tests
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 55 15
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - clean_1k_dpd1, clean_1k_dpd4
+     - 12 windows of 1,024 pairs, all accepted, consecutive sequence
+       numbers, back to back in dpd1
+     - 27,075
+   * - clean_16k_dpd1, clean_16k_dpd4
+     - 4 windows of 16,384 pairs, as above
+     - 80,318
+   * - reject_{power_low,power_high,papr_low,papr_high,occupancy}_dpd1,
+       reject_power_low_dpd4
+     - One limit set beyond the signal, every window rejected by that
+       cause alone
+     - 18,881
+   * - reject_clip_dpd1
+     - x at 3 times its level for N/8 pairs, the window rejected with
+       CLIP as primary cause
+     - 18,883
+   * - reject_gain_step_dpd1, reject_gain_step_dpd4
+     - −6 dB receiver step inside a window, GAIN_STEP as primary cause
+     - 18,883
+   * - reject_gap_dpd1
+     - x = 0 for N/4 pairs with tx_en high, GAP as primary cause
+     - 18,882
+   * - reject_abort_dpd1, reject_abort_dpd4
+     - adc_valid low for one cycle mid-window, ABORT
+     - 17,348
+   * - reject_tail_dpd1
+     - adc_valid low for one cycle inside the tail guard, TAIL for the
+       closed window and ABORT for the open one
+     - 17,886
+   * - reject_halt_dpd1, reject_halt_dpd4
+     - Freeze written during a 255-slot tail guard, HALT for the closed
+       and the open window
+     - 19,416
+   * - reject_tx_fall_dpd1
+     - tx_en falls inside the tail guard, TAIL for the closed window and
+       ABORT for the open one
+     - 20,980
+   * - reject_const_env_dpd1
+     - Constant-envelope tone of −12 dBFS for 3 windows, PAPR_LOW as
+       primary cause
+     - 19,908
+   * - burst_end_before_dpd1, burst_end_before_dpd4
+     - Last in-service pair is pair N − 1, the window aborts
+     - 20,919
+   * - burst_end_after_dpd1, burst_end_after_dpd4
+     - Last in-service pair is the first after the close, TAIL
+     - 20,921
+   * - overrun_n16_dpd1r, overrun_n16_dpd4r
+     - 400 windows of 16 pairs back to back, overruns occur and every
+       window has exactly one verdict
+     - 21,173
+   * - dc_steps_dpd1, dc_steps_dpd4
+     - Offset steps of +40, +25, −35 and −60 counts on the four rails,
+       DC estimates read through SPI within 14 counts of the offset
+     - 28,658
+   * - reset_mid_window_dpd1, reset_mid_window_dpd4
+     - rst_n asserted between edges in mid-window with pairs arriving, a
+       read of ID in the first frame the slave accepts after reset, then
+       three windows
+     - 26,588
+   * - reset_mid_frame_dpd1, reset_mid_frame_dpd4
+     - rst_n asserted during an SPI write of SCRATCH with windows running,
+       SCRATCH reads its reset value, then a write and read-back and three
+       windows
+     - 27,177
+   * - tlm_hold_dpd1, tlm_hold_dpd4
+     - TLM_HOLD set after the engine went idle, three more windows, then
+       VERDICT, VERDICT_SEQ, CAUSE_MASK, the statistics and all 64
+       histogram bins read against the model's last window before the hold,
+       and VERDICT_SEQ following again after the hold is cleared
+     - 39,544
+   * - obs_random_dpd1, obs_random_dpd4, obs_random_dpd1r
+     - 150 seeded events between windows: adc_valid drops, tx_en gaps,
+       receiver gain steps, DC jumps, overdrive, data gaps, constant
+       envelope, writes of the window length, guards, settle time, tx_delay
+       and two-word limits, freezes and boundary load strobes. At least one
+       window accepted and one rejected.
+     - 331,680
+   * - reg_reset_values_dpd1, reg_reset_values_dpd4
+     - Every configuration register, DAC and skew status and several
+       unmapped words read against their documented reset values, then a
+       locked write dropped and flagged
+     - 17,919
+   * - reg_readback_dpd1, reg_readback_dpd4
+     - Every configuration register written with a seeded pattern and its
+       inverse, all written before any is read back
+     - 37,914
+
+Note that a tx_en fall cannot produce HALT. The sequencer lowers the window
+enable two cycles after tx_en falls at the earliest, and both pass through
+the same delay, so the guard sees an out-of-service slot first.
+reject_halt therefore uses a freeze.
+
+While a two-word limit (PWR_MIN, PWR_MAX, OCC_MIN, GAP_FLOOR, WD_FLOOR) is
+written, the testbench asserts in every cycle that the configuration seen by
+the units holds either the old or the new value, and afterwards the new
+value.
+
+8. Unit Tests
+=============
+
+Only the solver and the coefficient controller have testbenches of their
+own. Both drive the unit directly and compare every result with the loop
+model (nsd_model_loop) over DPI. Table 9 lists the tests of dv/tests/unit.list.
+The cycle counts were measured on this release by dv/run_tests.py under the
+simulator, with the options of make test-sim.
+
+.. list-table:: Table 9. Unit tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - solver_random
+     - 300 random windows (N from 2^10 to 2^16, aborts and rejects), every
+       result against the model
+     - 32,138
+   * - solver_singular
+     - Constant envelope gives RES_SINGULAR, a two-level envelope swept over
+       det_tau
+     - 6,297
+   * - solver_range
+     - r3 of ±8 and beyond gives RES_RANGE
+     - 2,555
+   * - solver_poor_fit
+     - resid_max sweep, a 6 dB step 20 pairs before the close is RES_RESIDUAL
+     - 5,373
+   * - solver_extremes
+     - Full-scale corners and 16-pair windows
+     - 6,237
+   * - solver_jacobian
+     - Rotated, swapped, ill-conditioned, zero and exponent-reject Jacobians
+     - 4,423
+   * - solver_latency
+     - Jobs and windows meeting, latency limits of the Solver Specification
+     - 6,973
+   * - solver_reset
+     - Reset mid-solve and mid-job, a verdict in the first cycle after reset
+     - 1,118
+   * - solver_directed
+     - Window sums with the phase of g1 near zero
+     - 5,476
+   * - solver_phi_scale
+     - Windows at seven levels from 0.03 to 0.40 of full scale with every
+       phi scale from 0 to 7 and with the front end's own choice, r3 within
+       1/8 LSB-equivalent of the double-precision solve
+     - 16,021
+   * - solver_block_step
+     - Block-step verdicts beside constant-envelope, out-of-range and
+       late-step windows, each with its own status against the model
+     - 3,636
+   * - solver_ref_seed, solver_ref_seed_one
+     - Poor-fit references seeded from 2^r solved windows for r from 0 to
+       4 with poor fits in between, every element seeded, with four
+       elements and with one
+     - 28,055 and 28,060
+   * - solver_ref_filter
+     - The reference filter after the seed with the window SNR moving
+       between 28 and 45 dB, for r of 1, 4 and 7
+     - 89,386
+   * - solver_ref_limit
+     - Both sides of the lower of the absolute limit and the reference
+       times 2^λr, gain exponents 0 to 3, poor fits by each
+     - 26,677
+   * - solver_ref_reseed
+     - Consecutive poor fits reseed the reference, a solved window restarts
+       the count, and a reseed count of 0 never reseeds
+     - 10,773
+   * - solver_ref_clear, solver_ref_clear_one
+     - Reference clears at idle and in mid-solve, for one element or
+       several, at least one inside a solve, with four elements and with
+       one
+     - 19,307 and 19,704
+   * - ctrl_ident
+     - Identification and NLMS at 0, 35, 88 and −91 degrees and swapped axes
+     - 7,605
+   * - ctrl_rails
+     - Optimum beyond each rail and at a bound, a held axis reaches TRACK
+     - 17,105
+   * - ctrl_steps
+     - Random bounds, step limit and hysteresis, residual invariant
+     - 20,097
+   * - ctrl_stale
+     - Pending-load and older-window stale rule, sequence wrap
+     - 1,554
+   * - ctrl_schedule
+     - Step halving and the track exponent
+     - 6,545
+   * - ctrl_ident_cases
+     - Ignored results, rejected Jacobian with hold-off, unsettled K, abandon
+       at identification steps 1 to 6
+     - 8,018
+   * - ctrl_elements
+     - Four banks with the switch moving
+     - 13,556
+   * - ctrl_reset
+     - Reset mid-update, a result in the first cycle after reset
+     - 1,445
+   * - ctrl_wd_start
+     - Four large start errors, one beyond a bound: no trip, TRACK, a save
+     - 24,925
+   * - ctrl_wd_restore
+     - Save in TRACK, a 40-code plant step, one trip restoring the saved
+       codes exactly, re-identification and a new save
+     - 10,179
+   * - ctrl_wd_adapt
+     - The ADAPT limit trips after exactly 12 updates, a wrong-sign Jacobian
+       trips the ADAPT metric test first
+     - 1,923
+   * - ctrl_wd_park
+     - trip_limit 3: two rollbacks, then parking at the last good with the
+       alarm
+     - 2,954
+   * - ctrl_wd_no_park
+     - trip_limit 0: six rollbacks, never parked
+     - 4,677
+   * - ctrl_filter
+     - Filter exponents 0 to 7 and window sizes from 2^4 to 2^16 at random,
+       changed in mid-run, so that k_eff takes every value
+     - 26,029
+   * - ctrl_seeding
+     - Seeding results complete identification and are never applied as
+       updates, in ADAPT and in TRACK
+     - 4,444
+   * - ctrl_reset_converge
+     - Reset values, eight optima 50 codes from mid-scale at N = 16,384:
+       the half-LSB floor within 10 updates
+     - 14,421
+   * - ctrl_reset_clean
+     - Reset values, N = 1,024 and 16,384 at three levels of error noise:
+       no trip, TRACK reached, and at most one code change in 64 TRACK
+       windows at 2 LSB of noise or less
+     - 147,705
+   * - ctrl_reset_step
+     - Reset values, a plant step of 51 LSB in ADAPT and one of 24 LSB in
+       TRACK after a save, exactly one rollback each
+     - 5,439
+   * - ctrl_reset_gain
+     - Reset values, a plant slope 22 % below the identified one at
+       N = 1,024 and an optimum drift of 2.6 codes in TRACK: no trip, codes
+       within 1 LSB of the optimum over the last 200 windows
+     - 32,160
+
+9. Closed-Loop Tests
+====================
+
+The closed-loop tests of dv/tests/loop.list run Nisida-DPD-1, and those of
+dv/tests/upkeep.list both builds, against the plant with the loop checker
+comparing every result, code, mode and load with the loop model. Convergence
+is judged against the optimum of the fit computed in double precision from
+the window sums, because the plant's own cubic optimum ignores its
+fifth-order terms. Most run at −9 dBFS (see the known issues of the README).
+Table 10 lists them.
+
+.. list-table:: Table 10. Closed-loop tests
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - loop_converge_16k_dpd1, loop_converge_16k_s2_dpd1
+     - Accepted updates to the half-LSB floor from mid-scale, N = 16,384,
+       35 dB, target at most 10
+     - 935,006 each
+   * - loop_accuracy_4k_dpd1, loop_accuracy_16k_dpd1
+     - r3 against the NumPy double-precision least squares, target 1/8
+       LSB-equivalent
+     - 113,910 and 212,209
+   * - loop_rotated_88_dpd1, loop_rotated_m92_dpd1, loop_swapped_dpd1
+     - Convergence with DAC axes rotated by 88 and −92 degrees and swapped
+     - about 935,000 each
+   * - loop_rail_bounds_dpd1, loop_rail_beyond_dpd1
+     - Optimum beyond the bounds and beyond the rails, TRACK at the bound,
+       no trip
+     - 143,393 and 203,839
+   * - loop_optimum_c03_dpd1, loop_optimum_c05_dpd1
+     - Optimum at c + 0.3 and c + 0.5, at most one code change per 64
+       accepted windows per axis
+     - 2,195,355 and 2,424,956
+   * - loop_freeze_ident_dpd1
+     - Freeze at identification steps 1 to 6, the centre held on the DAC
+     - 74,126
+   * - loop_refused_enable_dpd1
+     - Start outside the bounds and bounds closer than 2 delta refused,
+       exactly 2 delta accepted
+     - 42,290
+   * - loop_txoff_ident_dpd1
+     - TX-off during the last identification solve, hold bound, K written
+     - 35,032
+   * - loop_adapt_step_dpd1
+     - Plant step in ADAPT: one rollback, re-identification, convergence
+     - 1,723,716
+   * - loop_steps_no_park_dpd1, loop_steps_park_dpd1
+     - Plant step between the plus and minus measurements of one axis,
+       repeated: trip_limit 0 never parks, trip_limit 2 parks at the last
+       good with the alarm
+     - 2,024,873 and 872,017
+   * - loop_freeze_ident_drain_dpd1, loop_freeze_trip_drain_dpd1
+     - Freeze in the drain after the last identification solve and after a
+       watchdog trip, the DAC holds the centre or the last good
+     - 152,833 and 174,408
+   * - loop_disable_ident_dpd1, loop_disable_ident_dpd4
+     - Disable during identification and enable again, while frozen and
+       not: one abandon, the restoring centre load, a restart from the new
+       start codes, every command against the loop model
+     - about 600,000
+
+10. Bad-Data Defence Tests
+==========================
+
+The tests of dv/tests/defence.list inject faults through the plant and mark
+each window that carries one. The checker nsd_defence_checker asserts that
+every update comes from a solved window, that every window has one outcome
+and one count of its cause, and that no marked window moves a code or a
+residual. Table 11 lists them.
+
+.. list-table:: Table 11. Bad-data defence tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - defence_reject_2k_dpd1, defence_reject_2k_dpd4
+     - 2,000 windows of 1,024 pairs, about a quarter faulty (clipping on one
+       and both ADCs, receiver steps of 3 and 6 dB inside the window and at
+       1, 20 and 100 pairs before the close, TX gap, idle, constant
+       envelope, DC jump, a burst ending one pair before the close). No
+       faulty window moves a code or residual, final code within 1 LSB
+     - 2,038,248
+   * - defence_gain_step_16k_dpd1
+     - In TRACK, steps of −3 and −6 dB at 1, 20 and 100 pairs before the
+       close, each rejected, bank unchanged
+     - 2,314,721
+   * - defence_const_env_dpd1
+     - A tone for six windows, every whole window RES_SINGULAR, no update
+     - 40,935
+   * - defence_one_rail_dpd1
+     - Observation I rail held at full scale for five windows, all rejected
+     - 40,714
+   * - defence_gain_converge_dpd1
+     - −6 dB step in ADAPT, undone two windows later, both step windows
+       rejected, TRACK within 1 LSB, no trip
+     - 1,229,950
+   * - defence_burst_end_dpd1
+     - Three bursts ending one pair before the close in ADAPT, ABORT, bank
+       unchanged
+     - 39,555
+   * - defence_wd_far_start_dpd1
+     - Start codes (60, 200), TRACK within 1 LSB, no rollback or parking
+     - 1,267,601
+   * - defence_wd_track_step_dpd1
+     - PA step in TRACK after a save, one rollback to the last good read
+       over SPI, identification, a new save near the new optimum
+     - 1,675,369
+
+11. Four-Element and Skew Search Tests
+======================================
+
+Table 12 lists the tests of the round robin, the switch and the skew search
+in dv/tests/tests.list. The checker nsd_elem_checker asserts that the
+element tag, the observed element and obs_sel agree, that a blank starts at
+every switch and skew change, and that a bank is written only while the
+switch has settled on its element.
+
+.. list-table:: Table 12. Four-element and skew search tests
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - elem_switch_delay_dpd4
+     - 16 switches at tx_delay 63 with r3 very different per element, every
+       pair, outcome and snapshot against the observation model
+     - 60,954
+   * - elem_starve_dpd4
+     - Element 1 always clipped, element 2 in lasting Jacobian alarm, the
+       others still reach 8 updates, dwell ends and picks bounded
+     - 229,587
+   * - elem_bank_settle_dpd4
+     - Loads of unobserved elements in TX-off gaps and at boundary strobes,
+       no bank written away from its settled element
+     - 87,673
+   * - elem_converge_16k_dpd4
+     - Accepted updates per element to the half-LSB floor, target at most 10
+     - 4,426,255
+   * - skew_starts_dpd1
+     - Search from codes 22, 43 and 31 ends within one code of the best
+       code 32, no DAC change during the search
+     - 135,829
+   * - skew_elements_dpd4
+     - Four elements search through the round robin from 22, 27, 38 and 42
+     - 184,155
+   * - skew_poor_fit_dpd1
+     - resid_max at 3 times the aligned residual, a search from 22 converges
+       through 36 poor fits with no DAC change
+     - 81,524
+
+12. Register Tests
+==================
+
+Table 13 lists the tests of dv/tests/regs.list. They type the register map
+from the Interface Specification, drive SPI with a master whose edges can be
+placed to a fraction of the clk period, and check MISO timing at every edge.
+
+.. list-table:: Table 13. Register tests
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - regs_header_dpd1
+     - Every constant of the C register header against the SystemVerilog
+       register package (300 values)
+     - 6,901
+   * - regs_spi_timing_dpd1, regs_spi_timing_dpd4
+     - SCLK at 20 MHz at 12 phases against clk, uneven and slow shapes down
+       to 1 MHz, MISO within its window, cut words discarded, burst wrap,
+       read-only words unchanged
+     - 69,100
+   * - regs_map_dpd1, regs_map_dpd4
+     - All 16,384 addresses read against the map, every read-only or
+       unmapped word written and the map read again unchanged
+     - 3,153,201
+   * - regs_wide_atomic_dpd1
+     - PWR_MAX written 40 times during windows between values that differ in
+       both words, no torn value judged, read latch of a two-word result
+     - 58,079
+   * - regs_hist_tlm_dpd1
+     - Histogram and telemetry read during windows without and with the
+       hold, missed-update count and its clear
+     - 49,718
+   * - regs_irq_dpd1
+     - Every interrupt cause, status and enable, write-one-to-clear
+     - 142,204
+   * - regs_reset_dpd1, regs_reset_dpd4
+     - Reset mid-window, mid-frame, mid-solve, mid-identification and with a
+       load pending, pins held during reset, an SPI access and a pair in the
+       first cycle after reset
+     - 74,930
+
+13. Target Tests with Chosen Settings
+=====================================
+
+The tests of dv/tests/targets.list and elem_targets.list measure the targets
+with settings that a user would choose in place of the register reset
+values. Table 14 lists them. Their cycle counts are printed in the log of
+each run and are not recorded here.
+
+.. list-table:: Table 14. Target tests with chosen settings
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and expected outcome
+   * - target_converge_16k_{s1,s2,s3,s4}_dpd1, target_converge_16k_dpd4
+     - From mid-scale at N = 16,384 and 35 dB, with step_max 15, the ADAPT
+       step halved every 8 updates and boundary loads: every element reaches
+       the half-LSB floor around its fit optimum within 10 accepted updates.
+       The four Nisida-DPD-1 runs differ in their seed.
+   * - target_converge_16k_limit_dpd1, target_converge_16k_limit_dpd4
+     - As above with step_max 15 and the reset halving schedule. The update
+       count is reported and not judged.
+   * - target_converge_16k_schedule_dpd1, target_converge_16k_schedule_dpd4
+     - As above with the reset step_max and the step halved every 8
+       updates. The update count is reported and not judged.
+   * - target_reject_2k_dpd1, target_reject_2k_dpd4
+     - The fault mix of defence_reject_2k_dpd1 over 2,000 windows at
+       N = 1,024, with the poor-fit limit set to twice the median clean
+       residual fraction read from telemetry over 32 results and the gain
+       tolerance at 16/64 octave. No faulty window moves a code, and the
+       final code is within 1 LSB.
+   * - target_reject_2k_close_dpd1
+     - As target_reject_2k_dpd1 with the poor-fit limit at 1.15 times the
+       median clean residual fraction
+   * - elem_target_accuracy_4k_dpd4, elem_target_accuracy_16k_dpd4
+     - At 2^-11 a3 per code, the smallest supported LSB-equivalent, r3 of
+       every solved window of each element within 1/8 LSB-equivalent of the
+       double-precision fit of its pairs, over 10 solved windows per element
+       at N = 4,096 and 6 at N = 16,384
+   * - elem_target_stability_dpd4
+     - At −9 dBFS and N = 16,384 with step_max 15, optima 0.3 and 0.5 code
+       from a code on each element: once every element is in TRACK, each
+       changes each code at most once over its next 64 accepted windows,
+       stays in TRACK and never rolls back
+
+14. Phi Scale, Block Gain and Look-Ahead Tests
+==============================================
+
+Table 15 lists the tests of dv/tests/obs2.list. They run at the register
+reset values, and their list gives no cycle counts.
+
+.. list-table:: Table 15. Phi scale, block gain and look-ahead tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and expected outcome
+   * - phi_scale_{005,010,025,035}_{dpd1,dpd4}
+     - At 0.05, 0.10, 0.25 and 0.35 of full scale rms, every window takes
+       its phi scale from the peak of its element's last closed window, and
+       no clean window saturates phi
+   * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
+     - A fivefold level jump from 0.05 of full scale saturates phi in the
+       next window, which is refused with PHI_SAT, and the window after it
+       scales down again
+   * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
+       block_step_64k_dpd4
+     - A 3 dB drop over one whole block in mid-window, at N = 1,024 and
+       65,536, inside the segment tolerance and caught by the block test
+       (status BLOCK_STEP, solved)
+   * - step_last_pairs_dpd1, step_last_pairs_dpd4
+     - A lasting 3 dB drop in the last 20 pairs of a window, caught by the
+       look-ahead against the last block
+   * - look_burst_end_dpd1, look_burst_end_dpd4
+     - A burst end 8, 30 and 50 pairs after a close with guard_off = 16, the
+       verdict within its bound
+   * - look_load_blank_dpd1, look_load_blank_dpd4
+     - A load blank 8, 30 and 50 pairs after a close with guard_off = 16,
+       the verdict within its bound
+   * - look_freeze_dpd1, look_freeze_dpd4
+     - A freeze 8, 30 and 50 pairs after a close with guard_off = 16, the
+       verdict within its bound
+   * - step_dwell_end_dpd4
+     - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
+       caught by the look-ahead
+
+15. Operating Configuration Tests
+=================================
+
+The tests of dv/tests/operating.list and operating_nightly.list run at the
+register reset values, which are the recommended operating configuration. A
+scenario sets only N, the element count, boundary loads, the stimulus level,
+the plant's optimum and its axis rotation. Table 16 lists them with the
+cycle counts that their lists give. The runs of operating_nightly.list run
+in make nightly.
+
+.. list-table:: Table 16. Operating configuration tests
+   :header-rows: 1
+   :widths: 32 48 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - operating_stable_1k_{m15,m12,m9}_{dpd1,dpd4}
+     - At −15, −12 and −9 dBFS and N = 1,024: TRACK on every element, then
+       200 accepted windows with no rollback, park or re-identification,
+       and no axis changing its code twice within 64 accepted windows
+     - 0.39 to 0.45 M (dpd1), 1.7 to 2.3 M (dpd4)
+   * - operating_stable_16k_{m15,m12,m9}_dpd1,
+       operating_stable_16k_{m15,m12,m9}_dpd4
+     - As above at N = 16,384. The dpd4 runs are those of
+       operating_nightly.list.
+     - 4.0 to 4.1 M (dpd1), 17.0 to 17.8 M (dpd4)
+   * - operating_converge_16k_{s1,s2,s3,s4}_{dpd1,dpd4}
+     - From mid-scale at N = 16,384, 35 dB and −12 dBFS on four seeds:
+       every element reaches the half-LSB floor around the plant's
+       least-squares optimum within 10 accepted updates
+     - 0.94 M (dpd1), 4.1 to 4.9 M (dpd4)
+   * - operating_converge_16k_{far_s1,far_s2}_{dpd1,dpd4}
+     - As above with the optima placed 44 to 50 codes from mid-scale and
+       off the code grid
+     - as above
+   * - operating_converge_16k_{r88,rm92,swap}_{dpd1,dpd4}
+     - As above with the DAC axes rotated by 88 and −92 degrees, and
+       swapped at 88 degrees
+     - as above
+   * - operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}
+     - At 0.05, 0.10, 0.25 and 0.35 of full scale rms and 2^-11 a3 per code,
+       r3 of every solved window within 1/8 LSB-equivalent of the
+       double-precision fit of its own pairs, at N = 4,096 and 65,536
+     - 0.12 M and 0.41 M (dpd1), 0.18 M and 1.33 M (dpd4)
+   * - operating_track_band_1k_dpd1, operating_track_band_1k_dpd4
+     - At −9 dBFS and N = 1,024, every TRACK code of each element within one
+       LSB of its least-squares optimum on both axes over 256 accepted
+       windows. The Nisida-DPD-1 element has b3 = −0.08 + 0.035j.
+     - 0.45 M (dpd1), 2.0 M (dpd4)
+
+16. Fault-Size Tests
+====================
+
+The tests of dv/tests/reject2.list run at the register reset values with
+boundary loads. A fault-size test places its fault at the smallest size that
+the Qualifier or Solver Specification catches and asserts the cause or
+solver status. It then places the fault one step below in a first run and
+leaves it out of a second run started from the same plant and reset state.
+The window below must leave the codes where its fault-free twin leaves them,
+or, if it is rejected, where they were. Table 17 lists the fault kinds. The
+runs at N = 1,024 take 120 to 127 k cycles (dpd1) and 320 to 327 k
+(dpd4), those at N = 65,536 5.5 to 6.1 M (dpd1) and about 26 M by estimate
+(dpd4). The runs at N = 65,536 and the skew starts at N = 16,384 run in
+make nightly.
+
+.. list-table:: Table 17. Fault-size tests
+   :header-rows: 1
+   :widths: 35 65
 
    * - Tests
-     - Stimulus and expected outcome
-   * - phi_scale at 0.05, 0.10, 0.25 and 0.35 of full scale
-     - The phi scale of every window follows the previous closed window's
-       peak, with no phi saturation on clean windows
-   * - phi_sat_reject
-     - A level jump saturates phi and the window is refused with PHI_SAT
-   * - block_step_1k, block_step_64k, step_last_pairs, step_dwell_end
-     - A 3 dB step over one block, in the last 20 pairs, and in the last
-       pairs of a dwell's last window, caught as a block step by the block
-       test or the look-ahead
-   * - look_burst_end, look_load_blank, look_freeze
-     - A burst end, a load blank and a freeze 8, 30 and 50 pairs after a
-       close with guard_off = 16, and the verdict within its bound
-   * - operating_stable at -15, -12 and -9 dBFS, N = 1,024 and 16,384
-     - TRACK on every element, then 200 accepted windows with no park,
-       rollback or re-identification and at most one code change in 64
-       windows per axis
-   * - operating_converge at N = 16,384
-     - Four seeds, optima 44 to 50 codes away, axes rotated by 88 and -92
-       degrees and swapped: the half-LSB floor around the plant's
-       least-squares optimum within 10 accepted updates per element
-   * - operating_accuracy at four levels, N = 4,096 and 65,536
-     - r3 of every solved window within 1/8 LSB-equivalent of the
-       double-precision fit of its pairs
-   * - operating_track_band_1k
-     - Every TRACK code within one LSB of the least-squares optimum over 256
-       accepted windows at N = 1,024
-   * - reject2 fault sizes at N = 1,024 and 65,536
-     - Each fault kind at its smallest caught size is refused with its cause
-       or status; one size below, the window leads to the codes of a
-       fault-free twin run restarted from reset
-   * - reject2_seeding, reject2_skew_far
-     - Faults in the seeding windows after identification, rollback and
-       reseed apply no update and move no code; a skew search 10 codes away
-       converges with the block test at its reset tolerance
+     - Fault at its caught size, and one step below
+   * - reject2_clip_both_{1k,64k}_{dpd1,dpd4}
+     - N/256 + 1 clipped pairs on the observation and reference I rails,
+       CLIP (5 pairs at N = 1,024). At N = 65,536 a whole 64-pair block of
+       clipped pairs, GAP. Below, one clipped pair fewer.
+   * - reject2_clip_one_{1k,64k}_{dpd1,dpd4}
+     - As above on the observation I rail alone
+   * - reject2_gain_mid_{1k,64k}_{dpd1,dpd4}
+     - A receiver step of 0.6 dB from pair 5N/8 to the close, BLOCK_STEP.
+       Below, 0.2 dB.
+   * - reject2_gain_late_{1k,64k}_{dpd1,dpd4}
+     - A step of 1.8 dB over the last 20 pairs of the window, BLOCK_STEP.
+       Below, 0.6 dB.
+   * - reject2_gain_persist_{1k,64k}_{dpd1,dpd4}
+     - A step of 1.0 dB from 20 pairs before the close that lasts,
+       BLOCK_STEP. Below, 0.3 dB.
+   * - reject2_tx_gap_{1k,64k}_{dpd1,dpd4}
+     - x = 0 over a whole 64-pair block, GAP. Below, over all of the block
+       but 8 pairs.
+   * - reject2_idle_{1k,64k}_{dpd1,dpd4}
+     - Whole windows with x scaled by 0.1, POWER_LOW. Below, x scaled by
+       0.22 at N = 1,024 and 0.15 at N = 65,536.
+   * - reject2_const_env_{1k,64k}_{dpd1,dpd4}
+     - A tone at 0.25 of full scale over whole windows, PAPR_LOW. Below, the
+       tone from pair 5N/8 to the close.
+   * - reject2_dc_jump_{1k,64k}_{dpd1,dpd4}
+     - An offset of 24 counts at N = 1,024 and 32 at N = 65,536 on the
+       observation I rail for N/16 pairs, poor fit. Below, 8 counts.
+   * - reject2_burst_end_{1k,64k}_{dpd1,dpd4}
+     - tx_en falls so that pair N − 2 is the last in service, ABORT. Below,
+       the burst ends once the tail guard has passed.
+   * - reject2_seeding_dpd1, reject2_seeding_dpd4
+     - A 10-pair −6 dB receiver dip in every other window of an element
+       whose poor-fit reference is collecting, after identification, a
+       rollback and a reseed: no seeding result is applied and no code
+       moves (143 k and 422 k cycles)
+   * - reject2_skew_far_{1k,16k}_{dpd1,dpd4}
+     - The skew search from 10 codes off its best code, at N = 1,024 and
+       16,384 with the block test at its reset tolerance, converges (68 k
+       and 226 k cycles at N = 1,024, 805 k and 3.18 M at 16,384)
