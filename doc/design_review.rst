@@ -12,11 +12,19 @@ Design Review Record
 
 The architecture plan was read against the customer requirements by reviewers
 with no part in it, who worked concrete cases through the plan and kept only
-faults they could show. A second reading covered the fixes of the first, and a
-third the fixes of the second. Each row below names the failing case, its
-severity, the fix now in the specification and the test or run that covers it.
-Where a covering test still fails or a proof finds a counterexample, the row
-says so, and the known issues of the README carry it.
+faults they could show. A second reading of the fixed plan found three more
+cases, and the fixes of those were read once more. The revisions after the
+first build had a reading of their own, and one more case was found while the
+revised build was tested. Each row below names the failing case, its
+severity, the fix now in the specification and the test, proof or make target
+that covers it. Where a covering test still fails, a proof finds a
+counterexample or a case has no test of its own, the row says so. The
+failing tests stand in the known issues of the README.
+
+The record holds findings 1 to 26, numbered across its tables. A test is
+named as in its list, and a name with a part in braces stands for every
+choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
+look_freeze_dpd4).
 
 2. First review
 ===============
@@ -40,7 +48,9 @@ Table 1 lists the findings of the first reading.
      - The accumulator is the committed code plus a signed residual held
        within 0.5 + h, and the step is saturated before the add
        (Controller Specification, residual-form update).
-     - Controller unit test ctrl_rails; loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1; the residual bound in the proof formal/steps
+     - Controller unit test ctrl_rails, loop_rail_bounds_dpd1 and
+       loop_rail_beyond_dpd1, and the residual bound in the proof
+       formal/steps/steps.sby
    * - 2
      - Adding mu times the error at a quantized code integrates a constant
        offset, so the code limit-cycles between two values at about two
@@ -48,7 +58,8 @@ Table 1 lists the findings of the first reading.
      - Target missed
      - The residual moves toward the error, res <- res + mu(e - res), whose
        fixed point is the unquantized optimum.
-     - loop_optimum_c03_dpd1 and loop_optimum_c05_dpd1 (no code change per 64 accepted windows)
+     - loop_optimum_c03_dpd1 and loop_optimum_c05_dpd1 (at most one code
+       change per 64 accepted windows per axis)
    * - 3
      - A watchdog armed from the start and testing a level trips on every
        large start error and after every real plant shift, and rolls back to
@@ -56,7 +67,10 @@ Table 1 lists the findings of the first reading.
      - Hang
      - Armed in TRACK only after a save since the last identification, and
        disarmed after a trip until the next save.
-     - Controller unit tests ctrl_wd_start and ctrl_wd_restore; defence_wd_far_start_dpd1 (no trip from a far start) and defence_wd_track_step_dpd1 (one rollback, re-identification, a new last good)
+     - Controller unit tests ctrl_wd_start and ctrl_wd_restore,
+       defence_wd_far_start_dpd1 (no trip from a far start) and
+       defence_wd_track_step_dpd1 (one rollback, re-identification, a new
+       last good)
    * - 4
      - At N = 16 an overrun close is dropped by the correlation engine while
        the qualifier still accepts it, so the solver waits for a snapshot
@@ -64,28 +78,36 @@ Table 1 lists the findings of the first reading.
      - Hang, wrong counters
      - The correlation engine reports the overrun and the qualifier's verdict
        becomes the single overrun outcome.
-     - overrun_n16_dpd1r and overrun_n16_dpd4r (one outcome per window, checked against the model); the proof formal/reject, bounded at 48 cycles with an overrun reached
+     - overrun_n16_dpd1r and overrun_n16_dpd4r (one outcome per window,
+       checked against the model), and the proof
+       formal/reject/reject_chain.sby, bounded at 48 cycles, whose cover run
+       reaches an overrun close
    * - 5
      - A settle blank starting at the switch, skew or load event covers the
        wrong pairs, because the pairs arriving then were sampled up to 63
        cycles earlier.
      - Wrong result
      - Blank start events pass through the tx_en alignment delay.
-     - elem_switch_delay_dpd4 (switches at tx_delay 63 with different r3 per element, every window against the observation model); boundary loads at tx_delay 4 in elem_bank_settle_dpd4
+     - elem_switch_delay_dpd4 (switches at tx_delay 63 with different r3
+       per element, every window against the observation model), and
+       boundary loads at tx_delay 4 in elem_bank_settle_dpd4
    * - 6
      - In the four-element build an element whose windows all fail never ends
        its dwell, and an element in lasting alarm wins every pick.
      - Hang
      - A dwell also ends after a count of closed or aborted windows, and each
        alarm event earns one priority pick only.
-     - elem_starve_dpd4 (one element always rejected, one in lasting alarm, the others keep being served)
+     - elem_starve_dpd4 (one element always rejected, one in lasting
+       alarm, the others keep being served)
    * - 7
      - A multi-word limit written one word at a time is briefly a value the
        host never set, and long histogram or telemetry reads mix windows.
      - Data corruption
      - Wide registers are read and written atomically, and a telemetry hold
        freezes the snapshot and histogram copy with a missed-update count.
-     - regs_wide_atomic_dpd1 (two-word limit written during windows) and regs_hist_tlm_dpd1 (histogram and telemetry reads with and without the hold)
+     - regs_wide_atomic_dpd1 (two-word limit written during windows) and
+       regs_hist_tlm_dpd1 (histogram and telemetry reads with and without
+       the hold)
    * - 8
      - A freeze during identification leaves a3 perturbed by delta for the
        whole freeze, and the perturbed code can still load later.
@@ -100,32 +122,43 @@ Table 1 lists the findings of the first reading.
      - Wrong result
      - Enable is refused unless min <= start <= max and max - min >= 2 delta,
        and reloads codes, residuals and last good from the start codes.
-     - loop_refused_enable_dpd1; the bounds and step-limit proof formal/steps from any register sequence
+     - loop_refused_enable_dpd1, and the bounds and step-limit proof
+       formal/steps/steps.sby from any register sequence
    * - 10
      - A Jacobian job following the last identification solve after TX-off
        exceeds the hold bound.
      - Target missed
      - Superseded by finding 14. The hold bound includes one job.
-     - loop_txoff_ident_dpd1 (hold bound checked); the hold proof formal/hold
+     - loop_txoff_ident_dpd1 (hold bound checked) and the hold proof
+       formal/hold/hold.sby
    * - 11
      - Load counts kept in the banks are written for every element at a grant,
        which breaks the rule that a bank is written only while the switch has
        settled on its element.
      - Proof fails
      - Load counts and DAC registers sit in the controller's output stage.
-     - elem_bank_settle_dpd4 and the proof formal/bank. The proof first found the identification-centre load writing an unobserved bank, and the centre wait was then moved into the output stage
+     - elem_bank_settle_dpd4 and the proof formal/bank/bank.sby. The proof
+       first found the identification-centre load writing an unobserved
+       bank, and the centre wait was then moved into the output stage.
    * - 12
      - The rejection target at N = 16,384 needs 33 M cycles per build, too
        long for the per-landing run.
      - Run too long
      - Each target test states its cycle count, the rejection target runs at
        N = 1,024, and long runs are split by seed.
-     - Verification Plan, cycle counts of every test; make test runs every list in under two minutes
+     - make test-sim runs the rejection target at N = 1,024
+       (defence_reject_2k_dpd1, 2.0 M cycles), and make nightly the longest
+       runs (the fault sizes at N = 65,536, the far skew starts at
+       N = 16,384 and the four-element stability runs at N = 16,384). The
+       Verification Plan gives the cycle count of every test but those of
+       its target tests with chosen settings and of the phi scale, block
+       gain and look-ahead tests.
 
 3. Second review
 ================
 
-Table 2 lists the findings of the second reading, which changed the plan.
+Table 2 lists the findings of the second reading of the plan against the
+requirements.
 
 .. list-table:: Table 2. Second review
    :header-rows: 1
@@ -145,7 +178,8 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - In ADAPT the watchdog compares the metric with the first ADAPT
        result's metric times 2^g, and also trips after adapt_limit updates
        without TRACK. Repeated trips without a save park the element.
-     - Controller unit test ctrl_wd_adapt (wrong-sign column trips the ADAPT test); loop_steps_no_park_dpd1 and loop_steps_park_dpd1
+     - Controller unit test ctrl_wd_adapt (a wrong-sign column trips the
+       ADAPT test), loop_steps_no_park_dpd1 and loop_steps_park_dpd1
    * - 14
      - A Jacobian job deferred by HOLD either blocks HOLD beyond its bound or,
        counted idle, lets the element switch so that K returns for an element
@@ -153,7 +187,10 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Hang
      - The job runs in HOLD as in RUN, and HOLD and every switch wait for it.
        Freeze or disable cancels it.
-     - loop_txoff_ident_dpd1 (K written before HOLD); the hold proof formal/hold with one job in its bound
+     - loop_txoff_ident_dpd1 (K written before HOLD) and the hold proof
+       formal/hold/hold.sby with one job in its bound. No four-element test
+       places TX-off during the last identification solve, so the wait of
+       an element switch for the job is not run in simulation.
    * - 15
      - A 6 dB receiver step 20 pairs before the close of a 1,024-pair window
        moves the last segment's power ratio by only 0.54 dB, inside the
@@ -161,7 +198,21 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Target missed
      - The solver rejects a poor fit, when the least-squares residual exceeds
        a programmable fraction of Py, computed without division.
-     - Solver unit test solver_poor_fit; defence_reject_2k_dpd1 and defence_gain_step_16k_dpd1, where steps lasting 1 pair and some 20-pair steps are still accepted (known issue)
+     - Solver unit test solver_poor_fit, defence_reject_2k_dpd1 and
+       defence_gain_step_16k_dpd1. The two defence tests fail, because
+       steps lasting one pair and some 20-pair steps are still accepted
+       (known issue).
+
+4. Review of the second review's fixes
+======================================
+
+The fixes of findings 13 to 15 were read once more against the requirements
+by a reviewer with no part in them. Table 3 lists the findings.
+
+.. list-table:: Table 3. Review of the second review's fixes
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
    * - No.
      - Failing case
      - Severity
@@ -175,14 +226,19 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - An axis held at a bound with its error pointing outward counts as
        converged while the metric is below the ADAPT watchdog threshold, and
        a status bit reports it.
-     - loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1 (TRACK at the bound, no trip); ctrl_rails
+     - loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1 (TRACK at the
+       bound, no trip) and ctrl_rails. The wrong-sign column of finding 13
+       with the centre next to a bound has no test of its own, and
+       ctrl_wd_adapt trips a wrong-sign Jacobian away from the bounds.
    * - 17
      - A start close to the optimum gives a small ADAPT reference, and a plant
        change before TRACK trips the level test although the error shrinks.
      - Behaviour stated
      - Kept as intended, because r3 grew past its reference. trip_limit = 0
        disables parking for fast-moving plants.
-     - loop_adapt_step_dpd1 (one rollback, re-identification, convergence); loop_steps_no_park_dpd1 (trip_limit = 0 never parks)
+     - loop_adapt_step_dpd1 (one rollback, re-identification,
+       convergence) and loop_steps_no_park_dpd1 (trip_limit = 0 never
+       parks)
    * - 18
      - After the last identification solve completes in HOLD, ADAPT commits
        the centre before it has loaded, and a freeze then strands a3 off by
@@ -190,14 +246,17 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - Wrong result
      - IDENTIFY ends only when the centre has loaded, and restoring loads are
        granted while frozen or disabled.
-     - loop_freeze_ident_drain_dpd1 and loop_freeze_trip_drain_dpd1 (DAC holds the centre or last good during the freeze)
+     - loop_freeze_ident_drain_dpd1 and loop_freeze_trip_drain_dpd1 (the
+       DAC holds the centre or the last good during the freeze)
    * - 19
      - A sampling skew puts every window above the poor-fit limit, so the
        skew search, averaging accepted results only, never finishes.
      - Hang
      - The skew search also averages poor-fit windows, the controller never
        uses them, and the residual fraction is reported.
-     - skew_poor_fit_dpd1 (search 10 codes from its best code with the poor-fit limit set for the aligned residual converges with no DAC change)
+     - skew_poor_fit_dpd1 (a search 10 codes from its best code, with the
+       poor-fit limit set for the aligned residual, converges with no DAC
+       change)
    * - 20
      - The hold proof with busy as a free input lets busy rise again after
        every clear, so HOLD is never reached.
@@ -205,18 +264,21 @@ Table 2 lists the findings of the second reading, which changed the plan.
      - The proof takes the solve and job start pulses as inputs and assumes at
        most one solve and then one job after hold entry. The same assumptions
        are asserted in simulation.
-     - The hold proof formal/hold with the start-pulse assumptions; the same assumptions are assertions of the sequencer checker in every top-level test
+     - The hold proof formal/hold/hold.sby with the start-pulse
+       assumptions, and formal/hold/hold_cover.sby, which reaches a drain
+       with one solve and one job. The same assumptions are assertions of
+       the sequencer checker in every top-level test.
 
-4. Review of the revisions after the first build
+5. Review of the revisions after the first build
 ================================================
 
 The revisions after the first build (reset values as the operating
 configuration, the filtered convergence judgement, the phi scale, the
 short-block gain test and the poor-fit reference) were read against the
-requirements by one reviewer with no part in them. Table 3 lists the
+requirements by one reviewer with no part in them. Table 4 lists the
 findings.
 
-.. list-table:: Table 3. Review of the revisions
+.. list-table:: Table 4. Review of the revisions
    :header-rows: 1
    :widths: 4 36 12 28 20
 
@@ -238,8 +300,8 @@ findings.
        service (out-of-service pair, blank, freeze or HOLD). It is compared
        when it holds at least 16 pairs and skipped otherwise. The hold bound
        adds the logarithm latency.
-     - look_burst_end, look_load_blank and look_freeze (both builds, 8, 30
-       and 50 pairs after a close); the hold proof
+     - look_{burst_end,load_blank,freeze}_{dpd1,dpd4} (8, 30 and 50 pairs
+       after a close) and the hold proof formal/hold/hold.sby
    * - 22
      - A filter weight sized for 2 LSB of noise at N = 1,024 keeps a
        converged N = 16,384 element in ADAPT, with zero hysteresis, for 20
@@ -250,10 +312,10 @@ findings.
        use k_eff = max(0, k - max(0, L - 10)), with L the window exponent of
        the result. At the reset value k = 6 an element needs 4 updates at
        N = 16,384 and 64 at N = 1,024.
-     - Unit tests ctrl_filter and ctrl_reset_clean; loop_optimum_c03_dpd1
-       and loop_optimum_c05_dpd1 (no code change in 64 windows);
-       operating_stable_16k at three levels (the four-element runs in the
-       nightly list)
+     - Unit tests ctrl_filter and ctrl_reset_clean, loop_optimum_c03_dpd1
+       and loop_optimum_c05_dpd1 (at most one code change in 64 windows),
+       and operating_stable_16k_{m15,m12,m9}_{dpd1,dpd4} (the four-element
+       runs in make nightly)
    * - 23
      - A poor-fit reference seeded from the first ADAPT windows, judged by
        the absolute limit alone, accepts a 10-pair -6 dB dip at N = 1,024
@@ -264,11 +326,13 @@ findings.
      - The reference is seeded from the identification windows, which move
        no code, and while a reseed collects the controller applies no
        update of that element.
-     - Solver unit tests of seeding, reseed and clear; controller unit test
-       ctrl_seeding; reject2_seeding_dpd1 and _dpd4 (faults in the seeding
-       windows after identification, rollback and reseed: no seeding result
-       is applied, but a dip in an identification window is still summed
-       into the Jacobian, listed in the README's known issues)
+     - Solver unit tests solver_ref_seed, solver_ref_reseed and
+       solver_ref_clear, controller unit test ctrl_seeding, and
+       reject2_seeding_dpd1 and reject2_seeding_dpd4 (faults in the seeding
+       windows after identification, rollback and reseed). No seeding result
+       is applied, but both seeding tests fail, because a dip in an
+       identification window is still summed into the Jacobian (known
+       issue).
    * - 24
      - SKEW mode at rho2 = 0.8: consecutive 64-pair block ratios differ by
        about 0.49 dB rms, so at N = 16,384 nearly every window fails the
@@ -278,9 +342,9 @@ findings.
      - A block-test failure is handled like a poor fit. The solver solves
        the window with status BLOCK_STEP and its own counter, the
        controller never uses it, and the skew search takes its rho2.
-     - block_step_1k and block_step_64k (status BLOCK_STEP, solved);
-       reject2_skew_far at N = 1,024 (per landing) and 16,384 (nightly), both
-       builds, converging with the block test at its reset tolerance
+     - block_step_{1k,64k}_{dpd1,dpd4} (status BLOCK_STEP, solved) and
+       reject2_skew_far_{1k,16k}_{dpd1,dpd4}, converging with the block
+       test at its reset tolerance (N = 16,384 in make nightly)
    * - 25
      - DPD-4: the dwell's last accepted result arrives after window m has
        opened, the framer stops after m, so m has no successor and no
@@ -290,14 +354,14 @@ findings.
        and runs on during a switch drain.
      - step_dwell_end_dpd4
 
-5. Changes found during the build
+6. Changes found during the build
 =================================
 
 The accuracy tests of the revised build found one more case, which changed
-the phi scale rule of the revisions. Table 4 lists it. It has not had a
+the phi scale rule of the revisions. Table 5 lists it. It has not had a
 reading by a reviewer with no part in it.
 
-.. list-table:: Table 4. Changes found during the build
+.. list-table:: Table 5. Changes found during the build
    :header-rows: 1
    :widths: 4 36 12 28 20
 
@@ -317,5 +381,9 @@ reading by a reviewer with no part in it.
        whatever happened since. p = 0 holds only before the element's first
        closed window after reset. A louder burst after a gap can saturate
        phi in its first window, which is then refused with PHI_SAT.
-     - phi_scale and phi_sat_reject (both builds); operating_accuracy at
-       four levels
+     - phi_scale_{005,010,025,035}_{dpd1,dpd4}, phi_sat_reject_dpd1,
+       phi_sat_reject_dpd4 and
+       operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}.
+       The accuracy runs at 0.05 and 0.10 of full scale fail, and at 0.10
+       the error comes from the first window after reset, which opens with
+       no phi scale (known issue).
