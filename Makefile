@@ -58,7 +58,9 @@ $(BUILD):
 lint-slang: | $(BUILD)
 
 # -----------------------------------------------------------------------------
-# Documents: every reStructuredText file parses without a warning
+# Documents: every reStructuredText file parses without a warning, the
+# verification plan names every test and proof, and the review record has a
+# covered row for every finding
 # -----------------------------------------------------------------------------
 RST_FILES := $(shell git ls-files '*.rst' 2>/dev/null)
 
@@ -67,6 +69,7 @@ docs:
 	@for f in $(RST_FILES); do \
 	  $(PYTHON) -m docutils --halt=warning $$f /dev/null > /dev/null || exit 1; \
 	done
+	$(PYTHON) scripts/check_plan.py
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
