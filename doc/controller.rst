@@ -403,6 +403,12 @@ the code to the optimum, and TRACK moves the code only when that exceeds
 0.5 + h. TRACK can therefore hold a code up to (0.5 + h) / g codes from the
 optimum, and ADAPT up to 0.5 / g.
 
+The accumulator follows the mean of e, so an axis is held at the code nearest
+to the optimum as the windows measure it. That estimate carries the noise of
+the averaged windows and any offset of r3 itself. Where the optimum lies close
+to a half code, the noise decides which of the two neighbouring codes is held,
+and either one stays, because the distance measured at it is below 0.5 + h.
+
 5.3 Step schedule
 -----------------
 
