@@ -23,9 +23,9 @@ SLANG     ?= slang
 
 all: ci
 
-# The per-landing run. The Verilator run of every list and the coverage gate
-# (make test, make coverage) stay outside it until they fit its time.
-ci: lint docs elab test-sim formal mutants
+# The per-landing run. The proofs come first, because one of them takes most
+# of the run on a single core.
+ci: formal lint docs elab test coverage mutants
 
 # -----------------------------------------------------------------------------
 # Lint

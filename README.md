@@ -126,48 +126,48 @@ requirements.
 | Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6, chain from the qualifier bounded at 48 cycles from reset) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Clock and layout | see the table below; measured on the RTL before the revisions of this release | 12.5 ns, no negative slack | `make synth`, `make pnr` |
+| Clock and layout | met at both corners after layout, see the table below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures below were measured by `make synth`,
-`make pnr` and `make netlist-check` on the RTL before the filtered
-convergence judgement, the phi scale, the short-block gain test and the
-poor-fit reference were added. They have not been run on the present RTL.
+`make pnr` and `make netlist-check` on the RTL of this release.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
-| Synthesis estimate, slow corner, 12.5 ns | met, 0.11 ns slack, 96,449 cells, 12,239 registers | met, 0.008 ns slack, 113,890 cells, 14,526 registers | `make synth` |
-| Setup slack after layout, slow and fast corners | 1.41 ns and 2.15 ns | 1.26 ns and 2.08 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.44 ns and 0.17 ns | 0.27 ns and 0.15 ns | `make pnr` |
-| Routing | 116,101 nets, none unrouted, no router DRC violation, no slew, load or fan-out violation | 138,167 nets, none unrouted, no router DRC violation | `make pnr` |
-| Cells without fill and core area | 116,053 cells in 2.72 mm² | 138,149 cells in 3.23 mm² | `make pnr` |
-| Routed netlist against its RTL | proved equal, with registers free and an unknown RTL value free to take any value | proved equal | `make netlist-equiv` |
-| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 27,215 cycles and known from the end of reset | `clean_1k_dpd4` passes, 28,888 cycles | `make netlist-sim` |
+| Synthesis, slow corner, 12.5 ns | 111,510 cells, 13,900 registers; 0.29 ns slack by the synthesis layout estimate | 133,094 cells, 16,606 registers; 0.08 ns slack by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 1.37 ns and 2.14 ns | 1.44 ns and 2.14 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.38 ns and 0.14 ns | 0.36 ns and 0.17 ns | `make pnr` |
+| Routing | 133,718 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 162,273 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 133,675 cells in 3.13 mm² at 59 % utilization | 162,264 cells in 3.75 mm² at 59 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal, with registers free and an unknown RTL value free to take any value | EQUIV_DPD4 | `make netlist-equiv` |
+| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 28,384 cycles and known from the end of reset | `clean_1k_dpd4` passes, 30,121 cycles | `make netlist-sim` |
 
 The layout figures are the router's timing of the routed design with
 extracted wires, at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C)
-corners. Hold repair aims at 0.2 ns of margin. The gate-level run compares
-MISO and its enable one cycle late and accepts a value one cycle either side
-of the RTL's, because the testbench can change an asynchronous SPI pin in the
-same time step as a clock edge, and the RTL and the netlist then sample it in
-different cycles (once in `clean_1k_dpd4`).
+corners. Before repair the synthesis estimate's worst path is the solver's
+24-bit multiplier stage at −1.92 ns by fan-out wires, which the layout's
+repair closes. Hold repair aims at 0.2 ns of margin. The gate-level run
+compares MISO and its enable one cycle late and accepts a value one cycle
+either side of the RTL's, because the testbench can change an asynchronous
+SPI pin in the same time step as a clock edge, and the RTL and the netlist
+then sample it in different cycles.
 
-The table below gives the cells and registers of each unit, from `make synth`
-on the same earlier RTL. A unit's count includes its own submodules, and the
-core row holds the logic between the units.
+The table below gives the cells and registers of each unit, from `make synth`.
+A unit's count includes its own submodules, and the core row holds the logic
+between the units.
 
 | Unit | Module | Nisida-DPD-1 cells | Registers | Nisida-DPD-4 cells | Registers |
 |------|--------|-------------------:|----------:|-------------------:|----------:|
-| Observation front end | `nsd_obs_frontend` | 4,907 | 804 | 5,132 | 942 |
-| Window qualifier | `nsd_qualifier` | 22,005 | 3,850 | 21,944 | 3,848 |
-| Correlation engine | `nsd_corr` | 18,061 | 1,938 | 17,989 | 1,950 |
-| Solver | `nsd_solver` | 21,398 | 1,818 | 21,888 | 1,820 |
-| Coefficient controller | `nsd_coef_ctrl` | 14,552 | 1,557 | 24,010 | 3,193 |
-| Skew search | `nsd_skew_search` | 1,274 | 109 | 5,691 | 409 |
-| Sequencer | `nsd_sequencer` | 575 | 34 | 1,123 | 109 |
-| Registers | `nsd_regs` | 13,049 | 2,127 | 15,078 | 2,253 |
+| Observation front end | `nsd_obs_frontend` | 5,168 | 853 | 5,826 | 1,116 |
+| Window qualifier | `nsd_qualifier` | 26,474 | 4,525 | 26,384 | 4,517 |
+| Correlation engine | `nsd_corr` | 18,622 | 2,007 | 18,695 | 2,019 |
+| Solver | `nsd_solver` | 28,920 | 2,326 | 31,709 | 2,499 |
+| Coefficient controller | `nsd_coef_ctrl` | 15,800 | 1,779 | 26,238 | 3,544 |
+| Skew search | `nsd_skew_search` | 1,285 | 109 | 5,675 | 409 |
+| Sequencer | `nsd_sequencer` | 560 | 34 | 1,141 | 109 |
+| Registers | `nsd_regs` | 13,962 | 2,265 | 16,290 | 2,391 |
 | Reset synchronizer | `nsd_reset_sync` | 2 | 2 | 2 | 2 |
-| Core | `nsd_core` | 623 | 0 | 1,022 | 0 |
-| Total | | 96,449 | 12,239 | 113,890 | 14,526 |
+| Core | `nsd_core` | 714 | 0 | 1,123 | 0 |
+| Total | | 111,510 | 13,900 | 133,094 | 16,606 |
 
 ## Known issues
 
@@ -182,10 +182,20 @@ run by `make test-sim` without failing it):
   needs a smaller TRACK step or TRACK moves judged on the filtered error,
   which the architecture does not have. At N = 16,384 every level passes.
 - Convergence of Nisida-DPD-4 on three seeds (`operating_converge_16k_s2`,
-  `_s3`, `_s4_dpd4`), and 12 updates in `elem_converge_16k_dpd4`. An element
-  whose optimum lies near half a code is held by ADAPT up to 0.5 / g codes
-  away when the identified Jacobian leaves a loop gain g below one, so it
-  stays 0.56 to 0.64 code off and never reaches the half-LSB floor.
+  `_s3`, `_s4_dpd4`), and 12 updates in `elem_converge_16k_dpd4`. The
+  identified Jacobian is within 1 to 2.5 % of the plant's slope, so the loop
+  gain is not the cause. Element 2's optimum lies within 0.06 to 0.14 code of
+  a half code, and one window's error at N = 16,384 scatters by 0.5 to 0.9
+  code per axis, so window noise decides which of the two neighbouring codes
+  is held. At the held code the error measured by the element's own windows
+  is below half a code (for example 171.67 ± 0.15 against a held 172 on
+  seed 640), so ADAPT correctly stays, 0.56 to 0.64 code from the plant's
+  noise-free optimum that the test judges against. In
+  `elem_converge_16k_dpd4` one window read −1.51 code where the distance was
+  −0.37 and moved element 1 two codes away. Telling the codes apart at a
+  0.06-code margin needs about 80 windows, not 10. Halving the ADAPT step
+  after 3 updates instead of the reset value was tried and fixes one seed
+  while failing two that pass now.
 - `operating_converge_16k_r88_dpd4` meets the convergence target, but the
   loop checker reports one run state of RUN_HOLD where its model expects RUN.
   The cause is not found.
@@ -196,9 +206,14 @@ run by `make test-sim` without failing it):
   and errs by 1.2 to 50 LSB-equivalent. Starting an element with the largest
   scale, so that a loud first window is refused by PHI_SAT instead, would
   remove that error and has not been built.
-- `operating_track_band_1k_dpd4`: element 1 is held 1.09 LSB from its
-  optimum in TRACK at N = 1,024, because the identified Jacobian is too large
-  and the TRACK band of 0.5 + h code in the error spans more than a code.
+- `operating_track_band_1k_dpd4`: elements 1, 2 and 3 are held 1.09, 1.07
+  and 1.61 LSB from the plant's optimum in TRACK at N = 1,024. The mean
+  window r3 is zero 0.3 to 1.6 codes below that optimum on the I axis,
+  growing with the element's cubic term, and a double-precision solve of the
+  same window sums gives the same offset, so the offset is in the window data
+  ahead of the solver and the TRACK band is not the cause. Its source (a
+  least-squares bias from the plant's fifth- and seventh-order terms at short
+  windows, or the rail pairs left out) has not been found.
 - Receiver steps at the last pair of a window are accepted in the rejection
   runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
   `target_reject_2k_*`). They move accumulator residuals, and in
