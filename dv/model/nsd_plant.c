@@ -6,6 +6,7 @@
 #include "nsd_plant.h"
 
 #include <math.h>
+#include <limits.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -52,6 +53,7 @@ typedef struct {
   long long    end;
   double       value;
   int          applied;
+  long long    twin_end;
 } fault_t;
 
 typedef struct {
@@ -68,6 +70,7 @@ typedef struct {
   int    code_q;
   long   loads;
   cplx_t out[3];
+  cplx_t clean_out[3];
 } element_t;
 
 typedef struct {
@@ -103,6 +106,9 @@ typedef struct {
 
   element_t elem[PLANT_ELEMENTS];
   cplx_t    x_hist[3];
+  cplx_t    clean_x_hist[3];
+  int       words[PLANT_RAILS];
+  int       clean_words[PLANT_RAILS];
   int       last_sel;
   int       settle_left;
   int       settle_from;
@@ -206,6 +212,11 @@ static cplx_t element_a3(const element_t *el) {
  * --------------------------------------------------------------------------- */
 static int fault_active(const fault_t *f) {
   return plant.cycle >= f->start && (f->end < 0 || plant.cycle < f->end);
+}
+
+/* Active and part of the fault-free twin as well */
+static int fault_in_twin(const fault_t *f) {
+  return fault_active(f) && plant.cycle >= f->twin_end;
 }
 
 static void apply_steps(void) {
@@ -539,6 +550,7 @@ int nsd_plant_fault(const char *kind, int index, long long start, long long leng
       f->end = length < 0 ? -1 : start + length;
       f->value = value;
       f->applied = 0;
+      f->twin_end = LLONG_MAX;
       return 0;
     }
   }
@@ -559,13 +571,10 @@ void nsd_plant_dac(int elem, int code_i, int code_q, int load) {
   el->loads++;
 }
 
-static cplx_t next_x(void) {
-  cplx_t x = c_scale(plant.x[plant.x_pos], plant.x_gain);
-  plant.x_pos = (plant.x_pos + 1) % plant.x_len;
-
+static cplx_t faulty_x(cplx_t x, int twin) {
   for (int k = 0; k < plant.fault_count; k++) {
     const fault_t *f = &plant.faults[k];
-    if (!fault_active(f)) continue;
+    if (!(twin ? fault_in_twin(f) : fault_active(f))) continue;
     switch (f->kind) {
       case FAULT_GAP: x = c_make(0.0, 0.0); break;
       case FAULT_IDLE: x = c_scale(x, f->value); break;
@@ -579,7 +588,14 @@ static cplx_t next_x(void) {
   return x;
 }
 
-static cplx_t element_output(element_t *el, cplx_t x) {
+static cplx_t next_x(cplx_t *clean) {
+  cplx_t x = c_scale(plant.x[plant.x_pos], plant.x_gain);
+  plant.x_pos = (plant.x_pos + 1) % plant.x_len;
+  *clean = faulty_x(x, 1);
+  return faulty_x(x, 0);
+}
+
+static cplx_t element_shape(const element_t *el, cplx_t x) {
   cplx_t a3 = element_a3(el);
   double px = c_pow(x);
 
@@ -589,26 +605,48 @@ static cplx_t element_output(element_t *el, cplx_t x) {
   /* PA, AM-AM and AM-PM to fifth order */
   double pu = c_pow(u);
   cplx_t shape = c_add(c_make(1.0, 0.0), c_add(c_scale(el->b3, pu), c_scale(el->b5, pu * pu)));
-  cplx_t v = c_mul(c_mul(u, shape), c_polar(el->gain, el->phase));
+  return c_mul(c_mul(u, shape), c_polar(el->gain, el->phase));
+}
+
+static cplx_t element_output(element_t *el, cplx_t x) {
+  cplx_t v = element_shape(el, x);
 
   el->b3 = c_add(el->b3, el->b3_drift);
   el->b5 = c_add(el->b5, el->b5_drift);
   return v;
 }
 
+/* Observed sample of element now, with the switch ramp from the element before */
+static cplx_t observed(const cplx_t *now, const cplx_t *before, double tau, int settle_left) {
+  cplx_t slope = c_scale(c_sub(now[2], now[0]), 0.5);
+  cplx_t y = c_sub(now[1], c_scale(slope, tau));
+
+  if (settle_left > 0) {
+    double weight = (double)settle_left / (plant.switch_settle + 1);
+    y = c_add(c_scale(y, 1.0 - weight), c_scale(before[1], weight));
+  }
+  return y;
+}
+
 void nsd_plant_step(int obs_sel, int obs_skew, int *ref_i, int *ref_q, int *obs_i,
                     int *obs_q) {
   if (!plant.ready) {
     *ref_i = *ref_q = *obs_i = *obs_q = 0;
+    memset(plant.words, 0, sizeof(plant.words));
+    memset(plant.clean_words, 0, sizeof(plant.clean_words));
     return;
   }
   if (plant.noise_dirty) update_noise();
   apply_steps();
 
   /* One sample of look-ahead for the skew interpolation */
-  cplx_t x = next_x();
+  cplx_t clean_x;
+  cplx_t x = next_x(&clean_x);
   for (int e = 0; e < PLANT_ELEMENTS; e++) {
     element_t *el = &plant.elem[e];
+    el->clean_out[0] = el->clean_out[1];
+    el->clean_out[1] = el->clean_out[2];
+    el->clean_out[2] = e < plant.elements ? element_shape(el, clean_x) : c_make(0.0, 0.0);
     el->out[0] = el->out[1];
     el->out[1] = el->out[2];
     el->out[2] = e < plant.elements ? element_output(el, x) : c_make(0.0, 0.0);
@@ -616,6 +654,9 @@ void nsd_plant_step(int obs_sel, int obs_skew, int *ref_i, int *ref_q, int *obs_
   plant.x_hist[0] = plant.x_hist[1];
   plant.x_hist[1] = plant.x_hist[2];
   plant.x_hist[2] = x;
+  plant.clean_x_hist[0] = plant.clean_x_hist[1];
+  plant.clean_x_hist[1] = plant.clean_x_hist[2];
+  plant.clean_x_hist[2] = clean_x;
 
   /* Coupler switch with a linear settling ramp */
   int sel = obs_sel & (PLANT_ELEMENTS - 1);
@@ -627,35 +668,87 @@ void nsd_plant_step(int obs_sel, int obs_skew, int *ref_i, int *ref_q, int *obs_
   }
 
   const element_t *now = &plant.elem[sel];
+  const element_t *before = &plant.elem[plant.settle_from];
   double tau = ((double)obs_skew - plant.skew_best) * plant.skew_step;
-  cplx_t slope = c_scale(c_sub(now->out[2], now->out[0]), 0.5);
-  cplx_t y = c_sub(now->out[1], c_scale(slope, tau));
-
-  if (plant.settle_left > 0) {
-    double weight = (double)plant.settle_left / (plant.switch_settle + 1);
-    y = c_add(c_scale(y, 1.0 - weight), c_scale(plant.elem[plant.settle_from].out[1], weight));
-    plant.settle_left--;
-  }
+  cplx_t y = observed(now->out, before->out, tau, plant.settle_left);
+  cplx_t clean_y = observed(now->clean_out, before->clean_out, tau, plant.settle_left);
+  if (plant.settle_left > 0) plant.settle_left--;
 
   /* Receiver gain and offsets */
   double gain_db = 0.0;
+  double clean_gain_db = 0.0;
   double offset[PLANT_RAILS];
+  double clean_offset[PLANT_RAILS];
   memcpy(offset, plant.dc, sizeof(offset));
+  memcpy(clean_offset, plant.dc, sizeof(clean_offset));
   for (int k = 0; k < plant.fault_count; k++) {
     const fault_t *f = &plant.faults[k];
     if (!fault_active(f)) continue;
     if (f->kind == FAULT_GAIN_STEP) gain_db += f->value;
     if (f->kind == FAULT_DC_JUMP) offset[f->index & (PLANT_RAILS - 1)] += f->value;
+    if (!fault_in_twin(f)) continue;
+    if (f->kind == FAULT_GAIN_STEP) clean_gain_db += f->value;
+    if (f->kind == FAULT_DC_JUMP) clean_offset[f->index & (PLANT_RAILS - 1)] += f->value;
   }
   y = c_scale(y, pow(10.0, gain_db / 20.0));
+  clean_y = c_scale(clean_y, pow(10.0, clean_gain_db / 20.0));
 
-  /* ADCs */
+  /* ADCs, with the same noise in the twin */
+  double noise[PLANT_RAILS];
+  noise[0] = plant.ref_sigma * rng_gauss(&plant.rng);
+  noise[1] = plant.ref_sigma * rng_gauss(&plant.rng);
+  noise[2] = plant.obs_sigma * rng_gauss(&plant.rng);
+  noise[3] = plant.obs_sigma * rng_gauss(&plant.rng);
   cplx_t xr = c_scale(plant.x_hist[1], plant.ref_gain * PLANT_FULL_SCALE);
   cplx_t yr = c_scale(y, PLANT_FULL_SCALE);
-  *ref_i = adc_word(xr.re + offset[0] + plant.ref_sigma * rng_gauss(&plant.rng));
-  *ref_q = adc_word(xr.im + offset[1] + plant.ref_sigma * rng_gauss(&plant.rng));
-  *obs_i = adc_word(yr.re + offset[2] + plant.obs_sigma * rng_gauss(&plant.rng));
-  *obs_q = adc_word(yr.im + offset[3] + plant.obs_sigma * rng_gauss(&plant.rng));
+  cplx_t clean_xr = c_scale(plant.clean_x_hist[1], plant.ref_gain * PLANT_FULL_SCALE);
+  cplx_t clean_yr = c_scale(clean_y, PLANT_FULL_SCALE);
+  *ref_i = adc_word(xr.re + offset[0] + noise[0]);
+  *ref_q = adc_word(xr.im + offset[1] + noise[1]);
+  *obs_i = adc_word(yr.re + offset[2] + noise[2]);
+  *obs_q = adc_word(yr.im + offset[3] + noise[3]);
+  plant.words[0] = *ref_i;
+  plant.words[1] = *ref_q;
+  plant.words[2] = *obs_i;
+  plant.words[3] = *obs_q;
+  plant.clean_words[0] = adc_word(clean_xr.re + clean_offset[0] + noise[0]);
+  plant.clean_words[1] = adc_word(clean_xr.im + clean_offset[1] + noise[1]);
+  plant.clean_words[2] = adc_word(clean_yr.re + clean_offset[2] + noise[2]);
+  plant.clean_words[3] = adc_word(clean_yr.im + clean_offset[3] + noise[3]);
 
   plant.cycle++;
+}
+
+/* ---------------------------------------------------------------------------
+ * Fault-free twin
+ * --------------------------------------------------------------------------- */
+/* A fault that is left out of the twin's words for its first twin_length
+ * cycles only, so that a lasting step becomes part of the twin afterwards */
+int nsd_plant_fault_twin(const char *kind, int index, long long start, long long length,
+                         double value, long long twin_length) {
+  if (nsd_plant_fault(kind, index, start, length, value) != 0) return -1;
+  plant.faults[plant.fault_count - 1].twin_end = start + twin_length;
+  return 0;
+}
+
+/* ADC words of the last step, with and without the faults left out of the
+ * twin */
+void nsd_plant_twin_words(int *ref_i, int *ref_q, int *obs_i, int *obs_q, int *twin_ref_i,
+                          int *twin_ref_q, int *twin_obs_i, int *twin_obs_q) {
+  *ref_i = plant.words[0];
+  *ref_q = plant.words[1];
+  *obs_i = plant.words[2];
+  *obs_q = plant.words[3];
+  *twin_ref_i = plant.clean_words[0];
+  *twin_ref_q = plant.clean_words[1];
+  *twin_obs_i = plant.clean_words[2];
+  *twin_obs_q = plant.clean_words[3];
+}
+
+/* Drops the faults that start at or after plant cycle start */
+void nsd_plant_cancel_from(long long start) {
+  int kept = 0;
+  for (int k = 0; k < plant.fault_count; k++)
+    if (plant.faults[k].start < start) plant.faults[kept++] = plant.faults[k];
+  plant.fault_count = kept;
 }

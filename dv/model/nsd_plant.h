@@ -29,6 +29,15 @@ void nsd_plant_dac(int elem, int code_i, int code_q, int load);
 void nsd_plant_step(int obs_sel, int obs_skew, int *ref_i, int *ref_q,
                     int *obs_i, int *obs_q);
 
+/* ---------------------------------------------------------------------------
+ * Fault-free twin
+ * --------------------------------------------------------------------------- */
+int  nsd_plant_fault_twin(const char *kind, int index, long long start, long long length,
+                          double value, long long twin_length);
+void nsd_plant_twin_words(int *ref_i, int *ref_q, int *obs_i, int *obs_q, int *twin_ref_i,
+                          int *twin_ref_q, int *twin_obs_i, int *twin_obs_q);
+void nsd_plant_cancel_from(long long start);
+
 #ifdef __cplusplus
 }
 #endif
