@@ -1067,3 +1067,246 @@ int nsd_obs_window(int *open, int *count, int *log2n, int *seq, int *tail_left) 
   *tail_left = m.tail_active ? m.tail_left : 0;
   return m.open;
 }
+
+/* ---------------------------------------------------------------------------
+ * Fault-free twins
+ * --------------------------------------------------------------------------- */
+/* Every window gets a twin at its open. The twin is the state of the model
+ * before the window's first pair was captured, stepped on the twin's words
+ * from there on. Until the first pair whose twin words differ the twin is
+ * the model itself, so it is copied only then. */
+#define TWINS        8
+#define TWIN_RING    8
+#define TWIN_TIMEOUT ((1 << LOG2N_MAX) + 4096)
+
+typedef struct {
+  int valid;
+  int raw[RAILS];
+  int twin_raw[RAILS];
+  int differs;
+  int tx, win, elem, blank_start, dac_load, release, look;
+} twin_input_t;
+
+typedef struct {
+  int     used;
+  int     seq;
+  int     diverged;
+  int64_t opened;
+  int     snap_seen;
+  sums_t  snap;
+  int     verdict_seen;
+  int     accept, block_step, cause;
+  unsigned char state[sizeof m];
+} twin_t;
+
+/* Outcome of one sequence number: 0 while running, 1 done, -1 lost */
+typedef struct {
+  int    state;
+  int    diverged;
+  int    accept, block_step, cause;
+  sums_t snap;
+  int    faulty_snap_seen;
+  sums_t faulty_snap;
+} twin_result_t;
+
+static unsigned char twin_ring[TWIN_RING][sizeof m];
+static twin_input_t  twin_in[TWIN_RING];
+static unsigned char twin_hold[sizeof m];
+static twin_t        twins[TWINS];
+static twin_result_t twin_results[256];
+static int64_t       twin_last = -1;
+static int           twin_errors;
+
+static void twin_error(const char *text, int seq) {
+  if (twin_errors < 20)
+    fprintf(stderr, "nsd_model_obs: cycle %lld: twin of window %d: %s\n", (long long)m.cycle, seq,
+            text);
+  twin_errors++;
+}
+
+static void twin_step(twin_t *t, const twin_input_t *in) {
+  memcpy(twin_hold, &m, sizeof m);
+  memcpy(&m, t->state, sizeof m);
+  nsd_obs_look(in->look);
+  nsd_obs_step(1, in->valid, in->twin_raw[0], in->twin_raw[1], in->twin_raw[2], in->twin_raw[3],
+               in->tx, in->win, in->elem, in->blank_start, in->dac_load, in->release);
+  memcpy(t->state, &m, sizeof m);
+  memcpy(&m, twin_hold, sizeof m);
+}
+
+/* Outputs of a diverged twin are read from its own state, those of a
+ * pending twin from the model */
+static void twin_outputs(twin_t *t, int64_t k) {
+  const __typeof__(m) *state = t->diverged ? (const __typeof__(m) *)(const void *)t->state : &m;
+  twin_result_t *r = &twin_results[t->seq];
+
+  if (state->out_snap_valid && tag_seq(state->out_snap_tag) == t->seq && !t->snap_seen) {
+    t->snap_seen = 1;
+    t->snap = state->out_snap;
+  }
+  if (state->out_verdict.valid && tag_seq(state->out_verdict.tag) == t->seq) {
+    t->verdict_seen = 1;
+    t->accept = state->out_verdict.accept;
+    t->block_step = state->out_verdict.block_step;
+    t->cause = state->out_verdict.cause;
+  }
+  if (t->verdict_seen && (t->snap_seen || !t->accept)) {
+    r->state = 1;
+    r->diverged = t->diverged;
+    r->accept = t->accept;
+    r->block_step = t->block_step;
+    r->cause = t->cause;
+    r->snap = t->snap;
+    t->used = 0;
+  } else if (k - t->opened > TWIN_TIMEOUT) {
+    r->state = -1;
+    t->used = 0;
+    twin_error("no verdict or snapshot", t->seq);
+  }
+}
+
+static void twin_clear(void) {
+  memset(twins, 0, sizeof twins);
+  for (int seq = 0; seq < 256; seq++) twin_results[seq].state = -1;
+}
+
+/* Once per cycle after nsd_obs_step, with that step's inputs and the words
+ * of the twin */
+void nsd_obs_twin_cycle(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int obs_q,
+                        int tx_en, int win_en, int elem, int blank_start, int dac_load,
+                        int snap_release, int look_en, int twin_ref_i, int twin_ref_q,
+                        int twin_obs_i, int twin_obs_q) {
+  int64_t       k = m.cycle - 1;
+  twin_input_t *in = &twin_in[k % TWIN_RING];
+
+  if (twin_last >= 0 && k != twin_last + 1) {
+    twin_error("model stepped more or less than once since the last call", -1);
+    twin_clear();
+  }
+  twin_last = k;
+  memcpy(twin_ring[k % TWIN_RING], &m, sizeof m);
+  if (!rst_n) {
+    twin_clear();
+    memset(in, 0, sizeof *in);
+    return;
+  }
+
+  /* Inputs of this step */
+  in->valid = adc_valid & 1;
+  in->raw[0] = ref_i;
+  in->raw[1] = ref_q;
+  in->raw[2] = obs_i;
+  in->raw[3] = obs_q;
+  in->twin_raw[0] = twin_ref_i;
+  in->twin_raw[1] = twin_ref_q;
+  in->twin_raw[2] = twin_obs_i;
+  in->twin_raw[3] = twin_obs_q;
+  in->differs = 0;
+  for (int rail = 0; rail < RAILS; rail++)
+    if (in->valid && sign10(in->raw[rail]) != sign10(in->twin_raw[rail])) in->differs = 1;
+  in->tx = tx_en & 1;
+  in->win = win_en & 1;
+  in->elem = elem;
+  in->blank_start = blank_start & 1;
+  in->dac_load = dac_load & 1;
+  in->release = snap_release & 1;
+  in->look = look_en & 1;
+
+  /* Faulty sums and verdicts of the model */
+  if (m.out_snap_valid) {
+    twin_result_t *r = &twin_results[tag_seq(m.out_snap_tag)];
+    r->faulty_snap_seen = 1;
+    r->faulty_snap = m.out_snap;
+  }
+
+  /* Twins already running, then those that this step's words set apart */
+  for (int i = 0; i < TWINS; i++) {
+    twin_t *t = &twins[i];
+    if (!t->used) continue;
+    if (!t->diverged && in->differs) {
+      memcpy(t->state, twin_ring[(k - 1) % TWIN_RING], sizeof m);
+      t->diverged = 1;
+    }
+    if (t->diverged) twin_step(t, in);
+    twin_outputs(t, k);
+  }
+
+  /* A window opened on the pair captured in step k - S1_CYCLE */
+  if (m.open && m.count == 1) {
+    int64_t slot = k - S1_CYCLE;
+    int     seq = tag_seq(m.open_tag);
+    int     differs = 0;
+    twin_t *t = NULL;
+
+    for (int i = 0; i < TWINS; i++)
+      if (twins[i].used && twins[i].seq == seq && twins[i].opened >= k - 1) return;
+    for (int i = 0; i < TWINS && !t; i++)
+      if (!twins[i].used) t = &twins[i];
+    twin_results[seq].state = 0;
+    twin_results[seq].faulty_snap_seen = 0;
+    if (!t) {
+      twin_results[seq].state = -1;
+      twin_error("no free twin", seq);
+      return;
+    }
+    t->used = 1;
+    t->seq = seq;
+    t->diverged = 0;
+    t->opened = k;
+    t->snap_seen = 0;
+    t->verdict_seen = 0;
+    for (int64_t j = slot; j <= k; j++)
+      if (twin_in[j % TWIN_RING].differs) differs = 1;
+    if (differs) {
+      memcpy(t->state, twin_ring[(slot - 1) % TWIN_RING], sizeof m);
+      t->diverged = 1;
+      for (int64_t j = slot; j <= k; j++) twin_step(t, &twin_in[j % TWIN_RING]);
+    }
+  }
+}
+
+/* Returns 1 with the twin's verdict and sums and the model's own sums of
+ * window seq, 0 while the twin runs and -1 when it was lost */
+int nsd_obs_twin_result(int seq, int *diverged, int *accept, int *block_step, int *cause,
+                        long long *a, long long *b_re, long long *b_im, long long *c,
+                        long long *c1_re, long long *c1_im, long long *c2_re, long long *c2_im,
+                        long long *py, long long *faulty_a, long long *faulty_b_re,
+                        long long *faulty_b_im, long long *faulty_c, long long *faulty_c1_re,
+                        long long *faulty_c1_im, long long *faulty_c2_re,
+                        long long *faulty_c2_im, long long *faulty_py) {
+  const twin_result_t *r = &twin_results[seq & 0xFF];
+
+  if (r->state != 1) return r->state;
+  if (r->accept && !r->faulty_snap_seen) return 0;
+  *diverged = r->diverged;
+  *accept = r->accept;
+  *block_step = r->block_step;
+  *cause = r->cause;
+  *a = r->snap.a;
+  *b_re = r->snap.b_re;
+  *b_im = r->snap.b_im;
+  *c = r->snap.c;
+  *c1_re = r->snap.c1_re;
+  *c1_im = r->snap.c1_im;
+  *c2_re = r->snap.c2_re;
+  *c2_im = r->snap.c2_im;
+  *py = r->snap.py;
+  *faulty_a = r->faulty_snap.a;
+  *faulty_b_re = r->faulty_snap.b_re;
+  *faulty_b_im = r->faulty_snap.b_im;
+  *faulty_c = r->faulty_snap.c;
+  *faulty_c1_re = r->faulty_snap.c1_re;
+  *faulty_c1_im = r->faulty_snap.c1_im;
+  *faulty_c2_re = r->faulty_snap.c2_re;
+  *faulty_c2_im = r->faulty_snap.c2_im;
+  *faulty_py = r->faulty_snap.py;
+  return 1;
+}
+
+/* Drops every twin, for a checker that starts or stops */
+void nsd_obs_twin_reset(void) {
+  twin_clear();
+  twin_last = -1;
+}
+
+int nsd_obs_twin_errors(void) { return twin_errors; }

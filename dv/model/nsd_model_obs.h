@@ -91,6 +91,23 @@ void nsd_obs_busy(int *fe_busy, int *qual_busy, int *corr_busy);
 int nsd_obs_errors(void);
 int nsd_obs_window(int *open, int *count, int *log2n, int *seq, int *tail_left);
 
+/* ---------------------------------------------------------------------------
+ * Fault-free twins
+ * --------------------------------------------------------------------------- */
+void nsd_obs_twin_cycle(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int obs_q,
+                        int tx_en, int win_en, int elem, int blank_start, int dac_load,
+                        int snap_release, int look_en, int twin_ref_i, int twin_ref_q,
+                        int twin_obs_i, int twin_obs_q);
+int nsd_obs_twin_result(int seq, int *diverged, int *accept, int *block_step, int *cause,
+                        long long *a, long long *b_re, long long *b_im, long long *c,
+                        long long *c1_re, long long *c1_im, long long *c2_re, long long *c2_im,
+                        long long *py, long long *faulty_a, long long *faulty_b_re,
+                        long long *faulty_b_im, long long *faulty_c, long long *faulty_c1_re,
+                        long long *faulty_c1_im, long long *faulty_c2_re,
+                        long long *faulty_c2_im, long long *faulty_py);
+void nsd_obs_twin_reset(void);
+int nsd_obs_twin_errors(void);
+
 #ifdef __cplusplus
 }
 #endif
