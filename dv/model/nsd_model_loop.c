@@ -668,6 +668,11 @@ static void reference_update(reference_t *r, int status, int resid, int shift, i
   }
 }
 
+static void twin_solve(int elem, const solve_start_t *start, int phi_shift, long long a,
+                       long long b_re, long long b_im, long long c, long long c1_re,
+                       long long c1_im, long long c2_re, long long c2_im, long long py,
+                       int status, int r3_re, int r3_im);
+
 /* Result of the solve started last. Returns -1 when no solve of the element
  * has started. */
 int nsd_loop_window_result(int elem, int phi_shift, int block_step, long long a,
@@ -689,6 +694,8 @@ int nsd_loop_window_result(int elem, int phi_shift, int block_step, long long a,
   status = nsd_loop_solve_ext(a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py, phi_shift,
                               block_step, start.det_tau, start.resid_max, start.valid,
                               (int)start.limit, r3_re, r3_im, rho2, resid);
+  twin_solve(elem, &start, phi_shift, a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py, status,
+             *r3_re, *r3_im);
   *seeding = !start.valid;
   *reseed = status == NSD_RES_RESIDUAL && start.valid && start.reseed_after != 0 &&
             min_int(start.poor_run + 1, 255) >= start.reseed_after;
@@ -1169,6 +1176,10 @@ static int measure(bank_t *b, int r3_re, int r3_im)
   return NSD_EV_SUMS;
 }
 
+static void twin_take(int jacobian, int status, int seeding, int elem, int seq, int log2n,
+                      int r3_re, int r3_im, int mode, int obs_elem, int obs_settled,
+                      int fe_next_seq);
+
 int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
                        int log2n, int r3_re, int r3_im, int k00, int k01, int k10,
                        int k11, int k_exp, int mode, int obs_elem, int obs_settled,
@@ -1179,6 +1190,8 @@ int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
   int running;
 
   (void)fe_next_seq;
+  twin_take(jacobian, status, seeding, elem, seq, log2n, r3_re, r3_im, mode, obs_elem,
+            obs_settled, fe_next_seq);
 
   /* Jacobian result */
   if (jacobian) {
@@ -1551,3 +1564,243 @@ int nsd_loop_seq_get(int elem, const char *field)
     return hold_entry;
   abort();
 }
+
+/* ============================================================================
+ * Fault-free twins
+ * ============================================================================ */
+
+#define TWIN_CASES 16
+#define TWIN_SUMS  9
+
+typedef struct {
+  int       used;
+  int       elem;
+  int       seq;
+  long long sums[TWIN_SUMS];
+  int       twin_accept;
+  int       twin_block_step;
+  long long twin_sums[TWIN_SUMS];
+  int       solved;
+  int       status;
+  int       r3[2];
+  int       twin_status;
+  int       twin_r3[2];
+  int       twin_seeding;
+  int       taken;
+  int       code_before[2];
+  int       code[2];
+  int       twin_code[2];
+} twin_case_t;
+
+/* Controller and reference state that one result can change */
+typedef struct {
+  bank_t        bank[MAX_ELEMENTS];
+  int           clear_mask;
+  int           request_valid;
+  int           request_elem;
+  int           request_cancel;
+  int           job_outstanding;
+  int           job_elem;
+  int           job_cancelled;
+  reference_t   reference[MAX_ELEMENTS];
+  solve_start_t solve_start;
+} twin_state_t;
+
+static twin_case_t  twin_cases[TWIN_CASES];
+static twin_state_t twin_saved;
+static int          twin_busy;
+static int          twin_errors;
+
+static void twin_save(void)
+{
+  memcpy(twin_saved.bank, bank, sizeof bank);
+  twin_saved.clear_mask = clear_mask;
+  twin_saved.request_valid = request_valid;
+  twin_saved.request_elem = request_elem;
+  twin_saved.request_cancel = request_cancel;
+  twin_saved.job_outstanding = job_outstanding;
+  twin_saved.job_elem = job_elem;
+  twin_saved.job_cancelled = job_cancelled;
+  memcpy(twin_saved.reference, reference, sizeof reference);
+  twin_saved.solve_start = solve_start;
+}
+
+static void twin_restore(void)
+{
+  memcpy(bank, twin_saved.bank, sizeof bank);
+  clear_mask = twin_saved.clear_mask;
+  request_valid = twin_saved.request_valid;
+  request_elem = twin_saved.request_elem;
+  request_cancel = twin_saved.request_cancel;
+  job_outstanding = twin_saved.job_outstanding;
+  job_elem = twin_saved.job_elem;
+  job_cancelled = twin_saved.job_cancelled;
+  memcpy(reference, twin_saved.reference, sizeof reference);
+  solve_start = twin_saved.solve_start;
+}
+
+/* A faulty window that the qualifier accepted, with the sums and verdict of
+ * its twin. Returns -1 when every case is in use. */
+int nsd_loop_twin_expect(int elem, int seq, long long a, long long b_re, long long b_im,
+                         long long c, long long c1_re, long long c1_im, long long c2_re,
+                         long long c2_im, long long py, int twin_accept, int twin_block_step,
+                         long long twin_a, long long twin_b_re, long long twin_b_im,
+                         long long twin_c, long long twin_c1_re, long long twin_c1_im,
+                         long long twin_c2_re, long long twin_c2_im, long long twin_py)
+{
+  for (int i = 0; i < TWIN_CASES; i++) {
+    twin_case_t *t = &twin_cases[i];
+    if (t->used)
+      continue;
+    memset(t, 0, sizeof *t);
+    t->used = 1;
+    t->elem = elem;
+    t->seq = seq & 0xff;
+    t->sums[0] = a;
+    t->sums[1] = b_re;
+    t->sums[2] = b_im;
+    t->sums[3] = c;
+    t->sums[4] = c1_re;
+    t->sums[5] = c1_im;
+    t->sums[6] = c2_re;
+    t->sums[7] = c2_im;
+    t->sums[8] = py;
+    t->twin_accept = twin_accept;
+    t->twin_block_step = twin_block_step;
+    t->twin_sums[0] = twin_a;
+    t->twin_sums[1] = twin_b_re;
+    t->twin_sums[2] = twin_b_im;
+    t->twin_sums[3] = twin_c;
+    t->twin_sums[4] = twin_c1_re;
+    t->twin_sums[5] = twin_c1_im;
+    t->twin_sums[6] = twin_c2_re;
+    t->twin_sums[7] = twin_c2_im;
+    t->twin_sums[8] = twin_py;
+    return 0;
+  }
+  twin_errors++;
+  return -1;
+}
+
+/* The twin is solved with the reference that the faulty window's solve read
+ * at its start, because a twin never changes the reference. */
+static void twin_solve(int elem, const solve_start_t *start, int phi_shift, long long a,
+                       long long b_re, long long b_im, long long c, long long c1_re,
+                       long long c1_im, long long c2_re, long long c2_im, long long py,
+                       int status, int r3_re, int r3_im)
+{
+  long long sums[TWIN_SUMS] = {a, b_re, b_im, c, c1_re, c1_im, c2_re, c2_im, py};
+
+  for (int i = 0; i < TWIN_CASES; i++) {
+    twin_case_t *t = &twin_cases[i];
+    int rho2;
+    int resid;
+    const long long *w;
+
+    if (!t->used || t->solved || t->elem != elem || memcmp(t->sums, sums, sizeof sums) != 0)
+      continue;
+    t->solved = 1;
+    t->status = status;
+    t->r3[0] = r3_re;
+    t->r3[1] = r3_im;
+    t->twin_seeding = !start->valid;
+    t->twin_status = -1;
+    if (!t->twin_accept)
+      return;
+    w = t->twin_sums;
+    t->twin_status = nsd_loop_solve_ext(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8],
+                                        phi_shift, t->twin_block_step, start->det_tau,
+                                        start->resid_max, start->valid, (int)start->limit,
+                                        &t->twin_r3[0], &t->twin_r3[1], &rho2, &resid);
+    return;
+  }
+}
+
+/* The faulty result and its twin each run on a copy of the controller state
+ * that the faulty result meets, before the faulty result is taken for real. */
+static void twin_take(int jacobian, int status, int seeding, int elem, int seq, int log2n,
+                      int r3_re, int r3_im, int mode, int obs_elem, int obs_settled,
+                      int fe_next_seq)
+{
+  if (jacobian || twin_busy)
+    return;
+  for (int i = 0; i < TWIN_CASES; i++) {
+    twin_case_t *t = &twin_cases[i];
+    if (!t->used || !t->solved || t->taken || t->elem != elem || t->seq != (seq & 0xff))
+      continue;
+
+    twin_busy = 1;
+    twin_save();
+    t->code_before[0] = bank[elem].code[0];
+    t->code_before[1] = bank[elem].code[1];
+    nsd_loop_ctrl_take(0, status, seeding, elem, seq, log2n, r3_re, r3_im, 0, 0, 0, 0, 0, mode,
+                       obs_elem, obs_settled, fe_next_seq);
+    t->code[0] = bank[elem].code[0];
+    t->code[1] = bank[elem].code[1];
+    twin_restore();
+    if (t->twin_status >= 0)
+      nsd_loop_ctrl_take(0, t->twin_status, t->twin_seeding, elem, seq, log2n, t->twin_r3[0],
+                         t->twin_r3[1], 0, 0, 0, 0, 0, mode, obs_elem, obs_settled,
+                         fe_next_seq);
+    t->twin_code[0] = bank[elem].code[0];
+    t->twin_code[1] = bank[elem].code[1];
+    twin_restore();
+    twin_busy = 0;
+    t->taken = 1;
+    return;
+  }
+}
+
+/* Oldest case whose result reached the controller, removed once read.
+ * Returns 0 when there is none. */
+int nsd_loop_twin_outcome(int *elem, int *seq, int *status, int *r3_re, int *r3_im,
+                          int *twin_status, int *twin_r3_re, int *twin_r3_im,
+                          int *code_before_i, int *code_before_q, int *code_i, int *code_q,
+                          int *twin_code_i, int *twin_code_q)
+{
+  for (int i = 0; i < TWIN_CASES; i++) {
+    twin_case_t *t = &twin_cases[i];
+    if (!t->used || !t->taken)
+      continue;
+    *elem = t->elem;
+    *seq = t->seq;
+    *status = t->status;
+    *r3_re = t->r3[0];
+    *r3_im = t->r3[1];
+    *twin_status = t->twin_status;
+    *twin_r3_re = t->twin_r3[0];
+    *twin_r3_im = t->twin_r3[1];
+    *code_before_i = t->code_before[0];
+    *code_before_q = t->code_before[1];
+    *code_i = t->code[0];
+    *code_q = t->code[1];
+    *twin_code_i = t->twin_code[0];
+    *twin_code_q = t->twin_code[1];
+    t->used = 0;
+    return 1;
+  }
+  return 0;
+}
+
+/* Drops the case of a window whose result never reached the controller.
+ * Returns 1 when the case was solved, 2 when no solve matched its sums and
+ * 0 when there is no case. */
+int nsd_loop_twin_drop(int seq)
+{
+  for (int i = 0; i < TWIN_CASES; i++) {
+    if (twin_cases[i].used && twin_cases[i].seq == (seq & 0xff)) {
+      twin_cases[i].used = 0;
+      return twin_cases[i].solved ? 1 : 2;
+    }
+  }
+  return 0;
+}
+
+void nsd_loop_twin_reset(void)
+{
+  memset(twin_cases, 0, sizeof twin_cases);
+  twin_busy = 0;
+  twin_errors = 0;
+}
+
+int nsd_loop_twin_errors(void) { return twin_errors; }

@@ -148,6 +148,23 @@ void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int observed,
                        int restore_pending);
 int nsd_loop_seq_get(int elem, const char *field);
 
+/* ----------------------------------------------------------------------------
+ * Fault-free twins of accepted faulty windows
+ * ---------------------------------------------------------------------------- */
+int nsd_loop_twin_expect(int elem, int seq, long long a, long long b_re, long long b_im,
+                         long long c, long long c1_re, long long c1_im, long long c2_re,
+                         long long c2_im, long long py, int twin_accept, int twin_block_step,
+                         long long twin_a, long long twin_b_re, long long twin_b_im,
+                         long long twin_c, long long twin_c1_re, long long twin_c1_im,
+                         long long twin_c2_re, long long twin_c2_im, long long twin_py);
+int nsd_loop_twin_outcome(int *elem, int *seq, int *status, int *r3_re, int *r3_im,
+                          int *twin_status, int *twin_r3_re, int *twin_r3_im,
+                          int *code_before_i, int *code_before_q, int *code_i, int *code_q,
+                          int *twin_code_i, int *twin_code_q);
+int nsd_loop_twin_drop(int seq);
+void nsd_loop_twin_reset(void);
+int nsd_loop_twin_errors(void);
+
 #ifdef __cplusplus
 }
 #endif
