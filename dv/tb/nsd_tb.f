@@ -27,5 +27,6 @@ nsd_tb_spi.sv
 nsd_obs_checker.sv
 nsd_loop_checker.sv
 nsd_defence_checker.sv
+nsd_twin_checker.sv
 nsd_elem_checker.sv
 nsd_tb.sv
