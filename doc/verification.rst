@@ -756,6 +756,11 @@ in make nightly and are not counted here.
      - 6
      - twin differences one size below the caught size, twin runs that
        differ under the random start state, dips in identification windows
+   * - reject3.list
+     - 4, and 2 nightly
+     - 2
+     - reject3_target_1k_dpd1, reject3_target_1k_dpd4 (accepted faulty
+       windows that lead to another code than their twins, section 14)
 
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
@@ -852,3 +857,120 @@ gives the cycle count of its tests.
      - Faults in the seeding windows after identification, rollback and
        reseed apply no update and move no code; a skew search 10 codes away
        converges with the block test at its reset tolerance
+
+14. Fault-Free Twin Tests
+=========================
+
+The tests of dv/tests/reject3.list judge every faulty window that the engine
+accepts against its fault-free twin, which holds the same pairs without the
+fault, observed from the same model state and taken by the controller from
+the same state. The observation model computes the twin's verdict and sums
+from the plant's fault-free ADC words, the solver model solves them, and the
+controller model applies the twin's result to a copy of its own state. The
+twin checker nsd_twin_checker then compares the code that the faulty result
+commits with the code that the twin's result would commit. The testbench
+README defines the twin of each fault kind.
+
+Every test runs at the register reset values at -12 dBFS and 35 dB SNR.
+Besides the tx_en delay of 4 cycles that every test sets for the plant's
+latency, it sets only N and boundary loads. It reports three counts, which
+are faulty windows accepted (qualifier accept and solver status solved),
+accepted faulty windows whose code differs from their twin's, and accepted
+faulty windows in which a code changed. Each differing window is printed
+with its fault kind and duration and the change it made to r3 against one
+window's r3 noise. Table 15 lists the tests.
+
+.. list-table:: Table 15. Fault-free twin tests
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - reject3_target_1k, both builds
+     - 2,000 windows at N = 1,024 with a quarter of them faulty, the
+       faulty windows spread evenly over the eleven kinds of the testbench
+       README (receiver steps over the last 1, 20, 100 and 1,000 pairs,
+       ending at the close or lasting, mid-window steps, clipping on both
+       ADCs and on one, TX gaps, x gaps, idle, constant envelope, DC jumps
+       and bursts ending one pair before the close). No accepted faulty
+       window leads to another code than its twin, and every final code
+       is within 1 LSB per axis of the plant's least-squares optimum.
+     - 2.05 M (DPD-1), 1.89 M (DPD-4)
+   * - reject3_steps_16k, both builds
+     - Once every element adapts, receiver steps of ±3 or ±6 dB over the
+       last 1, 20, 100 and 1,000 pairs, each once ending at the close and
+       once lasting, with two clean windows between faults. No accepted
+       faulty window leads to another code than its twin. The final error
+       is printed and not judged, because the run ends in ADAPT.
+     - 0.92 M (DPD-1), 2.43 M (DPD-4)
+   * - reject3_steps_64k, both builds (nightly)
+     - The same at N = 65,536
+     - 3.89 M (DPD-1), 9.66 M (DPD-4)
+
+Table 16 gives the counts of make test-sim on this release, and of make
+nightly for the runs at N = 65,536. The final error is the largest distance
+of any element's code from the plant's least-squares optimum, per axis.
+
+.. list-table:: Table 16. Twin counts of make test-sim and make nightly
+   :header-rows: 1
+   :widths: 28 12 12 12 12 24
+
+   * - Test
+     - Faulty windows
+     - Accepted
+     - Differ from twin
+     - Code changed
+     - Largest final error (LSB)
+   * - reject3_target_1k_dpd1
+     - 500 of 2,004
+     - 104
+     - 2
+     - 6
+     - 0.57
+   * - reject3_target_1k_dpd4
+     - 500 of 2,004
+     - 100
+     - 5
+     - 11
+     - 0.86
+   * - reject3_steps_16k_dpd1
+     - 8 of 68
+     - 1
+     - 0
+     - 1
+     - 0.42, not judged
+   * - reject3_steps_16k_dpd4
+     - 8 of 178
+     - 1
+     - 0
+     - 1
+     - 19.69, not judged (element 3 in ADAPT)
+   * - reject3_steps_64k_dpd1
+     - 8 of 68
+     - 1
+     - 0
+     - 1
+     - 0.41, not judged
+   * - reject3_steps_64k_dpd4
+     - 8 of 178
+     - 1
+     - 0
+     - 1
+     - 19.90, not judged (element 3 in ADAPT)
+
+Both target tests fail on their twin comparison and are listed in
+dv/tests/known_failures.list. Their final errors are within 1 LSB. The
+windows that differ carry an 8-count DC jump over N/16 pairs, a tone over
+the last 3/8 of the window, or x raised 3 times over 8 pairs, whose
+unclipped pairs stay in the sums. Each moved r3 by 0.8 to 3.6 times one
+window's r3 noise and a code by one to five. Every receiver step, lasting
+or ending at the close, was rejected or led to its twin's code.
+
+make test-verilator draws another fault mix from the same seeds, because
+the random streams of the two simulators differ. There reject3_target_1k_dpd1
+had 100 accepted faulty windows, none differing from its twin, 4 code
+changes and a final error of 0.57 LSB, and passed. reject3_target_1k_dpd4
+had 105 accepted, 8 differing (the same three kinds and x raised 3 times
+over 32 pairs, 0.3 to 5.2 times one window's noise) and 18 code changes,
+with a final error of 0.83 LSB. Both step runs at N = 16,384 passed.
