@@ -80,27 +80,30 @@ The continuous-integration run (`.ci/run`) and the test command are
 make ci
 ```
 
-which runs `make lint docs elab test-sim formal mutants`. `make lint` runs
-Verilator `-Wall` and slang on both builds, `make docs` parses every
-document, and `make elab` runs the synthesis lint (no latch, loop, undriven
-or multiply driven net). `make test-sim` runs the self-checking unit,
-top-level and closed-loop tests of `dv/tests/*.list` on fixed seeds under the
-simulator, with the core's registers at random values before reset. Tests
-marked `nightly` in the lists (the fault-size runs at N = 65,536, the far skew
-starts at N = 16,384 and the four-element stability runs at N = 16,384, 6 to
-20 M cycles each) run in `make nightly` instead, to keep the per-landing run
-near half an hour. `make formal` runs the five proofs of the verification
-plan at N = 16 and fails on any proof that fails or stays undecided.
-`make mutants` runs the mutant table of every unit (`dv/mutants/README.rst`).
+which runs `make formal lint docs elab test coverage mutants`. `make formal`
+runs the five properties of the verification plan in seven proof files at
+N = 16 and fails on any proof that fails or stays undecided; it starts first
+because one proof takes most of the run on one core. `make lint` runs
+Verilator `-Wall` and slang on both builds, `make docs` parses every document
+and checks that the verification plan names every test and proof and that the
+design review record covers every finding, and `make elab` runs the synthesis
+lint (no latch, loop, undriven or multiply driven net). `make test` runs the
+self-checking unit, top-level and closed-loop tests of `dv/tests/*.list` on
+fixed seeds under the simulator (`make test-sim`, with the core's registers
+at random values before reset) and under Verilator (`make test-verilator`,
+through `dv/tests/vsim.sh`, with random start values and coverage), from the
+same sources and seeds, and fails when a test ends differently in the two.
+`make coverage` checks the Verilator run's line, branch and cover-point
+coverage. `make mutants` runs the mutant table of every unit
+(`dv/mutants/README.rst`). Tests marked `nightly` in the lists (the runs at
+N = 65,536, the far skew starts at N = 16,384 and the four-element stability
+runs at N = 16,384, 4 to 26 M cycles each) run in `make nightly` instead, under
+both simulators, to keep the per-landing run near half an hour.
 
-Outside the per-landing run, `make test` runs every list under the simulator
-and under Verilator (`dv/tests/vsim.sh`) from the same sources and seeds and
-fails when a test ends differently in the two, `make coverage` checks the
-Verilator run's line, branch and cover-point coverage, `make mutant-proofs`
-runs the equivalence proofs of the mutants that no test can kill, `make synth`
-runs synthesis at the slow corner, `make pnr` the layout of both builds, and
-`make netlist-check` the equivalence check and the gate-level run of the
-netlists. The tools behind each target are listed in `tools/README.rst`.
+Outside the per-landing run, `make mutant-proofs` runs the equivalence proofs
+of the mutants that no test can kill, `make synth` runs synthesis at the slow
+corner, `make pnr` the layout of both builds, and `make netlist-check` the
+equivalence check and the gate-level run of the netlists. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -120,6 +123,8 @@ requirements.
 | Clean data, no park, rollback or re-identification | none in any stability run at -15, -12 and -9 dBFS, N = 1,024 and 16,384, both builds | none | `make test-sim`, `make nightly` (operating_stable_*) |
 | Rejection, fault sizes at N = 1,024 | every fault kind is refused at its smallest caught size with its stated cause (5 clipped pairs, 0.6 dB over one block, 1.8 dB over the last 20 pairs, 1.0 dB persistent, a 64-pair gap, an idle window at 0.1 of the level, a whole-window constant envelope, a 24-count DC jump, a burst ending one pair before the close); the window one size below leads to the same codes as its fault-free twin for clipping, mid-window steps, late and persistent steps, gaps, idle, constant envelope and burst ends in Nisida-DPD-1 where the twin runs agree; eight runs differ by 1 to 8 codes and eight more cannot be compared under the random start state (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
 | Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 7 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.08 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
+| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty over eleven fault kinds, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: 104 / 2 / 6 (Nisida-DPD-1) and 100 / 5 / 11 (Nisida-DPD-4); final error 0.57 and 0.86 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject3_target_1k) |
+| Receiver steps over the last 1, 20, 100 and 1,000 pairs, ending at the close or lasting, N = 16,384 and 65,536 | 1 of 8 faulty windows accepted in each run, leading to its twin's code | as above | `make test-sim` (reject3_steps_16k), `make nightly` (reject3_steps_64k) |
 | Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
 | Controller update latency | 16 cycles | at most 64 | `make test-sim` (ctrl_ident) |
 | Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
@@ -203,9 +208,13 @@ run by `make test-sim` without failing it):
   full scale rms phi rounded to 16 bits costs 0.2 to 0.6 LSB-equivalent even
   at the largest phi scale, so the target cannot be met there without a wider
   phi. At both levels the first window after reset opens with no phi scale
-  and errs by 1.2 to 50 LSB-equivalent. Starting an element with the largest
-  scale, so that a loud first window is refused by PHI_SAT instead, would
-  remove that error and has not been built.
+  and errs by 1.2 to 50 LSB-equivalent. Opening each element at the largest
+  scale, so that a loud first window is refused by PHI_SAT, was built and
+  run: it brought the 0.10 runs to 0.122 and 0.017 (Nisida-DPD-1) and 0.133
+  and 0.036 (Nisida-DPD-4) and the 0.05 runs to 0.15 to 0.63, but it moves
+  every later window by one, and seven convergence, stability and fault-size
+  tests whose outcome hangs on window noise near a half code then failed, so
+  it is not in this release.
 - `operating_track_band_1k_dpd4`: elements 1, 2 and 3 are held 1.09, 1.07
   and 1.61 LSB from the plant's optimum in TRACK at N = 1,024. The mean
   window r3 is zero 0.3 to 1.6 codes below that optimum on the I axis,
@@ -214,6 +223,18 @@ run by `make test-sim` without failing it):
   ahead of the solver and the TRACK band is not the cause. Its source (a
   least-squares bias from the plant's fifth- and seventh-order terms at short
   windows, or the rail pairs left out) has not been found.
+- Accepted faulty windows that lead to another code than their fault-free
+  twins in the 2,000-window runs (`reject3_target_1k_dpd1`, `_dpd4`): 2 of
+  104 and 5 of 100 accepted faulty windows under the simulator, 0 of 100 and
+  8 of 105 under Verilator, which draws another fault mix. Three kinds pass
+  the qualifier and the solver: an 8-count offset on one ADC rail for 64
+  pairs (r3 moved 1.0 to 5.7 LSB, 0.3 to 2.2 times one window's noise, one
+  code, once 5 while adapting), a tone at 0.25 of full scale over the last
+  384 pairs (1.8 to 8.6 LSB, 0.5 to 3.2 times, one code), and x raised 3 times
+  for 8 to 32 pairs so that only the peaks clip (7.9 to 18 LSB, 3.6 to 5.2
+  times, 1 to 4 codes). Every receiver step, over the last 1, 20, 100 or
+  1,000 pairs, ending at the close or lasting, was refused or led to its
+  twin's code. The final error stays within 1 LSB (0.57 and 0.86).
 - Receiver steps at the last pair of a window are accepted in the rejection
   runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
   `target_reject_2k_*`). They move accumulator residuals, and in
@@ -279,8 +300,8 @@ Weaknesses found by tests, proofs or reasoning:
   about 300.
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
-- Hold repair after layout ends at 0.17 ns and 0.15 ns at the fast corner,
-  below its aim of 0.2 ns but positive.
+- Hold repair after layout ends at 0.14 ns (Nisida-DPD-1) and 0.17 ns
+  (Nisida-DPD-4) at the fast corner, below its aim of 0.2 ns but positive.
 
 Not built or not run:
 
@@ -292,11 +313,7 @@ Not built or not run:
   it has not been measured.
 - The fault-size runs at N = 65,536 of Nisida-DPD-4 have not been run; the
   other nightly tests ran once during development.
-- The rejection target with fault-free twins over 2,000 windows, and
-  receiver steps that persist into the following windows in the rejection
-  runs, are not built.
-- Synthesis, layout and the netlist checks have not been run on the present
-  RTL (their figures above are from the RTL before the revisions), and the
-  PDK's DRC and LVS decks have not been run.
+- The PDK's DRC and LVS decks have not been run on the layouts; the router's
+  own DRC is clean.
 - `make mutant-proofs` ran as a whole before rows M36 and M38 were drawn; M36
   was proved alone and M38 is killed by its test.
