@@ -612,6 +612,9 @@ module nsd_tb;
 `ifdef NSD_TB_OBS2_TESTS
   `include "nsd_tests_obs2.svh"
 `endif
+`ifdef NSD_TB_COVER_TESTS
+  `include "nsd_tests_cover.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -680,6 +683,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_OBS2_TESTS
     if (!known) run_obs2_test(test_name, known);
+`endif
+`ifdef NSD_TB_COVER_TESTS
+    if (!known) run_cover_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();

@@ -1,0 +1,345 @@
+// =============================================================================
+// nsd_tests_cover.svh
+// Review cases and coverage gap tests
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam real COVER_B3_STEP     = 0.1;
+  localparam int  COVER_BOUND_HIGH  = 200;
+  localparam int  COVER_BOUND_LOW   = 56;
+  localparam int  COVER_WATCH       = 3000;
+  localparam int  COVER_HOLD_BOUND  = 768;
+
+  // ---------------------------------------------------------------------------
+  // TX-off in the last identification of element 0, four elements
+  // ---------------------------------------------------------------------------
+  // at_result = 0 drops tx_en at the accept verdict of element 0's last
+  // identification window, so its solve is still running. at_result = 1
+  // drops it once that result has been taken and the Jacobian job is
+  // requested, with a switch to the next element already pending.
+  task automatic test_ident_txoff(input bit at_result);
+    longint n;
+    longint stop;
+    longint off_cycle;
+    longint k_cycle;
+    longint hold_cycle;
+    longint switch_cycle;
+    int     needed;
+    int     accepts;
+    int     jobs;
+    int     holds;
+    int     switches;
+    int     sel;
+    bit     in_job;
+
+    if (!elem_build_ok()) return;
+    loop_cfg(10);
+    cfg.tx_delay   = 6'd63;
+    loop_strobe_on = 1'b1;
+    start_engine();
+    n      = window_cycles();
+    needed = 1 << cfg.ident_avg_log2;
+    stop   = cycle + 400 * n;
+
+    // Last identification window of element 0
+    wait_step(0, int'(IDENT_MINUS_Q), 400 * n);
+    if (!at_result) begin
+      while (!(obs_sel == 0 && nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_MINUS_Q) &&
+               int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "count")) == needed - 1) && cycle < stop)
+        @(posedge clk);
+      accepts = int'(obs_accepts);
+      while (int'(obs_accepts) == accepts && cycle < stop) @(posedge clk);
+      expect_true(obs_sel == 0 && nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_MINUS_Q),
+                  "the last identification verdict was not element 0's");
+    end else begin
+      while (nsd_loop_pkg::loop_ident_step[0] != int'(IDENT_JOB) && cycle < stop) @(posedge clk);
+      expect_true(nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_JOB),
+                  "element 0 never requested its Jacobian job");
+    end
+    if (test_failed) return;
+
+    // TX-off and the drain
+    jobs     = int'(nsd_loop_pkg::loop_job_results);
+    holds    = int'(nsd_loop_pkg::loop_hold_entries);
+    switches = int'(nsd_elem_pkg::elem_switches);
+    sel      = int'(obs_sel);
+    set_tx(1'b0);
+    off_cycle    = cycle;
+    k_cycle      = -1;
+    hold_cycle   = -1;
+    switch_cycle = -1;
+    in_job       = nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_JOB);
+    for (int i = 0; i < COVER_WATCH; i++) begin
+      @(posedge clk);
+      if (nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_JOB)) in_job = 1'b1;
+      else if (in_job && k_cycle < 0) k_cycle = cycle;
+      if (hold_cycle < 0 && int'(nsd_loop_pkg::loop_hold_entries) != holds) hold_cycle = cycle;
+      if (switch_cycle < 0 && int'(obs_sel) != sel) switch_cycle = cycle;
+    end
+    $display("%s: TX-off at cycle %0d, K written at %0d, HOLD at %0d, switch at %0d, worst hold %0d of %0d, step %0d, mode %0d",
+             test_name, off_cycle, k_cycle, hold_cycle, switch_cycle,
+             nsd_loop_pkg::loop_hold_worst, nsd_loop_pkg::loop_hold_bound,
+             nsd_loop_pkg::loop_ident_step[0], nsd_loop_pkg::loop_mode[0]);
+
+    expect_true(int'(nsd_loop_pkg::loop_job_results) == jobs + 1, $sformatf(
+                "%0d Jacobian job results after TX-off, expected 1",
+                int'(nsd_loop_pkg::loop_job_results) - jobs));
+    expect_true(k_cycle >= 0, "K of element 0 not written in the drain");
+    expect_true(hold_cycle >= 0, "HOLD never reached");
+    expect_true(k_cycle < 0 || hold_cycle < 0 || hold_cycle >= k_cycle,
+                "HOLD reached before K was written");
+    expect_true(hold_cycle < 0 || hold_cycle - off_cycle <= int'(cfg.tx_delay) + COVER_HOLD_BOUND,
+                $sformatf("HOLD %0d cycles after TX-off, bound %0d", hold_cycle - off_cycle,
+                          int'(cfg.tx_delay) + COVER_HOLD_BOUND));
+    expect_true(switch_cycle < 0 || (k_cycle >= 0 && switch_cycle >= k_cycle),
+                "obs_sel moved before K of element 0 was written");
+
+    // A switch pending at the hold request completes with the drain
+    if (at_result) begin
+      expect_true(switch_cycle >= 0, "no switch pending when the job was requested");
+      expect_true(switch_cycle < 0 || hold_cycle < 0 ||
+                  (switch_cycle - hold_cycle <= 1 && hold_cycle - switch_cycle <= 1),
+                  "HOLD and the new obs_sel did not arrive together");
+    end else begin
+      expect_true(switch_cycle < 0, "obs_sel moved during the drain");
+    end
+
+    // Every element identifies after the burst resumes
+    set_tx(1'b1);
+    for (int e = 0; e < ELEMENTS; e++) wait_mode(e, MODE_ADAPT, 400 * n);
+    expect_true(int'(nsd_elem_pkg::elem_switches) > switches, "no switch after the burst resumed");
+    elem_report(test_name);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Wrong-sign Jacobian column with the centre next to a bound
+  // ---------------------------------------------------------------------------
+  // Secant steps on b3 until the plant's fit optimum lies within 0.05 code of
+  // the target. The fit optimum moves by less than one code per code of b3.
+  function automatic void fit_trim(input int elem, input real target_i, input real target_q);
+    string names[2]   = '{"b3_re", "b3_im"};
+    string readings[2] = '{"lsq_opt_i", "lsq_opt_q"};
+    real   target[2];
+
+    target = '{target_i, target_q};
+    for (int axis = 0; axis < 2; axis++) begin
+      real b_old;
+      real b_new;
+      real o_old;
+      real o_new;
+
+      b_old = plant_value(elem, names[axis]);
+      o_old = plant_value(elem, readings[axis]);
+      b_new = b_old + (o_old - target[axis]) * LOOP_A3_LSB;
+      for (int step = 0; step < 8; step++) begin
+        real slope;
+        void'(nsd_plant_set_elem(elem, names[axis], b_new));
+        o_new = plant_value(elem, readings[axis]);
+        if ((o_new - target[axis]) ** 2 < 0.0025 || b_new == b_old) break;
+        slope = (o_new - o_old) / (b_new - b_old);
+        if (slope == 0.0) break;
+        b_old = b_new;
+        o_old = o_new;
+        b_new = b_new + (target[axis] - o_new) / slope;
+      end
+    end
+  endfunction
+
+  // The centre sits delta inside code_max_i (upper = 1) or code_min_i. The
+  // fit optimum before the step lies far beyond the bound, so that a b3
+  // step of 0.1 (51 codes) between the plus and minus I points leaves it
+  // `distance` codes from the centre on the far side and turns the measured
+  // I column. ADAPT then drives the I code into the bound, where
+  // the watchdog must trip once. The second identification has no step.
+  task automatic test_wrong_sign_bound(input bit upper, input int delta_log2,
+                                       input int distance);
+    longint n;
+    longint stop;
+    int     delta;
+    int     bound;
+    int     centre;
+    real    optimum;
+    bit     pinned;
+    bit     tracked;
+
+    loop_rotation = 0.0;
+    loop_swap     = 1'b0;
+    loop_cfg(12);
+    n     = window_cycles();
+    delta = 1 << delta_log2;
+    cfg.delta_log2 = 3'(delta_log2);
+    if (upper) begin
+      bound          = COVER_BOUND_HIGH;
+      centre         = bound - delta;
+      optimum        = real'(centre - distance);
+      cfg.code_max_i = CODE_W'(bound);
+    end else begin
+      bound          = COVER_BOUND_LOW;
+      centre         = bound + delta;
+      optimum        = real'(centre + distance);
+      cfg.code_min_i = CODE_W'(bound);
+    end
+    cfg.start_i[0] = CODE_W'(centre);
+    cfg.start_q[0] = CODE_W'(128);
+
+    // Fit optimum after the step on the target, then b3 before the step
+    void'(nsd_plant_set_elem(0, "b3_re", -(optimum - 128.0) * LOOP_A3_LSB));
+    void'(nsd_plant_set_elem(0, "b3_im", 0.0));
+    void'(nsd_plant_set_elem(0, "b5_re", 0.0));
+    void'(nsd_plant_set_elem(0, "b5_im", 0.0));
+    fit_trim(0, optimum, 128.0);
+    $display("%s: fit optimum after the step %.2f %.2f", test_name, plant_value(0, "lsq_opt_i"),
+             plant_value(0, "lsq_opt_q"));
+    void'(nsd_plant_set_elem(0, "b3_re", plant_value(0, "b3_re") - COVER_B3_STEP));
+    loop_strobe_on = 1'b1;
+    start_engine();
+
+    // Step between the plus and minus I points
+    wait_step(0, int'(IDENT_MINUS_I), 60 * n);
+    if (test_failed) return;
+    void'(nsd_plant_set_elem(0, "b3_re", plant_value(0, "b3_re") + COVER_B3_STEP));
+    $display("%s: step at cycle %0d, centre %0d, bound %0d, fit optimum %.2f %.2f", test_name,
+             cycle, centre, bound, plant_value(0, "lsq_opt_i"), plant_value(0, "lsq_opt_q"));
+
+    // First ADAPT ends in a trip, never in TRACK
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    stop    = cycle + 200 * n;
+    pinned  = 1'b0;
+    tracked = 1'b0;
+    while (nsd_loop_pkg::loop_rollbacks[0] + nsd_loop_pkg::loop_parks[0] == 0 && !tracked &&
+           cycle < stop) begin
+      @(posedge clk);
+      if (nsd_loop_pkg::loop_code[0][0] == bound) pinned = 1'b1;
+      if (nsd_loop_pkg::loop_mode[0] == int'(MODE_TRACK)) tracked = 1'b1;
+    end
+    $display("%s: first ADAPT ended at cycle %0d, I code %0d, %s the bound, %s TRACK, %0d rollbacks, %0d updates",
+             test_name, cycle, nsd_loop_pkg::loop_code[0][0], pinned ? "reached" : "never at",
+             tracked ? "entered" : "never in", nsd_loop_pkg::loop_rollbacks[0],
+             nsd_loop_pkg::loop_updates);
+    expect_true(pinned, "the wrong-sign column never drove the I code into its bound");
+    expect_true(!tracked, $sformatf("TRACK entered with the I code at %0d, fit optimum %.2f",
+                                    nsd_loop_pkg::loop_code[0][0], plant_value(0, "lsq_opt_i")));
+    expect_true(nsd_loop_pkg::loop_rollbacks[0] == 1 && nsd_loop_pkg::loop_parks[0] == 0,
+                "the watchdog did not trip at the bound");
+    if (test_failed) return;
+
+    // Second identification converges inside the bounds
+    expect_converged();
+    expect_true(nsd_loop_pkg::loop_rollbacks[0] == 1 && nsd_loop_pkg::loop_parks[0] == 0,
+                $sformatf("%0d rollbacks and %0d parks for one wrong-sign column",
+                          nsd_loop_pkg::loop_rollbacks[0], nsd_loop_pkg::loop_parks[0]));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Out-of-range solve
+  // ---------------------------------------------------------------------------
+  // A cubic term of 12 full-scale units puts r3 past the format's range of 8.
+  // The stimulus is lowered by 12 dB so that the PA output stays off the rails.
+  task automatic test_out_of_range(input int windows);
+    int first;
+    int range;
+    int other;
+
+    void'(nsd_plant_set("x_gain", 0.25));
+    for (int e = 0; e < ELEMENTS; e++) begin
+      void'(nsd_plant_set_elem(e, "b3_re", 12.0));
+      void'(nsd_plant_set_elem(e, "b3_im", 0.0));
+      void'(nsd_plant_set_elem(e, "b5_re", 0.0));
+      void'(nsd_plant_set_elem(e, "b5_im", 0.0));
+    end
+    loop_cfg(10);
+    first = nsd_loop_pkg::loop_results.size();
+    write_config();
+    set_tx(1'b1);
+    wait_verdicts(windows, longint'(windows + 2) * (window_cycles() + 2000));
+    cycles(1000);
+
+    range = 0;
+    other = 0;
+    for (int i = first; i < nsd_loop_pkg::loop_results.size(); i++) begin
+      if (nsd_loop_pkg::loop_results[i].status == int'(RES_RANGE)) range++;
+      else other++;
+    end
+    $display("%s: %0d window results out of range, %0d of other statuses, %0d accepted", test_name,
+             range, other, obs_accepts);
+    expect_true(range != 0 && other == 0, $sformatf(
+                "%0d of %0d window results out of range", range, range + other));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register writes in the cycle of an event
+  // ---------------------------------------------------------------------------
+  // At N = 16 windows close every few tens of cycles and many are overruns,
+  // so with STARVE_LIMIT = 1 the STARVE event follows nearly every solved
+  // window. W1C writes of the STARVE bit and CNT_CLEAR commands at random
+  // gaps then meet an event in the same cycle now and then. The outcome is
+  // asserted by the register checker. The counters are cleared once more
+  // with the engine idle, because the scoreboard cannot tell which events a
+  // clear took.
+  task automatic test_regs_coincide(input int writes);
+    int unsigned status;
+
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    void'($urandom(seed));
+    cfg.win_log2  = 5'(LOG2N_MIN_SMALL);
+    cfg.guard_off = 8'd4;
+    cfg.occ_min   = '0;
+    cfg.papr_min  = '0;
+    cfg.papr_max  = '1;
+    cfg.gain_tol  = '1;
+    cfg.clip_frac = '1;
+    write_config();
+    reg_write(REG_STARVE_LIMIT, 1);
+    set_tx(1'b1);
+    wait_verdicts(20, 4000);
+
+    // W1C writes of STARVE
+    repeat (writes) begin
+      reg_write(REG_IRQ_STATUS, 1 << IRQ_STARVE_BIT);
+      cycles($urandom_range(0, 7));
+    end
+    reg_read(REG_IRQ_STATUS, status);
+    expect_true(status[IRQ_STARVE_BIT], "STARVE never set between the writes");
+
+    // Counter clears
+    repeat (writes) begin
+      reg_write(REG_COMMAND, 1 << COMMAND_CNT_CLEAR_BIT);
+      cycles($urandom_range(0, 7));
+    end
+    $display("%s: %0d W1C writes and %0d clears over %0d verdicts, %0d overruns", test_name,
+             writes, writes, obs_verdicts, obs_overruns);
+    expect_true(obs_overruns != 0 && obs_accepts != 0, "no mix of overruns and accepts");
+
+    // Idle clear for the closing counter check
+    drain();
+    reg_write(REG_COMMAND, 1 << COMMAND_CNT_CLEAR_BIT);
+    reg_write(REG_STARVE_LIMIT, RESET_STARVE_LIMIT);
+    scoreboard_clear();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests by name
+  // ---------------------------------------------------------------------------
+  task automatic run_cover_test(input string name, output bit known);
+    known = 1'b1;
+    if (!$value$plusargs("repo=%s", loop_repo)) loop_repo = repo_root(`__FILE__);
+    nsd_loop_pkg::loop_clear();
+    case (name)
+      "ident_txoff_solve":         test_ident_txoff(1'b0);
+      "ident_txoff_job":           test_ident_txoff(1'b1);
+      "wd_wrong_sign_max":         test_wrong_sign_bound(1'b1, 4, 6);
+      "wd_wrong_sign_min":         test_wrong_sign_bound(1'b0, 4, 6);
+      "wd_wrong_sign_max_delta8":  test_wrong_sign_bound(1'b1, 3, 4);
+      "solve_out_of_range":        test_out_of_range(8);
+      "regs_coincide":             test_regs_coincide(400);
+      default:                     known = 1'b0;
+    endcase
+  endtask
