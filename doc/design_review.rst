@@ -187,10 +187,12 @@ requirements.
      - Hang
      - The job runs in HOLD as in RUN, and HOLD and every switch wait for it.
        Freeze or disable cancels it.
-     - loop_txoff_ident_dpd1 (K written before HOLD) and the hold proof
-       formal/hold/hold.sby with one job in its bound. No four-element test
-       places TX-off during the last identification solve, so the wait of
-       an element switch for the job is not run in simulation.
+     - loop_txoff_ident_dpd1 (K written before HOLD), the hold proof
+       formal/hold/hold.sby with one job in its bound, and the four-element
+       tests ident_txoff_solve_dpd4 (TX-off during element 0's last
+       identification solve) and ident_txoff_job_dpd4 (TX-off with the job
+       running and a switch pending). Both check that K is written before
+       HOLD, the hold bound, and that obs_sel moves only after the K write.
    * - 15
      - A 6 dB receiver step 20 pairs before the close of a 1,024-pair window
        moves the last segment's power ratio by only 0.54 dB, inside the
@@ -227,9 +229,12 @@ by a reviewer with no part in them. Table 3 lists the findings.
        converged while the metric is below the ADAPT watchdog threshold, and
        a status bit reports it.
      - loop_rail_bounds_dpd1 and loop_rail_beyond_dpd1 (TRACK at the
-       bound, no trip) and ctrl_rails. The wrong-sign column of finding 13
-       with the centre next to a bound has no test of its own, and
-       ctrl_wd_adapt trips a wrong-sign Jacobian away from the bounds.
+       bound, no trip) and ctrl_rails. wd_wrong_sign_max_dpd1 and
+       wd_wrong_sign_min_dpd1 turn the I column of finding 13 with the centre
+       16 codes inside code_max_i and code_min_i, and the watchdog trips once
+       with the code at the bound. wd_wrong_sign_max_delta8_dpd1 does the same
+       at the reset delta of 8 and fails: the element enters TRACK at the
+       bound 12 codes from the fit optimum without a trip (a known failure).
    * - 17
      - A start close to the optimum gives a small ADAPT reference, and a plant
        change before TRACK trips the level test although the error shrinks.

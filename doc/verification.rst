@@ -1054,3 +1054,67 @@ make nightly.
      - The skew search from 10 codes off its best code, at N = 1,024 and
        16,384 with the block test at its reset tolerance, converges (68 k
        and 226 k cycles at N = 1,024, 805 k and 3.18 M at 16,384)
+
+17. Review Case and Coverage Gap Tests
+======================================
+
+The tests of dv/tests/cover.list run the review cases of findings 14 and 16
+at the top level and reach cover points that the other lists leave unhit.
+The loop checker compares every result, code, mode and load with the loop
+model throughout. Table 18 lists them with the cycle counts of the
+simulator run.
+
+.. list-table:: Table 18. Review case and coverage gap tests
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - ident_txoff_solve_dpd4
+     - N = 1,024 and tx_delay = 63. tx_en falls at the accept verdict of
+       element 0's last identification window, while its solve runs. The
+       Jacobian job runs in the drain, K is written before HOLD, HOLD comes
+       within d + 768 cycles of TX-off, obs_sel stays on element 0 through
+       the drain, and every element reaches ADAPT after the burst resumes
+     - 159,606
+   * - ident_txoff_job_dpd4
+     - As above, with tx_en falling once element 0 has requested its
+       Jacobian job and a switch is pending. obs_sel moves only after the K
+       write, within one cycle of HOLD entry
+     - 159,615
+   * - wd_wrong_sign_max_dpd1, wd_wrong_sign_min_dpd1
+     - N = 4,096 and delta = 16, with the centre 16 codes inside
+       code_max_i = 200 or code_min_i = 56. A b3 step of 0.1 between the
+       plus and minus I points turns the measured I column and leaves the
+       fit optimum 6 codes from the centre, away from the bound. ADAPT
+       drives the I code into the bound and never enters TRACK, the
+       watchdog trips once, and the second identification converges within
+       one code of the fit optimum
+     - 449,211 and 422,030
+   * - wd_wrong_sign_max_delta8_dpd1
+     - As wd_wrong_sign_max_dpd1 at the reset delta of 8, with the centre
+       8 codes inside code_max_i and the fit optimum 4 codes below it. A
+       known failure, described below
+     - 245,518
+   * - solve_out_of_range_dpd1
+     - A cubic term of 12 full-scale units at −24 dBFS puts r3 past the
+       format's range of 8, and every accepted window ends as out of range
+     - 25,099
+   * - regs_coincide_dpd1r
+     - N = 16 with overruns and STARVE_LIMIT = 1. 400 W1C writes of the
+       STARVE bit and 400 CNT_CLEAR commands at random gaps during traffic,
+       so that some take effect in the cycle of a STARVE event or a counted
+       event (Interface Specification, section 7)
+     - 134,810
+
+wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
+12 codes from the fit optimum, and the watchdog never trips. With the centre
+delta codes inside a bound and the optimum d codes from the centre on the
+side away from the bound, the pinned code is d + delta codes from the
+optimum. The ADAPT test trips only when that exceeds both the 16 LSB of
+wd_floor and 2d (the fourfold metric gain over the reference taken at the
+centre). This needs 16 − delta < d < delta, which no d meets for delta of 8
+or less, so at the reset values a wrong-sign column never trips with the code
+held at a bound next to the centre. The test is listed in
+dv/tests/known_failures.list.
