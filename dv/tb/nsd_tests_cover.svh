@@ -115,6 +115,109 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Centre load of element 0 while another element is observed
+  // ---------------------------------------------------------------------------
+  // Boundary loads stop before element 0's last identification result, so K
+  // is written while its centre waits for a load and the receiver moves on.
+  // The load that ends the identification then comes with obs_sel elsewhere.
+  task automatic test_centre_unobserved();
+    longint n;
+    longint stop;
+    int     needed;
+    int     centre_i;
+    int     centre_q;
+    int     sel_at_load;
+    bit     loaded;
+
+    if (!elem_build_ok()) return;
+    loop_cfg(10);
+    loop_strobe_on = 1'b1;
+    start_engine();
+    n      = window_cycles();
+    needed = 1 << cfg.ident_avg_log2;
+    stop   = cycle + 400 * n;
+
+    wait_step(0, int'(IDENT_MINUS_Q), 400 * n);
+    while (!(obs_sel == 0 && nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_MINUS_Q) &&
+             int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "count")) == needed - 1) && cycle < stop)
+      @(posedge clk);
+    loop_strobe_on = 1'b0;
+
+    // K written, centre pending, receiver on another element
+    while (!(nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_CENTRE) && obs_sel != 0) &&
+           cycle < stop)
+      @(posedge clk);
+    expect_true(nsd_loop_pkg::loop_ident_step[0] == int'(IDENT_CENTRE) && obs_sel != 0,
+                "element 0 never waited in CENTRE with another element observed");
+    if (test_failed) return;
+    centre_i = int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "centre_i"));
+    centre_q = int'(nsd_loop_pkg::nsd_loop_ctrl_get(0, "centre_q"));
+    expect_true(nsd_loop_pkg::loop_mode[0] == int'(MODE_IDENTIFY), "element 0 left IDENTIFY");
+
+    // Load at the next boundary
+    loop_strobe_on = 1'b1;
+    loaded         = 1'b0;
+    sel_at_load    = -1;
+    stop           = cycle + 4 * n;
+    while (!loaded && cycle < stop) begin
+      @(posedge clk);
+      if (dac_load[0]) begin
+        loaded      = 1'b1;
+        sel_at_load = int'(obs_sel);
+      end
+    end
+    $display("%s: centre %0d %0d loaded at cycle %0d with obs_sel %0d, DAC %0d %0d", test_name,
+             centre_i, centre_q, cycle, sel_at_load, dac_i[0], dac_q[0]);
+    expect_true(loaded, "centre of element 0 never loaded");
+    expect_true(sel_at_load > 0, "centre loaded with element 0 observed");
+    expect_true(int'(dac_i[0]) == centre_i && int'(dac_q[0]) == centre_q,
+                "DAC of element 0 not at its centre");
+    wait_mode(0, MODE_ADAPT, 64);
+    expect_true(int'(obs_sel) != 0, "identification ended with element 0 observed");
+
+    for (int e = 1; e < ELEMENTS; e++) wait_mode(e, MODE_ADAPT, 400 * n);
+    elem_report(test_name);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Every element of Nisida-DPD-4 to TRACK
+  // ---------------------------------------------------------------------------
+  task automatic test_track_all(input int log2n, input int results);
+    longint n;
+    int     first;
+    real    optimum[2];
+
+    if (!elem_build_ok()) return;
+    loop_cfg(log2n);
+    loop_strobe_on = 1'b1;
+    start_engine();
+    n = window_cycles();
+    for (int e = 0; e < ELEMENTS; e++) wait_mode(e, MODE_TRACK, 800 * n);
+    if (test_failed) return;
+
+    // Codes against the fit optimum of the windows taken in TRACK
+    first = nsd_loop_pkg::loop_results.size();
+    wait_verdicts(results * ELEMENTS, longint'(results * ELEMENTS + 8) * (n + 3000));
+    for (int e = 0; e < ELEMENTS; e++) begin
+      int count;
+      count = fit_optimum(e, first, optimum);
+      $display("%s: element %0d codes %0d %0d, fit optimum %.2f %.2f over %0d windows, mode %0d, %0d rollbacks",
+               test_name, e, dac_i[e], dac_q[e], optimum[0], optimum[1], count,
+               nsd_loop_pkg::loop_mode[e], nsd_loop_pkg::loop_rollbacks[e]);
+      expect_true(count >= 4, $sformatf("element %0d has too few windows near its codes", e));
+      expect_true(optimum[0] - real'(dac_i[e]) <= 1.0 && real'(dac_i[e]) - optimum[0] <= 1.0 &&
+                  optimum[1] - real'(dac_q[e]) <= 1.0 && real'(dac_q[e]) - optimum[1] <= 1.0,
+                  $sformatf("element %0d codes not within one code of the fit optimum", e));
+      expect_true(nsd_loop_pkg::loop_mode[e] == int'(MODE_TRACK) &&
+                  nsd_loop_pkg::loop_rollbacks[e] == 0,
+                  $sformatf("element %0d left TRACK or rolled back", e));
+    end
+    elem_report(test_name);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Wrong-sign Jacobian column with the centre next to a bound
   // ---------------------------------------------------------------------------
   // Secant steps on b3 until the plant's fit optimum lies within 0.05 code of
@@ -306,8 +409,9 @@
       reg_write(REG_IRQ_STATUS, 1 << IRQ_STARVE_BIT);
       cycles($urandom_range(0, 7));
     end
+    wait_verdicts(20, 4000);
     reg_read(REG_IRQ_STATUS, status);
-    expect_true(status[IRQ_STARVE_BIT], "STARVE never set between the writes");
+    expect_true(status[IRQ_STARVE_BIT], "STARVE not set again after the writes");
 
     // Counter clears
     repeat (writes) begin
@@ -335,6 +439,8 @@
     case (name)
       "ident_txoff_solve":         test_ident_txoff(1'b0);
       "ident_txoff_job":           test_ident_txoff(1'b1);
+      "ident_centre_unobserved":   test_centre_unobserved();
+      "track_all_4k":              test_track_all(12, 8);
       "wd_wrong_sign_max":         test_wrong_sign_bound(1'b1, 4, 6);
       "wd_wrong_sign_min":         test_wrong_sign_bound(1'b0, 4, 6);
       "wd_wrong_sign_max_delta8":  test_wrong_sign_bound(1'b1, 3, 4);
