@@ -1083,6 +1083,17 @@ simulator run.
        Jacobian job and a switch is pending. obs_sel moves only after the K
        write, within one cycle of HOLD entry
      - 159,615
+   * - ident_centre_unobserved_dpd4
+     - Boundary loads stop before element 0's last identification result,
+       so K is written while its centre waits for a load and the receiver
+       moves to another element. The next boundary loads the centre with
+       obs_sel elsewhere, and element 0 enters ADAPT unobserved
+     - 154,705
+   * - track_all_4k_dpd4
+     - N = 4,096 from mid-scale. Every element reaches TRACK without a
+       rollback, and its codes lie within one code of the fit optimum of
+       its windows taken in TRACK
+     - 1,548,906
    * - wd_wrong_sign_max_dpd1, wd_wrong_sign_min_dpd1
      - N = 4,096 and delta = 16, with the centre 16 codes inside
        code_max_i = 200 or code_min_i = 56. A b3 step of 0.1 between the
@@ -1106,7 +1117,7 @@ simulator run.
        STARVE bit and 400 CNT_CLEAR commands at random gaps during traffic,
        so that some take effect in the cycle of a STARVE event or a counted
        event (Interface Specification, section 7)
-     - 134,810
+     - 135,126
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre
