@@ -1116,8 +1116,9 @@ simulator run.
      - N = 16 with overruns and STARVE_LIMIT = 1. 400 W1C writes of the
        STARVE bit and 400 CNT_CLEAR commands at random gaps during traffic,
        so that some take effect in the cycle of a STARVE event or a counted
-       event (Interface Specification, section 7)
-     - 135,126
+       event (Interface Specification, section 7). A CODE_MIN_I write
+       while enabled is then dropped and sets ERROR.LOCKED_WRITE
+     - 138,970
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

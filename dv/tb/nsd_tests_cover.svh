@@ -381,7 +381,7 @@
   // so with STARVE_LIMIT = 1 the STARVE event follows nearly every solved
   // window. W1C writes of the STARVE bit and CNT_CLEAR commands at random
   // gaps then meet an event in the same cycle now and then. The outcome is
-  // asserted by the register checker. The counters are cleared once more
+  // asserted by the register checker. A locked write closes the test. The counters are cleared once more
   // with the engine idle, because the scoreboard cannot tell which events a
   // clear took.
   task automatic test_regs_coincide(input int writes);
@@ -422,8 +422,22 @@
              writes, writes, obs_verdicts, obs_overruns);
     expect_true(obs_overruns != 0 && obs_accepts != 0, "no mix of overruns and accepts");
 
-    // Idle clear for the closing counter check
+    // A bound written while enabled is dropped and flagged
     drain();
+    cfg.enable = '1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_write(REG_CODE_MIN_I, 16);
+    reg_read(REG_CODE_MIN_I, status);
+    expect_true(status == int'(cfg.code_min_i), $sformatf(
+                "locked CODE_MIN_I took a write, reads %0d", status));
+    reg_read(REG_ERROR, status);
+    expect_true(status[ERROR_LOCKED_WRITE_BIT], "ERROR.LOCKED_WRITE not set");
+    reg_write(REG_ERROR, 1 << ERROR_LOCKED_WRITE_BIT);
+    cfg.enable = '0;
+    reg_write(REG_CTRL, ctrl_word());
+    cycles(DRAIN_CYCLES);
+
+    // Idle clear for the closing counter check
     reg_write(REG_COMMAND, 1 << COMMAND_CNT_CLEAR_BIT);
     reg_write(REG_STARVE_LIMIT, RESET_STARVE_LIMIT);
     scoreboard_clear();
