@@ -615,6 +615,9 @@ module nsd_tb;
 `ifdef NSD_TB_REJECT3_TESTS
   `include "nsd_tests_reject3.svh"
 `endif
+`ifdef NSD_TB_COVER_TESTS
+  `include "nsd_tests_cover.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -686,6 +689,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_REJECT3_TESTS
     if (!known) run_reject3_test(test_name, known);
+`endif
+`ifdef NSD_TB_COVER_TESTS
+    if (!known) run_cover_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
