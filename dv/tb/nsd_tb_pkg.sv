@@ -6,6 +6,13 @@
 package nsd_tb_pkg;
 
   // ---------------------------------------------------------------------------
+  // Draws shared by both simulators
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void nsd_random_seed(input int seed);
+  import "DPI-C" function int unsigned nsd_random_range(input int unsigned high,
+                                                        input int unsigned low);
+
+  // ---------------------------------------------------------------------------
   // Plant
   // ---------------------------------------------------------------------------
   import "DPI-C" function int nsd_plant_init(

@@ -26,7 +26,9 @@
   // One fault in the open window
   // ---------------------------------------------------------------------------
   function automatic real reject3_step_db();
-    return ($urandom_range(0, 1) != 0 ? 6.0 : 3.0) * ($urandom_range(0, 1) != 0 ? -1.0 : 1.0);
+    real size;
+    size = nsd_random_range(1, 0) != 0 ? 6.0 : 3.0;
+    return nsd_random_range(1, 0) != 0 ? -size : size;
   endfunction
 
   // Receiver steps to the close, or lasting, pairs before the close. A lasting
@@ -76,6 +78,7 @@
     int     pair;
     int     pairs;
     int     seq;
+    int     rail;
     real    value;
 
     n     = window_cycles();
@@ -83,17 +86,20 @@
     seq   = nsd_defence_pkg::defence_open_seq;
     first = REJECT3_FOREVER;
     case (kind)
-      nsd_twin_pkg::TWIN_GAIN_CLOSE:
-        reject3_gain_step(1'b0, reject3_step_pairs[$urandom_range(0, 3)], reject3_step_db(),
-                          first);
+      nsd_twin_pkg::TWIN_GAIN_CLOSE: begin
+        pairs = reject3_step_pairs[nsd_random_range(3, 0)];
+        value = reject3_step_db();
+        reject3_gain_step(1'b0, pairs, value, first);
+      end
 
       nsd_twin_pkg::TWIN_GAIN_KEEP: begin
         value = reject3_keep_db != 0.0 ? -reject3_keep_db : reject3_step_db();
-        reject3_gain_step(1'b1, reject3_step_pairs[$urandom_range(0, 3)], value, first);
+        pairs = reject3_step_pairs[nsd_random_range(3, 0)];
+        reject3_gain_step(1'b1, pairs, value, first);
       end
 
       nsd_twin_pkg::TWIN_GAIN_MID: begin
-        pair  = $urandom_range(128, int'(n) - 128);
+        pair  = nsd_random_range(int'(n) - 128, 128);
         value = reject3_step_db();
         reject3_fault_y("gain_step", 0, pair, int'(n) - pair, value, kind,
                         $sformatf("%.0f dB from pair %0d", value, pair), first);
@@ -102,9 +108,9 @@
       // Both ADCs clip on a raised x, the observation ADC alone on a raised
       // receiver gain. A rail offset clips the pairs and changes nothing else.
       nsd_twin_pkg::TWIN_CLIP_BOTH: begin
-        pairs = 2 << (2 * $urandom_range(0, 2));
-        pair  = $urandom_range(now, int'(n) - pairs - 8);
-        if ($urandom_range(0, 1) != 0) begin
+        pairs = 2 << (2 * nsd_random_range(2, 0));
+        pair  = nsd_random_range(int'(n) - pairs - 8, now);
+        if (nsd_random_range(1, 0) != 0) begin
           reject3_fault_x("x_gain", pair, pairs, 3.0, kind,
                           $sformatf("x raised 3 times from pair %0d", pair), first);
         end else begin
@@ -115,9 +121,9 @@
         end
       end
       nsd_twin_pkg::TWIN_CLIP_ONE: begin
-        pairs = 2 << (2 * $urandom_range(0, 2));
-        pair  = $urandom_range(now, int'(n) - pairs - 8);
-        if ($urandom_range(0, 1) != 0)
+        pairs = 2 << (2 * nsd_random_range(2, 0));
+        pair  = nsd_random_range(int'(n) - pairs - 8, now);
+        if (nsd_random_range(1, 0) != 0)
           reject3_fault_y("gain_step", 0, pair, pairs, 12.0, kind,
                           $sformatf("12 dB from pair %0d", pair), first);
         else
@@ -127,7 +133,7 @@
 
       // tx_en low in mid-window aborts it
       nsd_twin_pkg::TWIN_TX_GAP: begin
-        pair = $urandom_range(now, int'(n) - 320);
+        pair = nsd_random_range(int'(n) - 320, now);
         nsd_twin_pkg::twin_seq_marked[seq] = kind;
         while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq &&
                nsd_defence_pkg::defence_open_count < pair)
@@ -136,40 +142,42 @@
           nsd_twin_pkg::twin_seq_marked[seq] = nsd_twin_pkg::TWIN_NONE;
         end else begin
           #1 tx_en = 1'b0;
-          cycles($urandom_range(100, 400));
+          cycles(nsd_random_range(400, 100));
           set_tx(1'b1);
         end
       end
 
       // x = 0 with tx_en high
       nsd_twin_pkg::TWIN_GAP: begin
-        pairs = $urandom_range(0, 1) != 0 ? 300 : 56;
-        pair  = $urandom_range(now, int'(n) - pairs - 8);
+        pairs = nsd_random_range(1, 0) != 0 ? 300 : 56;
+        pair  = nsd_random_range(int'(n) - pairs - 8, now);
         reject3_fault_x("gap", pair, pairs, 0.0, kind, $sformatf("from pair %0d", pair), first);
       end
 
       nsd_twin_pkg::TWIN_IDLE: begin
-        value = $urandom_range(0, 1) != 0 ? 0.02 : 0.22;
+        value = nsd_random_range(1, 0) != 0 ? 0.02 : 0.22;
         reject3_fault_x("idle", now, int'(n) - now, value, kind,
                         $sformatf("x scaled by %.2f", value), first);
       end
 
       nsd_twin_pkg::TWIN_CONST_ENV: begin
-        pair = $urandom_range(0, 1) != 0 ? now : 5 * int'(n) / 8;
+        pair = nsd_random_range(1, 0) != 0 ? now : 5 * int'(n) / 8;
         reject3_fault_x("const_env", pair, int'(n) - pair, 0.25, kind,
                         $sformatf("from pair %0d", pair), first);
       end
 
       nsd_twin_pkg::TWIN_DC_JUMP: begin
-        if ($urandom_range(0, 1) != 0) begin
-          pairs = $urandom_range(64, 256);
-          value = real'($urandom_range(40, 100)) * ($urandom_range(0, 1) != 0 ? -1.0 : 1.0);
+        if (nsd_random_range(1, 0) != 0) begin
+          pairs = nsd_random_range(256, 64);
+          value = real'(nsd_random_range(100, 40));
+          if (nsd_random_range(1, 0) != 0) value = -value;
         end else begin
           pairs = int'(n) / 16;
           value = 8.0;
         end
-        pair = $urandom_range(now, int'(n) - pairs - 8);
-        reject3_fault_y("dc_jump", $urandom_range(0, RAILS - 1), pair, pairs, value, kind,
+        pair = nsd_random_range(int'(n) - pairs - 8, now);
+        rail = nsd_random_range(RAILS - 1, 0);
+        reject3_fault_y("dc_jump", rail, pair, pairs, value, kind,
                         $sformatf("%.0f counts from pair %0d", value, pair), first);
       end
 
@@ -177,7 +185,7 @@
       nsd_twin_pkg::TWIN_BURST_END: begin
         bit done;
         nsd_twin_pkg::twin_seq_marked[seq] = kind;
-        defence_burst_end(int'(n) - 2, $urandom_range(200, 800), done);
+        defence_burst_end(int'(n) - 2, nsd_random_range(800, 200), done);
         if (!done) nsd_twin_pkg::twin_seq_marked[seq] = nsd_twin_pkg::TWIN_NONE;
       end
 
@@ -396,6 +404,7 @@
 
   task automatic run_reject3_test(input string name, output bit known);
     known = 1'b1;
+    nsd_random_seed(seed);
     case (name)
       "reject3_target_1k":  test_reject3_target(10, 2000);
       "reject3_steps_16k":  test_reject3_steps(14);
