@@ -250,6 +250,16 @@ run by `make test-sim` without failing it):
   different results from the first run before the faulty window when the
   core's registers start at random values; from zero start values they agree
   and pass. That cause is not found.
+- `wd_wrong_sign_max_delta8_dpd1`: at the reset identification step of 8
+  codes, a wrong-sign I column with the centre 8 codes inside code_max_i
+  drives the code into the bound 12 codes from the fit optimum. The metric
+  there stays under the ADAPT watchdog floor (16 LSB), so the axis counts as
+  held at its bound, and the element enters TRACK after 22 updates with no
+  trip. By reasoning, a pinned code trips only when the optimum lies between
+  16 − delta and delta codes from the centre, which no distance meets at a
+  delta of 8 or less. The loop model agrees with the RTL, so the gap is in
+  the Controller Specification's watchdog rule. With delta = 16 the trip
+  happens at both bounds (`wd_wrong_sign_max_dpd1`, `wd_wrong_sign_min_dpd1`).
 - `reject2_seeding_dpd1`, `_dpd4`: a 10-pair -6 dB dip in an identification
   window is judged by the absolute poor-fit limit alone, so it is solved and
   summed into the Jacobian measurement. No seeding result is applied as an
