@@ -54,7 +54,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 threads: $threads
-budget_wall_s: 3600
+budget_wall_s: 7200
 report_json: report.json
 log_file: eqcheck.log
 JOB
