@@ -54,7 +54,7 @@
   logic [ELEM_W-1:0] obs2_sel_before;
 
   function automatic void obs2_clear();
-    foreach (obs2_windows[seq]) obs2_windows[seq] = '{default: 0};
+    foreach (obs2_windows[seq]) obs2_windows[seq] = '{cause: cause_e'(0), default: 0};
     obs2_order.delete();
   endfunction
 
