@@ -14,7 +14,9 @@ list=""
 top=""
 seed=1
 build_only=0
+key_only=0
 defines=()
+params=()
 plusargs=()
 
 # Arguments
@@ -24,14 +26,16 @@ while [ $# -gt 0 ]; do
     --top | -top) top=$2; shift 2 ;;
     --seed | -seed) seed=$2; shift 2 ;;
     --build-only) build_only=1; shift ;;
+    --build-key) key_only=1; shift ;;
     -D*) defines+=("$1"); shift ;;
     +define+*) defines+=("-D${1#+define+}"); shift ;;
+    -G*) params+=("$1"); shift ;;
     +*) plusargs+=("$1"); shift ;;
     *) echo "vsim.sh: unknown argument $1" >&2; exit 2 ;;
   esac
 done
 [ -n "$list" ] && [ -n "$top" ] || {
-  echo "usage: vsim.sh -F LIST --top TOP [--build-only] [--seed N] [-DNAME[=V]] [+plusarg...]" >&2
+  echo "usage: vsim.sh -F LIST --top TOP [--build-only | --build-key] [--seed N] [-DNAME[=V]] [-GNAME=V] [+plusarg...]" >&2
   exit 2
 }
 
@@ -44,15 +48,41 @@ for define in "${defines[@]+"${defines[@]}"}"; do
 done
 defines=("${kept[@]+"${kept[@]}"}")
 
+# Test groups. Every group that the top module includes under an `ifdef
+# NSD_TB_*_TESTS is compiled into one model, so the tests of one hardware build
+# share it. The groups stay out of the key, and a group given by a test is
+# already among them.
+groups=()
+top_source=$(dirname "$list")/$top.sv
+if [ -f "$top_source" ]; then
+  mapfile -t groups < <(sed -n 's/^[[:space:]]*`ifdef[[:space:]]\{1,\}\(NSD_TB_[A-Z0-9_]*_TESTS\)\b.*/\1/p' \
+    "$top_source" | sort -u)
+fi
+kept=()
+for define in "${defines[@]+"${defines[@]}"}"; do
+  name=${define#-D}
+  printf '%s\n' "${groups[@]+"${groups[@]}"}" | grep -qxF -- "${name%%=*}" || kept+=("$define")
+done
+defines=("${kept[@]+"${kept[@]}"}")
+group_defines=()
+for group in "${groups[@]+"${groups[@]}"}"; do
+  group_defines+=("-D$group")
+done
+
 coverage=()
 if [ "${VSIM_COVERAGE:-0}" = 1 ]; then
   coverage=(--coverage-line --coverage-user)
 fi
 
-# Build, shared by every test of the same file list, top, defines and coverage
-key=$(printf '%s\n' "$list" "$top" "${defines[@]+"${defines[@]}"}" "${coverage[@]+"${coverage[@]}"}" \
-  | sha1sum | cut -c1-12)
+# Build, shared by every test of the same file list, top, defines, parameters
+# and coverage
+key=$(printf '%s\n' "$list" "$top" "${defines[@]+"${defines[@]}"}" "${params[@]+"${params[@]}"}" \
+  "${coverage[@]+"${coverage[@]}"}" | sha1sum | cut -c1-12)
 obj=$cache/$top-$key
+if [ "$key_only" = 1 ]; then
+  echo "$top-$key"
+  exit 0
+fi
 mkdir -p "$obj"
 (
   flock 9
@@ -63,7 +93,8 @@ mkdir -p "$obj"
     touch "$obj/stamp.next"
     "$verilator" --main --exe --timing --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --error-limit 20 -O2 --Mdir "$obj" --top-module "$top" \
-      -LDFLAGS -lm "${coverage[@]+"${coverage[@]}"}" "${defines[@]+"${defines[@]}"}" -F "$list" \
+      -LDFLAGS -lm "${coverage[@]+"${coverage[@]}"}" "${group_defines[@]+"${group_defines[@]}"}" \
+      "${defines[@]+"${defines[@]}"}" "${params[@]+"${params[@]}"}" -F "$list" \
       > "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
     # The test program becomes one coroutine of several megabytes, which the
     # compiler takes many minutes to optimize, so such files are compiled
@@ -72,7 +103,7 @@ mkdir -p "$obj"
     make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 "V${top}__pch.h.fast.gch" >> "$obj/build.log" 2>&1 \
       || { tail -40 "$obj/build.log" >&2; exit 1; }
     cp "$obj/V${top}__pch.h" "$obj/V${top}__pch.h.fast"
-    find "$obj" -maxdepth 1 -name "V${top}___024root__*.cpp" ! -name '*Slow*' -size +4M | while read -r big; do
+    find "$obj" -maxdepth 1 -name "V${top}_*.cpp" ! -name '*Slow*' -size +4M | while read -r big; do
       make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 USER_CPPFLAGS=-O0 "$(basename "${big%.cpp}").o" \
         >> "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
     done
