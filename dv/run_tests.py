@@ -14,11 +14,14 @@ does not fail the run. Anything that cannot run counts as a failure. A test
 marked nightly is left to the nightly run (--nightly), which runs only such
 tests.
 
-With --prebuild, every distinct build of the selected tests (file list, top
-and defines) is made first by the simulator command with --build-only, so a
-test's time-out covers its run alone. The simulator command may hold {seed}, which becomes the test's seed. Each run
-writes results.tsv into its output folder, and --compare takes two of these
-files and fails when a test ended differently in the two runs.
+With --prebuild, every distinct build of the selected tests (file list, top,
+defines and parameters) is made first by the simulator command with
+--build-only, so a test's time-out covers its run alone. A simulator command
+that answers --build-key with one word names the model that it would build,
+and option sets with the same model are built once. The simulator command
+may hold {seed}, which becomes the test's seed. Each run writes results.tsv
+into its output folder, and --compare takes two of these files and fails when
+a test ended differently in the two runs.
 """
 
 import argparse
@@ -89,26 +92,42 @@ def judge(name, rc, log):
 def prebuild(tests, args):
     builds = {}
     for test in tests:
-        defines = tuple(a for a in test["args"] if a.startswith(("+define+", "-D")))
-        builds.setdefault((test["filelist"], test["top"], defines), test)
+        options = tuple(a for a in test["args"] if a.startswith(("+define+", "-D", "-G")))
+        builds.setdefault((test["filelist"], test["top"], options), test)
+
+    def command(key, *extra):
+        filelist, top, options = key
+        return (shlex.split(args.sim.replace("{seed}", "1")) + ["-F", str(ROOT / filelist), "--top", top]
+                + list(extra) + list(options))
+
+    # A simulator command that names its own builds (--build-key) may share one
+    # model among several define sets, so each model is built once
+    def model(key):
+        proc = subprocess.run(command(key, "--build-key"), cwd=ROOT, capture_output=True, text=True)
+        words = proc.stdout.split()
+        return words[0] if proc.returncode == 0 and len(words) == 1 else key
+
+    models = {}
+    for key in builds:
+        models.setdefault(model(key), []).append(key)
+
+    def build(model_key):
+        proc = subprocess.run(command(models[model_key][0], "--build-only"), cwd=ROOT, capture_output=True,
+                              text=True)
+        return model_key, proc.returncode, proc.stdout + proc.stderr
+
     failed = []
-
-    def build(key):
-        filelist, top, defines = key
-        cmd = shlex.split(args.sim.replace("{seed}", "1")) + ["-F", str(ROOT / filelist), "--top", top,
-                                                             "--build-only"] + list(defines)
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-        return key, proc.returncode, proc.stdout + proc.stderr
-
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for (filelist, top, defines), rc, log in pool.map(build, builds):
-            name = " ".join((top,) + defines)
-            print(f"{'BUILT' if rc == 0 else 'NO BUILD':12s} {name}", flush=True)
+        for model_key, rc, log in pool.map(build, models):
+            for filelist, top, options in models[model_key]:
+                name = " ".join((top,) + options)
+                print(f"{'BUILT' if rc == 0 else 'NO BUILD':12s} {name}", flush=True)
+                if rc != 0:
+                    failed.append(name)
             if rc != 0:
                 print(log[-2000:])
-                failed.append(name)
-    print(f"{len(builds)} builds in {time.time() - start:.0f} s", flush=True)
+    print(f"{len(models)} builds for {len(builds)} option sets in {time.time() - start:.0f} s", flush=True)
     return failed
 
 
@@ -144,7 +163,15 @@ def compare(first, second):
     for path in (first, second):
         if not Path(path).exists():
             sys.exit(f"no results in {path}")
-        runs.append(dict(line.split("\t")[:2] for line in Path(path).read_text().splitlines() if line))
+        results = {}
+        for lineno, line in enumerate(Path(path).read_text().splitlines(), 1):
+            fields = line.split("\t")
+            if len(fields) < 2 or fields[1] not in ("pass", "fail"):
+                sys.exit(f"{path}:{lineno}: unreadable result line")
+            results[fields[0]] = fields[1]
+        if not results:
+            sys.exit(f"no results in {path}")
+        runs.append(results)
     differ = 0
     for name in sorted(set(runs[0]) | set(runs[1])):
         one, two = runs[0].get(name, "not run"), runs[1].get(name, "not run")
