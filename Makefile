@@ -24,8 +24,10 @@ SLANG     ?= slang
 all: ci
 
 # The per-landing run. The proofs come first, because one of them takes most
-# of the run on a single core.
-ci: formal lint docs elab test coverage mutants
+# of the run on a single core. The Verilator run of every list and the
+# coverage gate (make test, make coverage) stay outside it, because under
+# Verilator with coverage the lists take several times the run's half hour.
+ci: formal lint docs elab test-sim mutants
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -80,30 +80,31 @@ The continuous-integration run (`.ci/run`) and the test command are
 make ci
 ```
 
-which runs `make formal lint docs elab test coverage mutants`. `make formal`
-runs the five properties of the verification plan in seven proof files at
-N = 16 and fails on any proof that fails or stays undecided; it starts first
-because one proof takes most of the run on one core. `make lint` runs
-Verilator `-Wall` and slang on both builds, `make docs` parses every document
-and checks that the verification plan names every test and proof and that the
-design review record covers every finding, and `make elab` runs the synthesis
-lint (no latch, loop, undriven or multiply driven net). `make test` runs the
+which runs `make formal lint docs elab test-sim mutants`. `make formal` runs
+the five properties of the verification plan in seven proof files at N = 16
+and fails on any proof that fails or stays undecided; it starts first because
+one proof takes most of the run on one core. `make lint` runs Verilator
+`-Wall` and slang on both builds, `make docs` parses every document and checks
+that the verification plan names every test and proof and that the design
+review record covers every finding, and `make elab` runs the synthesis lint
+(no latch, loop, undriven or multiply driven net). `make test-sim` runs the
 self-checking unit, top-level and closed-loop tests of `dv/tests/*.list` on
-fixed seeds under the simulator (`make test-sim`, with the core's registers
-at random values before reset) and under Verilator (`make test-verilator`,
-through `dv/tests/vsim.sh`, with random start values and coverage), from the
-same sources and seeds, and fails when a test ends differently in the two.
-`make coverage` checks the Verilator run's line, branch and cover-point
-coverage. `make mutants` runs the mutant table of every unit
+fixed seeds under the simulator, with the core's registers at random values
+before reset. `make mutants` runs the mutant table of every unit
 (`dv/mutants/README.rst`). Tests marked `nightly` in the lists (the runs at
 N = 65,536, the far skew starts at N = 16,384 and the four-element stability
-runs at N = 16,384, 4 to 26 M cycles each) run in `make nightly` instead, under
-both simulators, to keep the per-landing run near half an hour.
+runs at N = 16,384, 4 to 26 M cycles each) run in `make nightly` instead, to
+keep the per-landing run near half an hour.
 
-Outside the per-landing run, `make mutant-proofs` runs the equivalence proofs
-of the mutants that no test can kill, `make synth` runs synthesis at the slow
-corner, `make pnr` the layout of both builds, and `make netlist-check` the
-equivalence check and the gate-level run of the netlists. The tools behind each target are listed in `tools/README.rst`.
+Outside the per-landing run, `make test` runs every list under the simulator
+and under Verilator (`make test-verilator`, through `dv/tests/vsim.sh`, with
+random start values and coverage) from the same sources and seeds and fails
+when a test ends differently in the two, `make coverage` checks the Verilator
+run's line, branch and cover-point coverage, `make mutant-proofs` runs the
+equivalence proofs of the mutants that no test can kill, `make synth` runs
+synthesis at the slow corner, `make pnr` the layout of both builds, and
+`make netlist-check` the equivalence check and the gate-level run of the
+netlists. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -143,7 +144,7 @@ The synthesis and layout figures below were measured by `make synth`,
 | Hold slack after layout, slow and fast corners | 0.38 ns and 0.14 ns | 0.36 ns and 0.17 ns | `make pnr` |
 | Routing | 133,718 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 162,273 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
 | Cells without fill and core area | 133,675 cells in 3.13 mm² at 59 % utilization | 162,264 cells in 3.75 mm² at 59 % utilization | `make pnr` |
-| Routed netlist against its RTL | proved equal, with registers free and an unknown RTL value free to take any value | EQUIV_DPD4 | `make netlist-equiv` |
+| Routed netlist against its RTL | proved equal, with registers free and an unknown RTL value free to take any value | proved equal, as for Nisida-DPD-1 | `make netlist-equiv` |
 | Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 28,384 cycles and known from the end of reset | `clean_1k_dpd4` passes, 30,121 cycles | `make netlist-sim` |
 
 The layout figures are the router's timing of the routed design with
