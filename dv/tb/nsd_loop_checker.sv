@@ -898,8 +898,10 @@ module nsd_loop_checker
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n && loop_pair_file != 0 && fe_bus.pair) begin
-      $fdisplay(loop_pair_file, "%0d %0d %0d %0d %0d %0d", fe_bus.tag.seq, fe_bus.x.re,
-                fe_bus.x.im, fe_bus.y.re, fe_bus.y.im, fe_bus.clip);
+      // Cast to int first: Verilator prints a signed field inside a packed
+      // struct with the bits of the fields above it.
+      $fdisplay(loop_pair_file, "%0d %0d %0d %0d %0d %0d", fe_bus.tag.seq, int'(fe_bus.x.re),
+                int'(fe_bus.x.im), int'(fe_bus.y.re), int'(fe_bus.y.im), fe_bus.clip);
     end
   end
 

@@ -11,6 +11,15 @@ clock and targets IHP SG13G2.
 Two builds share one core: Nisida-DPD-1 (`nsd_dpd1`, one element) and
 Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
+## Release
+
+This is Nisida-DPD 1.0. It holds every unit and feature of the customer
+requirements in both builds, and both builds pass `make pnr` at 80 MHz at the
+slow and fast corners with every net routed and no router DRC violation. The
+routed netlists are proved equal to the RTL by `make netlist-equiv`. No test
+shows a hang or a corrupted result; the targets that are still missed, with
+their best figures, are listed under the known issues below.
+
 ## Block diagram
 
 ```
@@ -317,11 +326,21 @@ Weaknesses found by tests, proofs or reasoning:
 Not built or not run:
 
 - The Verilator run of every list (`make test`) and the coverage gate
-  (`make coverage`) are not in the per-landing run. Before this release's
-  revisions the Verilator run covered 95 of the then 126 tests, with 95.4 %
-  of lines and 95.7 % of branches and 144 of 155 cover points hit; it has not
-  been run on the present RTL and lists, and the per-landing run's time with
-  it has not been measured.
+  (`make coverage`) are not in the per-landing run, and neither has been run
+  whole on this release. Verilator now builds one model per hardware build
+  (4 of the testbench and 3 unit models, against 13 before), each taking
+  about 10 to 12 minutes of CPU with coverage. With coverage, a test runs 4
+  to 17 times longer under Verilator than under the simulator (for example
+  `operating_stable_1k_m15_dpd1` 258 s against 15 s), so the lists do not fit
+  the half hour. Of the tests run under both simulators this release, 27 of
+  29 (obs2, operating) and the unit, top-level and register tests run so far
+  end the same; `elem_target_accuracy_4k_dpd4` and `_16k_dpd4`, and
+  `loop_accuracy_4k_dpd1` and `_16k_dpd1`, fail under Verilator because its
+  `%0d` of a signed packed-struct field prints the bits of the fields above
+  it in the pair file that the accuracy reference reads. Coverage over the
+  95 tests that had finished, with the review and coverage tests of
+  `cover.list`, was 96.0 % of lines and 96.2 % of branches, with parking and
+  one register cover property not yet hit in that partial data.
 - The fault-size runs at N = 65,536 of Nisida-DPD-4 have not been run; the
   other nightly tests ran once during development.
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
