@@ -125,14 +125,17 @@ module nsd_tb;
   bit     plant_ready;
   longint cycle;
 
+  // The plant takes no load or switch move while rst_n is low. From a random
+  // start state the reset synchronizer may already read low, so the core's
+  // flops see no reset edge and hold random values up to the first clock edge.
   always @(posedge clk) begin
     if (plant_ready) begin
       for (int element = 0; element < ELEMENTS; element++) begin
         nsd_plant_dac(element, int'(dac_i[element]), int'(dac_q[element]),
-                      int'(dac_load[element] === 1'b1));
+                      int'(dac_load[element] === 1'b1 && rst_n === 1'b1));
       end
-      nsd_plant_step(int'(obs_sel), int'(obs_skew), plant_ref_i, plant_ref_q, plant_obs_i,
-                     plant_obs_q);
+      nsd_plant_step(rst_n === 1'b1 ? int'(obs_sel) : 0, int'(obs_skew), plant_ref_i,
+                     plant_ref_q, plant_obs_i, plant_obs_q);
     end
     ref_i <= sample_t'(plant_ref_i);
     ref_q <= sample_t'(plant_ref_q);
