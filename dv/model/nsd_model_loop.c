@@ -1412,29 +1412,36 @@ static int enable_checks_pass(int elem)
   return 1;
 }
 
-void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int observed,
-                       int ident_done, int ident_fail, int converge, int rollback,
-                       int park, int skew_done, int load_pending_mask,
+void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int switch_pending,
+                       int observed, int ident_done, int ident_fail, int converge,
+                       int rollback, int park, int skew_done, int load_pending_mask,
                        int restore_pending_mask)
 {
   int freeze = (int)cfg("freeze");
   int hold_request = !tx_sample || freeze;
   int opportunity;
   int next_state = run_state;
+  int idle_done;
 
   (void)ident_fail;
+
+  /* idle run of a drain or a switch, one count for both */
+  if (run_state == NSD_RUN_DRAIN || switch_pending)
+    idle_count = idle ? idle_count + 1 : 0;
+  else
+    idle_count = 0;
+  idle_done = idle_count >= 4;
+  if (idle_done)
+    idle_count = 0;
 
   /* global state */
   switch (run_state) {
   case NSD_RUN_RUN:
-    if (hold_request) {
+    if (hold_request)
       next_state = NSD_RUN_DRAIN;
-      idle_count = 0;
-    }
     break;
   case NSD_RUN_DRAIN:
-    idle_count = idle ? idle_count + 1 : 0;
-    if (idle_count >= 4)
+    if (idle_done)
       next_state = NSD_RUN_HOLD;
     break;
   default:

@@ -142,9 +142,9 @@ long long nsd_loop_ctrl_get(int elem, const char *field);
  * Sequencer, one call per clock edge with the inputs of the cycle before it
  * ---------------------------------------------------------------------------- */
 void nsd_loop_seq_reset(int elements);
-void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int observed,
-                       int ident_done, int ident_fail, int converge, int rollback,
-                       int park, int skew_done, int load_pending,
+void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int switch_pending,
+                       int observed, int ident_done, int ident_fail, int converge,
+                       int rollback, int park, int skew_done, int load_pending,
                        int restore_pending);
 int nsd_loop_seq_get(int elem, const char *field);
 

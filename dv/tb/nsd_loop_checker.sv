@@ -142,6 +142,7 @@ package nsd_loop_pkg;
     input int tx_en,
     input int load_strobe,
     input int idle,
+    input int switch_pending,
     input int observed,
     input int ident_done,
     input int ident_fail,
@@ -650,6 +651,7 @@ module nsd_loop_checker
       int observed;
       int clears;
       bit ref_event;
+      run_state_e run_expected;
 
       if (!model_live || cfg != model_cfg) sync_cfg();
       model_live = 1'b1;
@@ -692,9 +694,10 @@ module nsd_loop_checker
                                              ctrl_seq_load_pending[e],
                                              nsd_loop_ctrl_get(e, "load_pending")));
       end
-      if (seq_status.run_state !== run_state_e'(nsd_loop_seq_get(0, "run_state")))
-        mismatch("run", $sformatf("run state %s, expected %0d", seq_status.run_state.name(),
-                                  nsd_loop_seq_get(0, "run_state")));
+      run_expected = run_state_e'(nsd_loop_seq_get(0, "run_state"));
+      if (seq_status.run_state !== run_expected)
+        mismatch("run", $sformatf("run state %s, expected %s", seq_status.run_state.name(),
+                                  run_expected.name()));
 
       // Load bookkeeping
       loop_load_pending = 4'(ctrl_seq_load_pending);
@@ -830,8 +833,8 @@ module nsd_loop_checker
       for (int e = 0; e < NUM_ELEMENTS; e++)
         if (int'(seq_ctrl_obs_elem) == e && seq_ctrl_obs_settled && !seq_switch_pending)
           observed[e] = 1'b1;
-      nsd_loop_seq_step(int'(tx_en), int'(load_strobe), idle, observed,
-                        bits_of(ctrl_seq_ident_done), bits_of(ctrl_seq_ident_fail),
+      nsd_loop_seq_step(int'(tx_en), int'(load_strobe), idle, int'(seq_switch_pending),
+                        observed, bits_of(ctrl_seq_ident_done), bits_of(ctrl_seq_ident_fail),
                         bits_of(ctrl_seq_converge), bits_of(ctrl_seq_rollback),
                         bits_of(ctrl_seq_park), bits_of(skew_seq_done),
                         bits_of(ctrl_seq_load_pending), bits_of(ctrl_seq_restore_pending));
