@@ -119,6 +119,15 @@
              limit);
   endtask
 
+  // Windows that the qualifier accepted and the solver refused, block steps
+  // included, because the faulty count of the checker includes them too
+  function automatic int unsigned target_unsolved();
+    return nsd_defence_pkg::defence_status_count[RES_SINGULAR] +
+           nsd_defence_pkg::defence_status_count[RES_RANGE] +
+           nsd_defence_pkg::defence_status_count[RES_RESIDUAL] +
+           nsd_defence_pkg::defence_status_count[RES_BLOCK_STEP];
+  endfunction
+
   // The checker marks a faulty window that moved a bank some cycles after its
   // outcome, and its entry lasts until the sequence number comes round again.
   function automatic void target_count_changed(inout int seqs[$], input int age,
@@ -156,9 +165,7 @@
 
     // Measured run
     base_verdicts = nsd_defence_pkg::defence_verdicts;
-    base_unsolved = nsd_defence_pkg::defence_status_count[RES_SINGULAR] +
-                    nsd_defence_pkg::defence_status_count[RES_RANGE] +
-                    nsd_defence_pkg::defence_status_count[RES_RESIDUAL];
+    base_unsolved = target_unsolved();
     base_rejected = obs_verdicts - obs_accepts;
     start    = cycle;
     limit    = longint'(windows) * (window_cycles() + 256) * 2;
@@ -196,10 +203,7 @@
     // Clean windows lost to the tighter limits
     clean_qual   = (obs_verdicts - obs_accepts) - base_rejected -
                    nsd_defence_pkg::defence_faulty_rejected;
-    clean_solver = nsd_defence_pkg::defence_status_count[RES_SINGULAR] +
-                   nsd_defence_pkg::defence_status_count[RES_RANGE] +
-                   nsd_defence_pkg::defence_status_count[RES_RESIDUAL] - base_unsolved -
-                   nsd_defence_pkg::defence_faulty_unsolved;
+    clean_solver = target_unsolved() - base_unsolved - nsd_defence_pkg::defence_faulty_unsolved;
     target_count_changed(faulty_seqs, 0, changed);
 
     $display("%s: gain tolerance %0d/64 octave, poor-fit limit %0d/65536 (%.2f times the clean median), %0d windows after calibration, %0d faults planned, %0d cut short, %0d faulty",
