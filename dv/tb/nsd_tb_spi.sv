@@ -39,7 +39,6 @@ module nsd_tb_spi #(
   int unsigned              frames;
   int unsigned              miso_faults;
   bit                       fixed_phase;
-  int unsigned              phase_state;
 
   initial begin
     spi_sclk    = 1'b0;
@@ -50,20 +49,7 @@ module nsd_tb_spi #(
     frames      = 0;
     miso_faults = 0;
     fixed_phase = 1'b0;
-    if (!$value$plusargs("seed=%d", phase_state)) phase_state = 1;
-    phase_state ^= 32'h9E37_79B9;
-    if (phase_state == 0) phase_state = 1;
   end
-
-  // Frame phases come from an xorshift generator of the testbench, seeded by
-  // +seed, because $urandom draws a different sequence in every simulator
-  // and the phase decides the cycle in which each register write lands.
-  function automatic int phase_draw();
-    phase_state ^= phase_state << 13;
-    phase_state ^= phase_state >> 17;
-    phase_state ^= phase_state << 5;
-    return int'(phase_state % 125);
-  endfunction
 
   task automatic submit(input bit read, input logic [ADDR_W-1:0] address, input int words,
                         input int cut_bits, output int unsigned ticket);
@@ -136,7 +122,7 @@ module nsd_tb_spi #(
 
       // Random phase against clk, header, then the data words
       if (fixed_phase) #(PHASE);
-      else #(PHASE + real'(phase_draw()) / 10.0);
+      else #(PHASE + real'($urandom_range(0, 124)) / 10.0);
       spi_cs_n = 1'b0;
       #(HALF_PERIOD);
       for (int word = -1; word < words; word++) begin
