@@ -329,24 +329,30 @@ in make nightly and are not counted here.
      - none
    * - operating.list
      - 45
-     - 30
+     - 31
      - stability at -15 dBFS and N = 1,024, three four-element convergence
-       seeds and one with a checker mismatch, accuracy at 0.05 and 0.10 of
-       full scale, the four-element TRACK band
+       seeds, accuracy at 0.05 and 0.10 of full scale, the four-element
+       TRACK band
    * - operating_nightly.list
      - 3 nightly
      - not counted
      - none when last run during development
    * - reject2.list
      - 24, and 22 nightly
-     - 6
-     - twin differences one size below the caught size, twin runs that
-       differ under the random start state, dips in identification windows
+     - 11
+     - twin differences one size below the caught size, dips in
+       identification windows, and tests that pass under the simulator and
+       wait for a Verilator run
    * - reject3.list
      - 4, and 2 nightly
      - 2
      - reject3_target_1k_dpd1, reject3_target_1k_dpd4 (accepted faulty
        windows that lead to another code than their twins, section 17)
+   * - cover.list
+     - 9
+     - 8
+     - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
+       identification step, section 18)
 
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
@@ -1127,22 +1133,22 @@ of any element's code from the plant's least-squares optimum, per axis.
      - Largest final error (LSB)
    * - reject3_target_1k_dpd1
      - 500 of 2,004
-     - 104
-     - 2
+     - 113
+     - 6
      - 6
      - 0.57
    * - reject3_target_1k_dpd4
-     - 500 of 2,004
-     - 100
+     - 500 of 2,005
+     - 90
      - 5
-     - 11
-     - 0.86
+     - 10
+     - 0.83
    * - reject3_steps_16k_dpd1
      - 8 of 68
      - 1
      - 0
      - 1
-     - 0.42, not judged
+     - 0.58, not judged
    * - reject3_steps_16k_dpd4
      - 8 of 178
      - 1
@@ -1164,19 +1170,22 @@ of any element's code from the plant's least-squares optimum, per axis.
 
 Both target tests fail on their twin comparison and are listed in
 dv/tests/known_failures.list. Their final errors are within 1 LSB. The
-windows that differ carry an 8-count DC jump over N/16 pairs, a tone over
-the last 3/8 of the window, or x raised 3 times over 8 pairs, whose
-unclipped pairs stay in the sums. Each moved r3 by 0.8 to 3.6 times one
-window's r3 noise and a code by one to five. Every receiver step, lasting
-or ending at the close, was rejected or led to its twin's code.
+windows that differ carry x raised 3 times over 8 to 32 pairs, whose
+unclipped pairs stay in the sums, a tone over the last 3/8 of the window, a
+DC offset on one rail, or, with four elements, a 56-pair x gap. Each moved
+r3 by up to about 5 times one window's r3 noise and a code by one to five.
+Every receiver step, lasting or ending at the close, was rejected or led to
+its twin's code.
 
-make test-verilator draws another fault mix from the same seeds, because
-the random streams of the two simulators differ. There reject3_target_1k_dpd1
-had 100 accepted faulty windows, none differing from its twin, 4 code
-changes and a final error of 0.57 LSB, and passed. reject3_target_1k_dpd4
-had 105 accepted, 8 differing (the same three kinds and x raised 3 times
-over 32 pairs, 0.3 to 5.2 times one window's noise) and 18 code changes,
-with a final error of 0.83 LSB. Both step runs at N = 16,384 passed.
+The tests draw their faults from a generator of the testbench
+(dv/model/nsd_random.c) seeded by the test's seed, so the simulator and
+Verilator place the same faults. The SPI master model's frame phases still
+come from the simulators' own random streams, so register writes land in
+other cycles and the windows differ. Under make test-verilator
+reject3_target_1k_dpd1 had 100 accepted faulty windows, 3 differing from
+their twins and 5 code changes, and reject3_target_1k_dpd4 94, 8 and 15, with
+final errors of 0.57 and 0.59 LSB. Both fail as under the simulator, and the
+step runs at N = 16,384 pass in both.
 
 18. Review Case and Coverage Gap Tests
 ======================================
