@@ -131,9 +131,9 @@ requirements.
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
 | Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS (Nisida-DPD-1), at most 1 (Nisida-DPD-4); N = 1,024: at most 1 change at -12 and -9 dBFS (Nisida-DPD-1), at most 2 changes 76 windows apart (Nisida-DPD-4); missed at -15 dBFS and N = 1,024 (up to 7 changes, two within 3 windows) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in any stability run at -15, -12 and -9 dBFS, N = 1,024 and 16,384, both builds | none | `make test-sim`, `make nightly` (operating_stable_*) |
-| Rejection, fault sizes at N = 1,024 | every fault kind is refused at its smallest caught size with its stated cause (5 clipped pairs, 0.6 dB over one block, 1.8 dB over the last 20 pairs, 1.0 dB persistent, a 64-pair gap, an idle window at 0.1 of the level, a whole-window constant envelope, a 24-count DC jump, a burst ending one pair before the close); the window one size below leads to the same codes as its fault-free twin for clipping, mid-window steps, late and persistent steps, gaps, idle, constant envelope and burst ends in Nisida-DPD-1 where the twin runs agree; eight runs differ by 1 to 8 codes and eight more cannot be compared under the random start state (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
-| Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 7 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.08 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
-| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty over eleven fault kinds, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: 104 / 2 / 6 (Nisida-DPD-1) and 100 / 5 / 11 (Nisida-DPD-4); final error 0.57 and 0.86 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject3_target_1k) |
+| Rejection, fault sizes at N = 1,024 | every fault kind is refused at its smallest caught size with its stated cause (5 clipped pairs, 0.6 dB over one block, 1.8 dB over the last 20 pairs, 1.0 dB persistent, a 64-pair gap, an idle window at 0.1 of the level, a whole-window constant envelope, a 24-count DC jump, a burst ending one pair before the close); the window one size below leads to the same codes as its fault-free twin in 9 of the 20 runs (clipping, gaps, idle, constant envelope and burst ends in Nisida-DPD-1, late steps in Nisida-DPD-1, idle and burst ends in Nisida-DPD-4); 11 runs differ by 1 to 8 codes (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
+| Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 4 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.25 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
+| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty over eleven fault kinds, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: 113 / 6 / 6 (Nisida-DPD-1) and 90 / 5 / 10 (Nisida-DPD-4); final error 0.57 and 0.83 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject3_target_1k) |
 | Receiver steps over the last 1, 20, 100 and 1,000 pairs, ending at the close or lasting, N = 16,384 and 65,536 | 1 of 8 faulty windows accepted in each run, leading to its twin's code | as above | `make test-sim` (reject3_steps_16k), `make nightly` (reject3_steps_64k) |
 | Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
 | Controller update latency | 16 cycles | at most 64 | `make test-sim` (ctrl_ident) |
@@ -211,9 +211,12 @@ run by `make test-sim` without failing it):
   0.06-code margin needs about 80 windows, not 10. Halving the ADAPT step
   after 3 updates instead of the reset value was tried and fixes one seed
   while failing two that pass now.
-- `operating_converge_16k_r88_dpd4` meets the convergence target, but the
-  loop checker reports one run state of RUN_HOLD where its model expects RUN.
-  The cause is not found.
+- `operating_converge_16k_r88_dpd4`, `reject2_idle_1k_dpd4` and
+  `reject2_burst_end_1k_dpd4` now pass under the simulator and stay listed
+  until they have passed under Verilator. The loop checker's sequencer model
+  began its idle count at DRAIN entry, where a pending switch had already
+  counted idle cycles, so it reached HOLD one cycle after the RTL, which
+  follows the Sequencer Specification.
 - Accuracy at weak input (`operating_accuracy_*_fs005`, `_fs010`). At 0.05 of
   full scale rms phi rounded to 16 bits costs 0.2 to 0.6 LSB-equivalent even
   at the largest phi scale, so the target cannot be met there without a wider
@@ -234,32 +237,33 @@ run by `make test-sim` without failing it):
   least-squares bias from the plant's fifth- and seventh-order terms at short
   windows, or the rail pairs left out) has not been found.
 - Accepted faulty windows that lead to another code than their fault-free
-  twins in the 2,000-window runs (`reject3_target_1k_dpd1`, `_dpd4`): 2 of
-  104 and 5 of 100 accepted faulty windows under the simulator, 0 of 100 and
-  8 of 105 under Verilator, which draws another fault mix. Three kinds pass
-  the qualifier and the solver: an 8-count offset on one ADC rail for 64
-  pairs (r3 moved 1.0 to 5.7 LSB, 0.3 to 2.2 times one window's noise, one
-  code, once 5 while adapting), a tone at 0.25 of full scale over the last
-  384 pairs (1.8 to 8.6 LSB, 0.5 to 3.2 times, one code), and x raised 3 times
-  for 8 to 32 pairs so that only the peaks clip (7.9 to 18 LSB, 3.6 to 5.2
-  times, 1 to 4 codes). Every receiver step, over the last 1, 20, 100 or
-  1,000 pairs, ending at the close or lasting, was refused or led to its
-  twin's code. The final error stays within 1 LSB (0.57 and 0.86).
+  twins in the 2,000-window runs (`reject3_target_1k_dpd1`, `_dpd4`): 6 of
+  113 and 5 of 90 accepted faulty windows. Four kinds pass the qualifier and
+  the solver: x raised 3 times for 8 to 32 pairs so that only the peaks clip
+  (4 windows in Nisida-DPD-1, r3 moved 3.6 to 5.2 times one window's noise,
+  1 to 4 codes), a tone at 0.25 of full scale over the last 384 pairs (0.5 to
+  3.2 times, one code), a DC offset of 8 to 100 counts on one ADC rail (0.3 to
+  2.2 times, one code, once 5 while adapting) and, in Nisida-DPD-4, a 56-pair
+  x gap (one code). Every receiver step, over the last 1, 20, 100 or 1,000
+  pairs, ending at the close or lasting, was refused or led to its twin's
+  code. The final error stays within 1 LSB (0.57 and 0.83).
 - Receiver steps at the last pair of a window are accepted in the rejection
   runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
   `target_reject_2k_*`). They move accumulator residuals, and in
   `defence_reject_2k_dpd4` two of them moved a code. A one-pair step raises
   the residual by less than the spread of clean windows, and no block or
   look-ahead test sees it.
-- Faults one size below their caught size (`reject2_*`). Eight runs change
-  the window's code against the fault-free twin by one code (4 clipped pairs,
-  a 56-pair gap, a constant envelope from pair 640) or by up to 8 codes
-  (0.2 dB in mid-window, 0.6 dB over the last 20 pairs, an 8-count DC jump
-  on one rail for 64 pairs), against about 2 LSB of r3 noise in one
-  1,024-pair window. In eight more runs the twin restarted from reset gives
-  different results from the first run before the faulty window when the
-  core's registers start at random values; from zero start values they agree
-  and pass. That cause is not found.
+- Faults one size below their caught size (`reject2_*`). Eleven runs change
+  the window's code against the fault-free twin, against about 2 LSB of r3
+  noise in one 1,024-pair window. One code: 4 clipped pairs on one or both
+  rails, a 56-pair gap and a constant envelope from pair 640 (Nisida-DPD-4),
+  a 0.2 dB step from pair 640 and an 8-count DC jump for 64 pairs
+  (Nisida-DPD-1), and a 0.3 dB step from pair 1,004 on (both builds). More
+  with four elements: the DC jump 5 codes, the 0.2 dB step 6 and 0.6 dB over
+  the last 20 pairs 8. The twin runs had also differed under the random start
+  state, because the plant took a DAC load from the design's random outputs
+  at the first clock edge while the reset synchronizer held the core without
+  a reset edge; the plant now ignores the design's ports during reset.
 - `wd_wrong_sign_max_delta8_dpd1`: at the reset identification step of 8
   codes, a wrong-sign I column with the centre 8 codes inside code_max_i
   drives the code into the bound 12 codes from the fit optimum. The metric
@@ -292,11 +296,15 @@ Weaknesses found by tests, proofs or reasoning:
 - The per-element phi scale rule was changed during the build (design review
   record, changes found during the build) and has not had an independent
   reading.
-- `target_reject_2k` prints its count of clean windows rejected by the solver
-  as a wrapped negative number. The count is a report only and checks
-  nothing, and its cause is not traced.
-- `elem_converge_16k_dpd4` takes 15 updates under Verilator and 16 under the
-  simulator on the same seed, a difference that is not traced.
+- The SPI frame phases of the SPI master model, the jitter of the timed SPI
+  model and the fault draws of the defence, element and observation tests
+  come from `$urandom`, whose sequence differs between the simulator and
+  Verilator, so those tests run other stimulus in the two. With phases drawn
+  by a generator of the testbench, `elem_converge_16k_dpd4` gave the same 3,
+  5, 3 and 7 updates in both, but `operating_stable_1k_m12_dpd1` then failed
+  its stability check, so the change was not kept; stability at -12 dBFS and
+  N = 1,024 depends on the SPI phase. The twin target draws its faults from a
+  generator of the testbench.
 - The proof that a rejected window never produces a solver result is bounded
   to 48 cycles from reset. That depth reaches an overrun but no solved
   result, and sequence-number wrap keeps induction from closing.
@@ -332,18 +340,22 @@ Not built or not run:
   about 10 to 12 minutes of CPU with coverage. With coverage, a test runs 4
   to 17 times longer under Verilator than under the simulator (for example
   `operating_stable_1k_m15_dpd1` 258 s against 15 s), so the lists do not fit
-  the half hour. Of the tests run under both simulators this release, 27 of
-  29 (obs2, operating) and the unit, top-level and register tests run so far
-  end the same; `elem_target_accuracy_4k_dpd4` and `_16k_dpd4`, and
-  `loop_accuracy_4k_dpd1` and `_16k_dpd1`, fail under Verilator because its
-  `%0d` of a signed packed-struct field prints the bits of the fields above
-  it in the pair file that the accuracy reference reads. Coverage over the
-  95 tests that had finished, with the review and coverage tests of
-  `cover.list`, was 96.0 % of lines and 96.2 % of branches, with parking and
-  one register cover property not yet hit in that partial data.
+  the half hour. Of the tests run under both simulators this release, the
+  unit, top-level, register, obs2, twin and accuracy tests run so far end
+  the same. The accuracy tests (`loop_accuracy_*`, `elem_target_accuracy_*`)
+  had failed under Verilator because its `%0d` of a signed packed-struct
+  field prints the bits of the fields above it in the pair file that the
+  accuracy reference reads; the fields are now cast to integers, and
+  `loop_accuracy_4k_dpd1` and `elem_target_accuracy_4k_dpd4` pass in both.
+  Coverage over the 95 tests that had finished, with the review and coverage
+  tests of `cover.list`, was 96.0 % of lines and 96.2 % of branches, with
+  parking and one register cover property not yet hit in that partial data.
 - The fault-size runs at N = 65,536 of Nisida-DPD-4 have not been run; the
   other nightly tests ran once during development.
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
   own DRC is clean.
-- `make mutant-proofs` ran as a whole before rows M36 and M38 were drawn; M36
-  was proved alone and M38 is killed by its test.
+- `make mutant-proofs` ran as a whole on this release: M24 (one and four
+  elements), M30 (one and four elements) and M33 were proved equivalent, and
+  M02 and M36 failed to elaborate because their rows did not name the front
+  end's phi-scale submodule. With the submodule added, M02 was proved
+  equivalent again, and so was M36.
