@@ -396,8 +396,9 @@ module nsd_twin_checker
                                 twin[2], twin[3], twin[4], twin[5], twin[6], twin[7], twin[8],
                                 faulty[0], faulty[1], faulty[2], faulty[3], faulty[4],
                                 faulty[5], faulty[6], faulty[7], faulty[8]);
-    if (state < 0) begin
-      error($sformatf("window %0d has no twin", item.seq));
+    if (state <= 0) begin
+      error($sformatf("window %0d has no twin %s", item.seq,
+                      state == 0 ? "within its wait" : "in the observation model"));
       return;
     end
     if (diverged == 0) twin_identical++;
