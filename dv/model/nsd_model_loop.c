@@ -1189,7 +1189,6 @@ int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
   int writable = obs_settled && elem == obs_elem && elem < bank_count;
   int running;
 
-  (void)fe_next_seq;
   twin_take(jacobian, status, seeding, elem, seq, log2n, r3_re, r3_im, mode, obs_elem,
             obs_settled, fe_next_seq);
 
