@@ -68,19 +68,19 @@ module nsd_fe_phi_scale
 
   always_comb begin
     if (open_peak >= PEAK_P0) begin
-      peak_shift = 3'd0;
+      peak_shift = 4'd0;
     end else if (open_peak >= PEAK_P1) begin
-      peak_shift = 3'd1;
+      peak_shift = 4'd1;
     end else if (open_peak >= PEAK_P3) begin
-      peak_shift = 3'd3;
+      peak_shift = 4'd3;
     end else if (open_peak >= PEAK_P4) begin
-      peak_shift = 3'd4;
+      peak_shift = 4'd4;
     end else if (open_peak >= PEAK_P6) begin
-      peak_shift = 3'd6;
+      peak_shift = 4'd6;
     end else if (open_peak != '0) begin
-      peak_shift = 3'd7;
+      peak_shift = 4'd7;
     end else begin
-      peak_shift = 3'd0;
+      peak_shift = 4'd0;
     end
   end
 

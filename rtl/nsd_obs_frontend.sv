@@ -332,6 +332,7 @@ module nsd_obs_frontend
   assign fe_status.window_open  = window_open;
   assign fe_status.tail_pending = tail_pending;
   assign fe_status.next_seq     = next_seq;
+  assign fe_status.phi_shift    = '0;
 
   // Only the entries up to the tap can still reach the framer.
   always_comb begin

@@ -13,7 +13,7 @@ package nsd_pkg;
   localparam int ADC_W           = 10;
   localparam int POW_W           = 20;
   localparam int PHI_W           = 16;
-  localparam int PHI_SHIFT_W     = 3;
+  localparam int PHI_SHIFT_W     = 4;
   localparam int ACC_W           = 48;
   localparam int SEQ_W           = 8;
   localparam int LOG2N_W         = 5;
@@ -67,24 +67,31 @@ package nsd_pkg;
   // ---------------------------------------------------------------------------
   // Outcome causes, listed in priority order (lowest nonzero value wins)
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    CAUSE_NONE       = 4'd0,
-    CAUSE_ABORT      = 4'd1,
-    CAUSE_HALT       = 4'd2,
-    CAUSE_TAIL       = 4'd3,
-    CAUSE_OVERRUN    = 4'd4,
-    CAUSE_GAP        = 4'd5,
-    CAUSE_GAIN_STEP  = 4'd6,
-    CAUSE_CLIP       = 4'd7,
-    CAUSE_POWER_LOW  = 4'd8,
-    CAUSE_POWER_HIGH = 4'd9,
-    CAUSE_PAPR_LOW   = 4'd10,
-    CAUSE_PAPR_HIGH  = 4'd11,
-    CAUSE_OCCUPANCY  = 4'd12,
-    CAUSE_PHI_SAT    = 4'd13
+  // The causes added after release 1.0 follow the earlier ones, so that
+  // every earlier cause keeps its value and its counter address.
+  typedef enum logic [4:0] {
+    CAUSE_NONE        = 5'd0,
+    CAUSE_ABORT       = 5'd1,
+    CAUSE_HALT        = 5'd2,
+    CAUSE_TAIL        = 5'd3,
+    CAUSE_OVERRUN     = 5'd4,
+    CAUSE_GAP         = 5'd5,
+    CAUSE_GAIN_STEP   = 5'd6,
+    CAUSE_CLIP        = 5'd7,
+    CAUSE_POWER_LOW   = 5'd8,
+    CAUSE_POWER_HIGH  = 5'd9,
+    CAUSE_PAPR_LOW    = 5'd10,
+    CAUSE_PAPR_HIGH   = 5'd11,
+    CAUSE_OCCUPANCY   = 5'd12,
+    CAUSE_PHI_SAT     = 5'd13,
+    CAUSE_PHI_SCALE   = 5'd14,
+    CAUSE_GAP_RUN     = 5'd15,
+    CAUSE_DC          = 5'd16,
+    CAUSE_CREST       = 5'd17,
+    CAUSE_BLOCK_LEVEL = 5'd18
   } cause_e;
 
-  localparam int CAUSES = 14;
+  localparam int CAUSES = 19;
 
   typedef logic [CAUSES-1:0] cause_mask_t;
 
@@ -128,15 +135,19 @@ package nsd_pkg;
     logic                    window_open;
     logic                    tail_pending;
     logic [SEQ_W-1:0]        next_seq;
+    logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] phi_shift;
   } fe_status_t;
 
   // ---------------------------------------------------------------------------
   // Correlation engine
   // ---------------------------------------------------------------------------
+  // phi_low marks a window whose peak phi lies below the scale's prediction
+  // by more than the headroom plus one step (CAUSE_PHI_SCALE).
   typedef struct packed {
     logic     valid;
     logic     overrun;
     logic     phi_sat;
+    logic     phi_low;
     win_tag_t tag;
   } corr_close_t;
 
@@ -256,6 +267,15 @@ package nsd_pkg;
   // ---------------------------------------------------------------------------
   // Controller status and events
   // ---------------------------------------------------------------------------
+  // Cause of the last watchdog trip of an element
+  typedef enum logic [2:0] {
+    TRIP_NONE   = 3'd0,
+    TRIP_METRIC = 3'd1,
+    TRIP_LIMIT  = 3'd2,
+    TRIP_GROWTH = 3'd3,
+    TRIP_BOUND  = 3'd4
+  } trip_cause_e;
+
   typedef enum logic [2:0] {
     IDENT_IDLE    = 3'd0,
     IDENT_PLUS_I  = 3'd1,
@@ -276,6 +296,9 @@ package nsd_pkg;
     logic signed [ERR_W-1:0]  err_q;
     logic signed [ERR_W-1:0]  filt_i;
     logic signed [ERR_W-1:0]  filt_q;
+    logic signed [ERR_W-1:0]  centre_err_i;
+    logic signed [ERR_W-1:0]  centre_err_q;
+    trip_cause_e              trip_cause;
     jmat_t                    jac;
     kmat_t                    kinv;
     logic [2:0]               ident_step;
@@ -334,6 +357,10 @@ package nsd_pkg;
     logic [7:0]                           gain_tol;
     logic [POW_W-1:0]                     gap_floor;
     logic [7:0]                           block_tol;
+    logic [9:0]                           gap_run;
+    logic [15:0]                          dc_limit;
+    logic [7:0]                           crest_min;
+    logic [7:0]                           level_tol;
     // solver
     logic [15:0]                          det_tau;
     logic [15:0]                          resid_max;
@@ -361,6 +388,7 @@ package nsd_pkg;
     logic [7:0]                           save_count;
     logic [7:0]                           ident_holdoff;
     logic [METRIC_W-1:0]                  wd_floor;
+    logic [15:0]                          wd_floor_f;
     logic [3:0]                           wd_gain_log2;
     logic [7:0]                           wd_count;
     logic [7:0]                           adapt_limit;

@@ -279,11 +279,14 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_CNT_RESEEDS    = 14'h301A;
   localparam int        EVENT_COUNTERS     = 14;
 
-  // Qualifier cause c at base + 2 * c (cause_e), solver status s at base + 2 * s
+  // Qualifier cause c at base + 2 * c (cause_e) for the first sixteen causes,
+  // and at the second base for the later ones; solver status s at base + 2 * s
   localparam reg_addr_t REG_CNT_CAUSE_BASE  = 14'h3040;
   localparam reg_addr_t REG_CNT_STATUS_BASE = 14'h3060;
   localparam int        STATUS_COUNTERS     = 7;
-  localparam reg_addr_t REG_CNT_LAST        = 14'h306D;
+  localparam reg_addr_t REG_CNT_CAUSE2_BASE = 14'h3070;
+  localparam int        CAUSE2_FIRST        = 14;
+  localparam reg_addr_t REG_CNT_LAST        = 14'h3079;
 
   // ---------------------------------------------------------------------------
   // Reset values
@@ -342,8 +345,21 @@ package nsd_reg_pkg;
   localparam int RESET_RESID_REF_GAIN_LOG2 = 2;
   localparam int RESET_POOR_FIT_RESEED  = 16;
   localparam int RESET_CONV_FILT_LOG2   = 6;
+  localparam int RESET_WD_FLOOR_F       = 'h1800;
+  localparam int RESET_GAP_RUN          = 0;
+  localparam int RESET_DC_LIMIT         = 0;
+  localparam int RESET_CREST_MIN        = 0;
+  localparam int RESET_LEVEL_TOL        = 0;
 
   // verilog_format: on
+
+  // Low word of the counter of cause c
+  function automatic reg_addr_t reg_cause_counter(int cause);
+    if (cause < CAUSE2_FIRST) begin
+      return REG_CNT_CAUSE_BASE + reg_addr_t'(2 * cause);
+    end
+    return REG_CNT_CAUSE2_BASE + reg_addr_t'(2 * (cause - CAUSE2_FIRST));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Two-word registers

@@ -376,6 +376,10 @@ module nsd_regs_cfg
     base_cfg.gain_tol         = gain_tol_q;
     base_cfg.gap_floor        = gap_floor_q;
     base_cfg.block_tol        = block_tol_q;
+    base_cfg.gap_run          = 10'(RESET_GAP_RUN);
+    base_cfg.dc_limit         = 16'(RESET_DC_LIMIT);
+    base_cfg.crest_min        = 8'(RESET_CREST_MIN);
+    base_cfg.level_tol        = 8'(RESET_LEVEL_TOL);
     base_cfg.freeze           = freeze_q;
     base_cfg.load_guard       = load_guard_q;
     base_cfg.boundary_load_en = boundary_load_q;

@@ -220,6 +220,7 @@ module nsd_regs_cfg_loop
     cfg_out.save_count          = save_count_q;
     cfg_out.ident_holdoff       = ident_holdoff_q;
     cfg_out.wd_floor            = wd_floor_q;
+    cfg_out.wd_floor_f          = 16'(RESET_WD_FLOOR_F);
     cfg_out.wd_gain_log2        = wd_gain_log2_q;
     cfg_out.wd_count            = wd_count_q;
     cfg_out.adapt_limit         = adapt_limit_q;

@@ -233,7 +233,7 @@ module nsd_regs_events
       default:            ;
     endcase
     for (int c = 1; c < CAUSES; c++) begin
-      if (rd_addr == REG_CNT_CAUSE_BASE + reg_addr_t'(2 * c)) begin
+      if (rd_addr == reg_cause_counter(c)) begin
         rd_value = cause_count_q[c];
       end
     end

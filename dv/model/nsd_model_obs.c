@@ -219,11 +219,11 @@ int nsd_obs_errors(void) { return m.errors; }
  * --------------------------------------------------------------------------- */
 static int tag_make(int seq, int elem, int log2n, int phi_shift) {
   return ((seq & 0xFF) << OBS_TAG_SEQ_LSB) | ((elem & 0x3) << OBS_TAG_ELEM_LSB) |
-         ((log2n & 0x1F) << OBS_TAG_LOG2N_LSB) | ((phi_shift & 0x7) << OBS_TAG_PHI_SHIFT_LSB);
+         ((log2n & 0x1F) << OBS_TAG_LOG2N_LSB) | ((phi_shift & 0xF) << OBS_TAG_PHI_SHIFT_LSB);
 }
 
 static int tag_log2n(int tag) { return (tag >> OBS_TAG_LOG2N_LSB) & 0x1F; }
-static int tag_phi_shift(int tag) { return (tag >> OBS_TAG_PHI_SHIFT_LSB) & 0x7; }
+static int tag_phi_shift(int tag) { return (tag >> OBS_TAG_PHI_SHIFT_LSB) & 0xF; }
 static int tag_seq(int tag) { return (tag >> OBS_TAG_SEQ_LSB) & 0xFF; }
 
 static int sign10(int value) {
@@ -520,7 +520,7 @@ static void frontend_slot(int64_t slot) {
  * Verdict scheduling
  * --------------------------------------------------------------------------- */
 static int lowest_cause(int mask) {
-  for (int cause = 1; cause < 16; cause++)
+  for (int cause = 1; cause < 32; cause++)
     if (mask & (1 << cause)) return cause;
   return OBS_CAUSE_NONE;
 }

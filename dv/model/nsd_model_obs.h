@@ -37,9 +37,9 @@ enum {
  * --------------------------------------------------------------------------- */
 enum {
   OBS_TAG_PHI_SHIFT_LSB = 0,
-  OBS_TAG_LOG2N_LSB     = 3,
-  OBS_TAG_ELEM_LSB      = 8,
-  OBS_TAG_SEQ_LSB       = 10,
+  OBS_TAG_LOG2N_LSB     = 4,
+  OBS_TAG_ELEM_LSB      = 9,
+  OBS_TAG_SEQ_LSB       = 11,
   OBS_TAG_BITS          = 18
 };
 

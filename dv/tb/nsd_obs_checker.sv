@@ -50,7 +50,7 @@ module nsd_obs_checker
   import "DPI-C" function int nsd_obs_phi_sat();
 
   // The model packs a tag as win_tag_t with these field positions
-  localparam int TAG_BITS          = 18;
+  localparam int TAG_BITS          = 19;
   localparam int TAG_PHI_SHIFT_LSB = 0;
   localparam int TAG_LOG2N_LSB     = TAG_PHI_SHIFT_LSB + PHI_SHIFT_W;
   localparam int TAG_ELEM_LSB      = TAG_LOG2N_LSB + LOG2N_W;

@@ -244,7 +244,7 @@ module nsd_tb;
     expect_true(value == obs_accepts, $sformatf(
                 "CNT_ACCEPTS reads %0d, %0d accepted", value, obs_accepts));
     for (int cause = 1; cause < CAUSES; cause++) begin
-      reg_read(REG_CNT_CAUSE_BASE + reg_addr_t'(2 * cause), value);
+      reg_read(reg_cause_counter(cause), value);
       expect_true(value == obs_cause_count[cause], $sformatf(
                   "CNT_CAUSE(%0d) reads %0d, %0d verdicts", cause, value, obs_cause_count[cause]));
     end

@@ -184,7 +184,7 @@ package nsd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Scoreboard, written by the checkers and read by the tests
   // ---------------------------------------------------------------------------
-  localparam int CAUSE_SLOTS = 16;
+  localparam int CAUSE_SLOTS = 32;
 
   int unsigned obs_verdicts;
   int unsigned obs_accepts;
