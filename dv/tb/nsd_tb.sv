@@ -617,6 +617,7 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_REJECT3_TESTS
   `include "nsd_tests_reject3.svh"
+  `include "nsd_tests_reject4.svh"
 `endif
 `ifdef NSD_TB_COVER_TESTS
   `include "nsd_tests_cover.svh"

@@ -11,6 +11,9 @@
   localparam int     REJECT3_CLEAN_AFTER = 2;
   localparam real    REJECT3_RAIL_OFFSET = 1000.0;
 
+  // The kinds of this target, gain_close to burst_end
+  localparam int     REJECT3_KINDS       = 12;
+
   // A lasting step is left out of the twin up to this many pairs after the
   // close, so that the twin's look-ahead block, tail guard and verdict see
   // none of it
@@ -197,7 +200,7 @@
   function automatic int reject3_kind();
     int kind;
     kind = reject3_next_kind;
-    reject3_next_kind = reject3_next_kind % (nsd_twin_pkg::TWIN_KINDS - 1) + 1;
+    reject3_next_kind = reject3_next_kind % (REJECT3_KINDS - 1) + 1;
     return kind;
   endfunction
 
@@ -255,7 +258,7 @@
     end
   endfunction
 
-  function automatic void reject3_counts();
+  function automatic void reject3_counts(input int kinds = REJECT3_KINDS);
     $display("%s: %0d windows, %0d faulty (%.1f%%), %0d rejected by the qualifier or solver, %0d twins equal to the faulty window",
              test_name, nsd_twin_pkg::twin_verdicts, nsd_twin_pkg::twin_faulty,
              nsd_twin_pkg::twin_verdicts == 0 ? 0.0 :
@@ -265,7 +268,7 @@
     $display("%s: faulty windows accepted %0d, applied code differs from the twin's %0d, code changed %0d (%0d results dropped before the controller)",
              test_name, nsd_twin_pkg::twin_accepted, nsd_twin_pkg::twin_differs,
              nsd_twin_pkg::twin_changed, nsd_twin_pkg::twin_not_taken);
-    for (int kind = 1; kind < nsd_twin_pkg::TWIN_KINDS; kind++)
+    for (int kind = 1; kind < kinds; kind++)
       $display("%s: %12s %4d windows, %4d rejected, %4d accepted, %4d differ, %4d changed",
                test_name, nsd_twin_pkg::TWIN_NAMES[kind], nsd_twin_pkg::twin_kind_windows[kind],
                nsd_twin_pkg::twin_kind_rejected[kind], nsd_twin_pkg::twin_kind_accepted[kind],
@@ -409,6 +412,6 @@
       "reject3_target_1k":  test_reject3_target(10, 2000);
       "reject3_steps_16k":  test_reject3_steps(14);
       "reject3_steps_64k":  test_reject3_steps(16);
-      default:              known = 1'b0;
+      default:              run_reject4_test(name, known);
     endcase
   endtask

@@ -129,34 +129,46 @@ package nsd_twin_pkg;
     TWIN_IDLE       = 8,
     TWIN_CONST_ENV  = 9,
     TWIN_DC_JUMP    = 10,
-    TWIN_BURST_END  = 11
+    TWIN_BURST_END  = 11,
+    TWIN_GAIN_PULSE = 12,
+    TWIN_X_RAISE    = 13,
+    TWIN_TONE       = 14,
+    TWIN_DC_OFFSET  = 15
   } twin_kind_e;
 
-  localparam int    TWIN_KINDS = 12;
+  localparam int    TWIN_KINDS = 16;
   localparam string TWIN_NAMES[TWIN_KINDS] = '{
       "none", "gain_close", "gain_keep", "gain_mid", "clip_both", "clip_one", "tx_gap",
-      "gap", "idle", "const_env", "dc_jump", "burst_end"
+      "gap", "idle", "const_env", "dc_jump", "burst_end", "gain_pulse", "x_raise", "tone",
+      "dc_offset"
   };
 
   // A span marks every window that holds one of its plant samples, first to
   // last. A step span marks only the windows in which the step or its return
   // falls between two pairs, because a window held wholly at the stepped
-  // level is clean.
+  // level is clean. A window of a span that is not judged is counted and
+  // reported against its twin, but a different code raises no error.
   typedef struct {
     longint first;
     longint last;
     int     kind;
     int     pairs;
     bit     step;
+    bit     judged;
     string  note;
   } twin_span_t;
 
   twin_span_t twin_spans[$];
 
-  // Kind, pairs and note of each window by sequence number, set at the verdict
-  int    twin_seq_kind [256];
-  int    twin_seq_pairs[256];
-  string twin_seq_note [256];
+  // Kind, pairs, note and judgement of each window by sequence number, set at
+  // the verdict, with the cause and outcome for the tests
+  int    twin_seq_kind  [256];
+  int    twin_seq_pairs [256];
+  string twin_seq_note  [256];
+  bit    twin_seq_judged[256];
+  int    twin_seq_cause [256];
+  int    twin_seq_status[256];
+  int    twin_seq_differ[256];
 
   // A window that a test marks itself, such as a burst end
   int    twin_seq_marked[256];
@@ -172,6 +184,7 @@ package nsd_twin_pkg;
   int unsigned twin_unsolved;
   int unsigned twin_accepted;
   int unsigned twin_differs;
+  int unsigned twin_reported;
   int unsigned twin_changed;
   int unsigned twin_not_taken;
   int unsigned twin_identical;
@@ -192,6 +205,10 @@ package nsd_twin_pkg;
       twin_seq_pairs[seq]  = 0;
       twin_seq_note[seq]   = "";
       twin_seq_marked[seq] = TWIN_NONE;
+      twin_seq_judged[seq] = 1'b1;
+      twin_seq_cause[seq]  = -1;
+      twin_seq_status[seq] = -1;
+      twin_seq_differ[seq] = -1;
     end
     twin_errors    = 0;
     twin_verdicts  = 0;
@@ -200,6 +217,7 @@ package nsd_twin_pkg;
     twin_unsolved  = 0;
     twin_accepted  = 0;
     twin_differs   = 0;
+    twin_reported  = 0;
     twin_changed   = 0;
     twin_not_taken = 0;
     twin_identical = 0;
@@ -219,9 +237,10 @@ package nsd_twin_pkg;
   endfunction
 
   function automatic void twin_add_span(input longint first, input longint last, input int kind,
-                                        input int pairs, input bit step, input string note);
+                                        input int pairs, input bit step, input string note,
+                                        input bit judged = 1'b1);
     twin_spans.push_back('{first: first, last: last, kind: kind, pairs: pairs, step: step,
-                           note: note});
+                           judged: judged, note: note});
   endfunction
 
   // Span of a window whose pairs came from plant samples first to last
@@ -417,7 +436,9 @@ module nsd_twin_checker
     real noise;
 
     kind = twin_seq_kind[seq];
+    twin_seq_status[seq] = status;
     if (status != int'(RES_OK)) return;
+    twin_seq_differ[seq] = int'(code != twin_code);
     twin_accepted++;
     twin_kind_accepted[kind]++;
     if (code != earlier) begin
@@ -426,8 +447,12 @@ module nsd_twin_checker
     end
     if (code == twin_code) return;
 
-    twin_differs++;
-    twin_kind_differs[kind]++;
+    if (twin_seq_judged[seq]) begin
+      twin_differs++;
+      twin_kind_differs[kind]++;
+    end else begin
+      twin_reported++;
+    end
     noise  = twin_noise(elem);
     effect = twin_status == int'(RES_OK) ?
         $sqrt(real'(r3[0] - twin_r3[0]) ** 2 + real'(r3[1] - twin_r3[1]) ** 2) / R3_PER_LSB :
@@ -436,8 +461,9 @@ module nsd_twin_checker
              seq, elem, TWIN_NAMES[kind], twin_seq_pairs[seq], twin_seq_note[seq], code[0],
              code[1], twin_code[0], twin_code[1], earlier[0], earlier[1], effect, noise,
              noise > 0.0 ? effect / noise : 0.0, twin_status);
-    error($sformatf("accepted faulty window %0d (%s) leads to code %0d %0d, its twin to %0d %0d",
-                    seq, TWIN_NAMES[kind], code[0], code[1], twin_code[0], twin_code[1]));
+    if (twin_seq_judged[seq])
+      error($sformatf("accepted faulty window %0d (%s) leads to code %0d %0d, its twin to %0d %0d",
+                      seq, TWIN_NAMES[kind], code[0], code[1], twin_code[0], twin_code[1]));
   endfunction
 
   always @(posedge clk) begin
@@ -478,10 +504,15 @@ module nsd_twin_checker
         twin_seq_marked[seq] = TWIN_NONE;
         twin_seq_pairs[seq]  = 0;
         twin_seq_note[seq]   = "";
+        twin_seq_judged[seq] = 1'b1;
+        twin_seq_cause[seq]  = int'(qual_verdict.cause);
+        twin_seq_status[seq] = -1;
+        twin_seq_differ[seq] = -1;
         if (span >= 0 && kind == TWIN_NONE) begin
-          kind                = twin_spans[span].kind;
-          twin_seq_pairs[seq] = twin_spans[span].pairs;
-          twin_seq_note[seq]  = twin_spans[span].note;
+          kind                 = twin_spans[span].kind;
+          twin_seq_pairs[seq]  = twin_spans[span].pairs;
+          twin_seq_note[seq]   = twin_spans[span].note;
+          twin_seq_judged[seq] = twin_spans[span].judged;
         end
         twin_seq_kind[seq] = kind;
         twin_verdicts++;
@@ -530,6 +561,7 @@ module nsd_twin_checker
           if (expects[index].seq == seq)
             error($sformatf("result of window %0d came before its twin", seq));
         if (twin_seq_kind[seq] != TWIN_NONE) begin
+          twin_seq_status[seq] = int'(solver_result.status);
           if (solver_result.status != RES_OK) begin
             twin_unsolved++;
             twin_kind_rejected[twin_seq_kind[seq]]++;
