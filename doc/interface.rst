@@ -728,6 +728,34 @@ Qualifier Specification. All are sampled when a window opens.
      - 8
      - Short-block gain-step tolerance, in units of 1/64 octave of power
        ratio (Qualifier Specification)
+   * - 0x0207
+     - GAP_RUN
+     - RW
+     - 9:0
+     - 0
+     - Gap-run limit in pairs, 0 turns the test off (Qualifier
+       Specification)
+   * - 0x0208
+     - DC_LIMIT
+     - RW
+     - 15:0
+     - 0
+     - DC limit of the rails, 0 turns the test off (Qualifier
+       Specification)
+   * - 0x0209
+     - CREST_MIN
+     - RW
+     - 7:0
+     - 0
+     - Least segment crest factor, 0 turns the test off (Qualifier
+       Specification)
+   * - 0x020A
+     - LEVEL_TOL
+     - RW
+     - 7:0
+     - 0
+     - Block-level tolerance, 0 turns the test off (Qualifier
+       Specification)
    * - 0x0210
      - PWR_MIN
      - RW
@@ -957,6 +985,13 @@ Specification.
      - 6
      - Exponent k of the filtered error that judges convergence, weight
        2^-k at N = 1,024 (Controller Specification)
+   * - 0x0414
+     - WD_FLOOR_F
+     - RW
+     - 15:0
+     - 0x1800
+     - Floor of the watchdog growth test on the filtered error, unsigned,
+       2^-12 code (Controller Specification)
    * - 0x0420
      - WD_FLOOR
      - RW
@@ -1123,10 +1158,11 @@ Table 17 gives the fields of RUN_STATUS.
 ------------------
 
 Element e has a block of 0x40 words at 0x1100 + 0x40·e. Table 18 gives the
-offsets within the block. Words at offsets 0x10 to 0x27 are two-word
-registers, and so are 0x28 to 0x2B. All are read only and show the live value of the controller's
-bank and output stage, and SKEW_CODE the last code driven on obs_skew while
-the element was observed and settled (32 after reset).
+offsets within the block. Words at offsets 0x10 to 0x2F are two-word
+registers. All are read only and show the live value of the controller's
+bank and output stage. SKEW_CODE holds the last code driven on obs_skew while
+the element was observed and settled (32 after reset), and PHI_SHIFT the
+front end's stored phi scale of the element.
 
 .. list-table:: Table 18. Element status, offsets from 0x1100 + 0x40·e
    :header-rows: 1
@@ -1185,6 +1221,17 @@ the element was observed and settled (32 after reset).
      - 15:0
      - Poor-fit reference of the element, a residual fraction in units of
        2^-16
+   * - 0x0C
+     - PHI_SHIFT
+     - 3:0
+     - Stored phi scale p of the element, 0 to 15 (Front End
+       Specification)
+   * - 0x0D
+     - TRIP_CAUSE
+     - 2:0
+     - Cause of the last watchdog trip: 0 none, 1 one-window metric test,
+       2 ADAPT limit, 3 growth of the filtered error, 4 held-at-bound
+       failure
    * - 0x10
      - ERR_I
      - 20:0
@@ -1243,6 +1290,16 @@ the element was observed and settled (32 after reset).
      - FILT_Q
      - 20:0
      - Filtered code-domain error of the Q axis, signed, 2^-12 code
+   * - 0x2C
+     - CENTRE_ERR_I
+     - 20:0
+     - Error e_c of the I axis at the identification centre, signed,
+       2^-12 code
+   * - 0x2E
+     - CENTRE_ERR_Q
+     - 20:0
+     - Error e_c of the Q axis at the identification centre, signed,
+       2^-12 code
 
 Table 19 gives the fields of STATE.
 
@@ -1298,16 +1355,16 @@ are those of the last closed window. All are read only.
    * - 0x2000
      - VERDICT
      - 14:0
-     - ACCEPT in bit 0, BLOCK_STEP in bit 1, primary cause in bits 7:4,
+     - ACCEPT in bit 0, BLOCK_STEP in bit 1, primary cause in bits 7:3,
        element in bits 9:8, window exponent L in bits 14:10
    * - 0x2001
      - VERDICT_SEQ
-     - 10:0
-     - Sequence number of the window in bits 7:0, phi scale p in bits 10:8
+     - 11:0
+     - Sequence number of the window in bits 7:0, phi scale p in bits 11:8
    * - 0x2002
      - CAUSE_MASK
-     - 13:0
-     - Every failed test, bit c for cause c
+     - 15:0
+     - Every failed test of causes 0 to 15, bit c for cause c
    * - 0x2003
      - GAIN_DEV_MAX
      - 7:0
@@ -1316,6 +1373,10 @@ are those of the last closed window. All are read only.
      - BLOCK_DEV_MAX
      - 7:0
      - Largest short-block gain deviation, signed, 1/64 octave
+   * - 0x2005
+     - CAUSE_MASK_HI
+     - 2:0
+     - Every failed test of causes 16 to 18, bit c - 16 for cause c
    * - 0x2010
      - PWR_X
      - 19:0
@@ -1390,6 +1451,26 @@ is an accept.
    * - 13
      - PHI_SAT
      - A phi component saturated on an unclipped pair
+   * - 14
+     - PHI_SCALE
+     - Peak phi below the scale's prediction by more than the headroom
+       plus one step
+   * - 15
+     - GAP_RUN
+     - A run of GAP_RUN or more in-service pairs below the gap floor
+   * - 16
+     - DC
+     - A rail's DC-corrected sum above DC_LIMIT
+   * - 17
+     - CREST
+     - A segment crest factor below CREST_MIN
+   * - 18
+     - BLOCK_LEVEL
+     - A block-level step of x above LEVEL_TOL
+
+CAUSE_MASK and CAUSE_MASK_HI are two one-word registers, captured together
+with the rest of the verdict. A host that needs both from one verdict reads
+them under CTRL.TLM_HOLD, as it does for the other verdict words.
 
 BLOCK_STEP marks an accepted window that failed the short-block gain test.
 It is not a cause, because such a window is solved and ends with the solver
@@ -1424,9 +1505,9 @@ registers, all read only.
      - Description
    * - 0x2200
      - TLM_INFO
-     - 14:0
+     - 15:0
      - Solver status in bits 2:0, SEEDING in bit 3, element in bits 5:4,
-       element mode in bits 10:8, phi scale p in bits 14:12
+       element mode in bits 10:8, phi scale p in bits 15:12
    * - 0x2201
      - TLM_SEQ
      - 7:0
@@ -1511,7 +1592,7 @@ by COMMAND.CNT_CLEAR. Table 24 lists them. Every window that opens ends in
 exactly one outcome, counted once in OUTCOMES and once in either the cause
 counter of its verdict (a reject) or the status counter of its solve (an
 accept), so once the engine is idle OUTCOMES equals the sum of CNT_CAUSE(1)
-to CNT_CAUSE(13), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
+to CNT_CAUSE(18), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
 
 .. list-table:: Table 24. Event counters
    :header-rows: 1
@@ -1566,6 +1647,9 @@ to CNT_CAUSE(13), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
    * - 0x3040 + 2·c
      - CNT_CAUSE(c)
      - Rejecting verdicts with primary cause c, c from 1 to 13 (Table 21)
+   * - 0x3070 + 2·(c - 14)
+     - CNT_CAUSE(c)
+     - Rejecting verdicts with primary cause c, c from 14 to 18 (Table 21)
    * - 0x3060 + 2·s
      - CNT_STATUS(s)
      - Solver results with status s, s from 0 to 6 (Table 23)

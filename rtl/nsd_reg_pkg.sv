@@ -77,6 +77,10 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_OCC_BIN    = 14'h0204;
   localparam reg_addr_t REG_GAIN_TOL   = 14'h0205;
   localparam reg_addr_t REG_BLOCK_TOL  = 14'h0206;
+  localparam reg_addr_t REG_GAP_RUN    = 14'h0207;
+  localparam reg_addr_t REG_DC_LIMIT   = 14'h0208;
+  localparam reg_addr_t REG_CREST_MIN  = 14'h0209;
+  localparam reg_addr_t REG_LEVEL_TOL  = 14'h020A;
   localparam reg_addr_t REG_PWR_MIN    = 14'h0210;
   localparam reg_addr_t REG_PWR_MAX    = 14'h0212;
   localparam reg_addr_t REG_OCC_MIN    = 14'h0214;
@@ -115,6 +119,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_ADAPT_LIMIT      = 14'h0411;
   localparam reg_addr_t REG_TRIP_LIMIT       = 14'h0412;
   localparam reg_addr_t REG_CONV_FILT_LOG2   = 14'h0413;
+  localparam reg_addr_t REG_WD_FLOOR_F       = 14'h0414;
   localparam reg_addr_t REG_WD_FLOOR         = 14'h0420;
 
   // Per-element start codes, element e at base + e * stride
@@ -161,34 +166,38 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_ELEM_BASE   = 14'h1100;
   localparam reg_addr_t REG_ELEM_STRIDE = 14'h0040;
 
-  localparam int ELEM_STATE_OFFSET       = 'h00;
-  localparam int ELEM_DAC_I_OFFSET       = 'h01;
-  localparam int ELEM_DAC_Q_OFFSET       = 'h02;
-  localparam int ELEM_CODE_I_OFFSET      = 'h03;
-  localparam int ELEM_CODE_Q_OFFSET      = 'h04;
-  localparam int ELEM_GOOD_I_OFFSET      = 'h05;
-  localparam int ELEM_GOOD_Q_OFFSET      = 'h06;
-  localparam int ELEM_SKEW_CODE_OFFSET   = 'h07;
-  localparam int ELEM_RES_I_OFFSET       = 'h08;
-  localparam int ELEM_RES_Q_OFFSET       = 'h09;
-  localparam int ELEM_K_EXP_OFFSET       = 'h0A;
-  localparam int ELEM_RESID_REF_OFFSET   = 'h0B;
-  localparam int ELEM_ERR_I_OFFSET       = 'h10;
-  localparam int ELEM_ERR_Q_OFFSET       = 'h12;
-  localparam int ELEM_GOOD_METRIC_OFFSET = 'h14;
-  localparam int ELEM_J00_OFFSET         = 'h16;
-  localparam int ELEM_J01_OFFSET         = 'h18;
-  localparam int ELEM_J10_OFFSET         = 'h1A;
-  localparam int ELEM_J11_OFFSET         = 'h1C;
-  localparam int ELEM_K00_OFFSET         = 'h1E;
-  localparam int ELEM_K01_OFFSET         = 'h20;
-  localparam int ELEM_K10_OFFSET         = 'h22;
-  localparam int ELEM_K11_OFFSET         = 'h24;
-  localparam int ELEM_LOAD_COUNT_OFFSET  = 'h26;
-  localparam int ELEM_FILT_I_OFFSET      = 'h28;
-  localparam int ELEM_FILT_Q_OFFSET      = 'h2A;
-  localparam int ELEM_WIDE_FIRST         = 'h10;
-  localparam int ELEM_WIDE_LAST          = 'h2B;
+  localparam int ELEM_STATE_OFFSET        = 'h00;
+  localparam int ELEM_DAC_I_OFFSET        = 'h01;
+  localparam int ELEM_DAC_Q_OFFSET        = 'h02;
+  localparam int ELEM_CODE_I_OFFSET       = 'h03;
+  localparam int ELEM_CODE_Q_OFFSET       = 'h04;
+  localparam int ELEM_GOOD_I_OFFSET       = 'h05;
+  localparam int ELEM_GOOD_Q_OFFSET       = 'h06;
+  localparam int ELEM_SKEW_CODE_OFFSET    = 'h07;
+  localparam int ELEM_RES_I_OFFSET        = 'h08;
+  localparam int ELEM_RES_Q_OFFSET        = 'h09;
+  localparam int ELEM_K_EXP_OFFSET        = 'h0A;
+  localparam int ELEM_RESID_REF_OFFSET    = 'h0B;
+  localparam int ELEM_PHI_SHIFT_OFFSET    = 'h0C;
+  localparam int ELEM_TRIP_CAUSE_OFFSET   = 'h0D;
+  localparam int ELEM_ERR_I_OFFSET        = 'h10;
+  localparam int ELEM_ERR_Q_OFFSET        = 'h12;
+  localparam int ELEM_GOOD_METRIC_OFFSET  = 'h14;
+  localparam int ELEM_J00_OFFSET          = 'h16;
+  localparam int ELEM_J01_OFFSET          = 'h18;
+  localparam int ELEM_J10_OFFSET          = 'h1A;
+  localparam int ELEM_J11_OFFSET          = 'h1C;
+  localparam int ELEM_K00_OFFSET          = 'h1E;
+  localparam int ELEM_K01_OFFSET          = 'h20;
+  localparam int ELEM_K10_OFFSET          = 'h22;
+  localparam int ELEM_K11_OFFSET          = 'h24;
+  localparam int ELEM_LOAD_COUNT_OFFSET   = 'h26;
+  localparam int ELEM_FILT_I_OFFSET       = 'h28;
+  localparam int ELEM_FILT_Q_OFFSET       = 'h2A;
+  localparam int ELEM_CENTRE_ERR_I_OFFSET = 'h2C;
+  localparam int ELEM_CENTRE_ERR_Q_OFFSET = 'h2E;
+  localparam int ELEM_WIDE_FIRST          = 'h10;
+  localparam int ELEM_WIDE_LAST           = 'h2F;
 
   localparam int STATE_MODE_LSB         = 0;
   localparam int STATE_MODE_W           = 3;
@@ -210,6 +219,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_CAUSE_MASK   = 14'h2002;
   localparam reg_addr_t REG_GAIN_DEV_MAX = 14'h2003;
   localparam reg_addr_t REG_BLOCK_DEV_MAX = 14'h2004;
+  localparam reg_addr_t REG_CAUSE_MASK_HI = 14'h2005;
   localparam reg_addr_t REG_PWR_X        = 14'h2010;
   localparam reg_addr_t REG_PWR_Y        = 14'h2012;
   localparam reg_addr_t REG_PEAK_X       = 14'h2014;
@@ -222,14 +232,17 @@ package nsd_reg_pkg;
 
   localparam int VERDICT_ACCEPT_BIT = 0;
   localparam int VERDICT_BLOCK_STEP_BIT = 1;
-  localparam int VERDICT_CAUSE_LSB  = 4;
-  localparam int VERDICT_CAUSE_W    = 4;
+  localparam int VERDICT_CAUSE_LSB  = 3;
+  localparam int VERDICT_CAUSE_W    = 5;
   localparam int VERDICT_ELEM_LSB   = 8;
   localparam int VERDICT_ELEM_W     = 2;
   localparam int VERDICT_LOG2N_LSB  = 10;
   localparam int VERDICT_LOG2N_W    = 5;
   localparam int VERDICT_SEQ_PHI_SHIFT_LSB = 8;
-  localparam int VERDICT_SEQ_PHI_SHIFT_W   = 3;
+  localparam int VERDICT_SEQ_PHI_SHIFT_W   = 4;
+
+  // CAUSE_MASK holds causes 15:0 and CAUSE_MASK_HI the rest
+  localparam int CAUSE_MASK_LOW_W = 16;
 
   // Histogram copy, bin b at base + 2 * b
   localparam reg_addr_t REG_HIST_BASE = 14'h2100;
@@ -258,7 +271,7 @@ package nsd_reg_pkg;
   localparam int TLM_MODE_LSB   = 8;
   localparam int TLM_MODE_W     = 3;
   localparam int TLM_PHI_SHIFT_LSB = 12;
-  localparam int TLM_PHI_SHIFT_W   = 3;
+  localparam int TLM_PHI_SHIFT_W   = 4;
 
   // ---------------------------------------------------------------------------
   // Event counters, two words each
@@ -279,8 +292,8 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_CNT_RESEEDS    = 14'h301A;
   localparam int        EVENT_COUNTERS     = 14;
 
-  // Qualifier cause c at base + 2 * c (cause_e) for the first sixteen causes,
-  // and at the second base for the later ones; solver status s at base + 2 * s
+  // Qualifier cause c (cause_e) at base + 2 * c below CAUSE2_FIRST and at the
+  // second base above it, solver status s at base + 2 * s
   localparam reg_addr_t REG_CNT_CAUSE_BASE  = 14'h3040;
   localparam reg_addr_t REG_CNT_STATUS_BASE = 14'h3060;
   localparam int        STATUS_COUNTERS     = 7;

@@ -180,6 +180,10 @@ module nsd_regs_cfg
   logic [     POW_W-1:0] pwr_max_q;
   logic [   COUNT_W-1:0] occ_min_q;
   logic [     POW_W-1:0] gap_floor_q;
+  logic [           9:0] gap_run_q;
+  logic [          15:0] dc_limit_q;
+  logic [           7:0] crest_min_q;
+  logic [           7:0] level_tol_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +194,10 @@ module nsd_regs_cfg
       occ_bin_q    <= HIST_BIN_W'(RESET_OCC_BIN);
       gain_tol_q   <= 8'(RESET_GAIN_TOL);
       block_tol_q  <= 8'(RESET_BLOCK_TOL);
+      gap_run_q    <= 10'(RESET_GAP_RUN);
+      dc_limit_q   <= 16'(RESET_DC_LIMIT);
+      crest_min_q  <= 8'(RESET_CREST_MIN);
+      level_tol_q  <= 8'(RESET_LEVEL_TOL);
     end else begin
       if (wr_valid && wr_addr == REG_PAPR_MIN) begin
         papr_min_q <= wr_data[7:0];
@@ -211,6 +219,18 @@ module nsd_regs_cfg
       end
       if (wr_valid && wr_addr == REG_BLOCK_TOL) begin
         block_tol_q <= wr_data[7:0];
+      end
+      if (wr_valid && wr_addr == REG_GAP_RUN) begin
+        gap_run_q <= wr_data[9:0];
+      end
+      if (wr_valid && wr_addr == REG_DC_LIMIT) begin
+        dc_limit_q <= wr_data[15:0];
+      end
+      if (wr_valid && wr_addr == REG_CREST_MIN) begin
+        crest_min_q <= wr_data[7:0];
+      end
+      if (wr_valid && wr_addr == REG_LEVEL_TOL) begin
+        level_tol_q <= wr_data[7:0];
       end
     end
   end
@@ -376,10 +396,10 @@ module nsd_regs_cfg
     base_cfg.gain_tol         = gain_tol_q;
     base_cfg.gap_floor        = gap_floor_q;
     base_cfg.block_tol        = block_tol_q;
-    base_cfg.gap_run          = 10'(RESET_GAP_RUN);
-    base_cfg.dc_limit         = 16'(RESET_DC_LIMIT);
-    base_cfg.crest_min        = 8'(RESET_CREST_MIN);
-    base_cfg.level_tol        = 8'(RESET_LEVEL_TOL);
+    base_cfg.gap_run          = gap_run_q;
+    base_cfg.dc_limit         = dc_limit_q;
+    base_cfg.crest_min        = crest_min_q;
+    base_cfg.level_tol        = level_tol_q;
     base_cfg.freeze           = freeze_q;
     base_cfg.load_guard       = load_guard_q;
     base_cfg.boundary_load_en = boundary_load_q;
@@ -444,6 +464,10 @@ module nsd_regs_cfg
       REG_OCC_BIN:          rd_value[HIST_BIN_W-1:0] = occ_bin_q;
       REG_GAIN_TOL:         rd_value[7:0] = gain_tol_q;
       REG_BLOCK_TOL:        rd_value[7:0] = block_tol_q;
+      REG_GAP_RUN:          rd_value[9:0] = gap_run_q;
+      REG_DC_LIMIT:         rd_value[15:0] = dc_limit_q;
+      REG_CREST_MIN:        rd_value[7:0] = crest_min_q;
+      REG_LEVEL_TOL:        rd_value[7:0] = level_tol_q;
       REG_PWR_MIN:          rd_value[POW_W-1:0] = pwr_min_q;
       REG_PWR_MAX:          rd_value[POW_W-1:0] = pwr_max_q;
       REG_OCC_MIN:          rd_value[COUNT_W-1:0] = occ_min_q;

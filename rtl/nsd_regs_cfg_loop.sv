@@ -87,6 +87,7 @@ module nsd_regs_cfg_loop
   logic [          3:0] trip_limit_q;
   logic [          2:0] conv_filt_log2_q;
   logic [ METRIC_W-1:0] wd_floor_q;
+  logic [         15:0] wd_floor_f_q;
 
   // Bounds, step limit and delta only while every element is disabled
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,6 +136,7 @@ module nsd_regs_cfg_loop
       adapt_limit_q      <= 8'(RESET_ADAPT_LIMIT);
       trip_limit_q       <= 4'(RESET_TRIP_LIMIT);
       conv_filt_log2_q   <= 3'(RESET_CONV_FILT_LOG2);
+      wd_floor_f_q       <= 16'(RESET_WD_FLOOR_F);
     end else begin
       if (wr_valid && wr_addr == REG_IDENT_AVG_LOG2) begin
         ident_avg_log2_q <= wr_data[2:0];
@@ -178,6 +180,9 @@ module nsd_regs_cfg_loop
       if (wr_valid && wr_addr == REG_CONV_FILT_LOG2) begin
         conv_filt_log2_q <= wr_data[2:0];
       end
+      if (wr_valid && wr_addr == REG_WD_FLOOR_F) begin
+        wd_floor_f_q <= wr_data[15:0];
+      end
     end
   end
 
@@ -220,7 +225,7 @@ module nsd_regs_cfg_loop
     cfg_out.save_count          = save_count_q;
     cfg_out.ident_holdoff       = ident_holdoff_q;
     cfg_out.wd_floor            = wd_floor_q;
-    cfg_out.wd_floor_f          = 16'(RESET_WD_FLOOR_F);
+    cfg_out.wd_floor_f          = wd_floor_f_q;
     cfg_out.wd_gain_log2        = wd_gain_log2_q;
     cfg_out.wd_count            = wd_count_q;
     cfg_out.adapt_limit         = adapt_limit_q;
@@ -261,6 +266,7 @@ module nsd_regs_cfg_loop
       REG_ADAPT_LIMIT:         rd_value[7:0] = adapt_limit_q;
       REG_TRIP_LIMIT:          rd_value[3:0] = trip_limit_q;
       REG_WD_FLOOR:            rd_value[METRIC_W-1:0] = wd_floor_q;
+      REG_WD_FLOOR_F:          rd_value[15:0] = wd_floor_f_q;
       default:                 rd_hit = 1'b0;
     endcase
   end

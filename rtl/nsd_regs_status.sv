@@ -18,9 +18,10 @@ module nsd_regs_status
     input  logic             tlm_hold,
     input  logic             cnt_clear,
 
-    input  fe_status_t                                       fe_status,
+    // The phi scales of elements that the build does not have are not read.
     // The window tag of the statistics repeats the verdict's.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  fe_status_t                                       fe_status,
     input  verdict_t                                         qual_verdict,
     input  qual_stats_t                                      qual_stats,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,7 +68,11 @@ module nsd_regs_status
   logic          verdict_capture;
   last_verdict_t verdict_q;
 
+  logic [       CAUSE_MASK_LOW_W-1:0] cause_mask_low;
+  logic [CAUSES-CAUSE_MASK_LOW_W-1:0] cause_mask_high;
+
   assign verdict_capture = qual_verdict.valid && !tlm_hold;
+  assign {cause_mask_high, cause_mask_low} = verdict_q.cause_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,6 +240,8 @@ module nsd_regs_status
           ELEM_RES_Q_OFFSET:       elem_value = unsigned'(32'(bank.res_q));
           ELEM_K_EXP_OFFSET:       elem_value = unsigned'(32'(bank.kinv.k_exp));
           ELEM_RESID_REF_OFFSET:   elem_value[RHO2_W-1:0] = solver_resid_ref[e];
+          ELEM_PHI_SHIFT_OFFSET:   elem_value[PHI_SHIFT_W-1:0] = fe_status.phi_shift[e];
+          ELEM_TRIP_CAUSE_OFFSET:  elem_value[2:0] = bank.trip_cause;
           ELEM_ERR_I_OFFSET:       elem_value = unsigned'(32'(bank.err_i));
           ELEM_ERR_Q_OFFSET:       elem_value = unsigned'(32'(bank.err_q));
           ELEM_GOOD_METRIC_OFFSET: elem_value = bank.good_metric;
@@ -249,6 +256,8 @@ module nsd_regs_status
           ELEM_LOAD_COUNT_OFFSET:  elem_value = ctrl_load_count[e];
           ELEM_FILT_I_OFFSET:      elem_value = unsigned'(32'(bank.filt_i));
           ELEM_FILT_Q_OFFSET:      elem_value = unsigned'(32'(bank.filt_q));
+          ELEM_CENTRE_ERR_I_OFFSET: elem_value = unsigned'(32'(bank.centre_err_i));
+          ELEM_CENTRE_ERR_Q_OFFSET: elem_value = unsigned'(32'(bank.centre_err_q));
           default:                 elem_value = '0;
         endcase
       end
@@ -283,7 +292,8 @@ module nsd_regs_status
         rd_value[SEQ_W-1:0] = verdict_q.tag.seq;
         rd_value[VERDICT_SEQ_PHI_SHIFT_LSB+:VERDICT_SEQ_PHI_SHIFT_W] = verdict_q.tag.phi_shift;
       end
-      REG_CAUSE_MASK:     rd_value[CAUSES-1:0] = verdict_q.cause_mask;
+      REG_CAUSE_MASK:     rd_value[CAUSE_MASK_LOW_W-1:0] = cause_mask_low;
+      REG_CAUSE_MASK_HI:  rd_value[CAUSES-CAUSE_MASK_LOW_W-1:0] = cause_mask_high;
       REG_GAIN_DEV_MAX:   rd_value = unsigned'(32'(verdict_q.gain_dev_max));
       REG_BLOCK_DEV_MAX:  rd_value = unsigned'(32'(verdict_q.block_dev_max));
       REG_PWR_X:          rd_value[POW_W-1:0] = verdict_q.pwr_x;

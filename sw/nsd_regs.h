@@ -78,6 +78,10 @@
 #define NSD_REG_OCC_BIN    0x0204u
 #define NSD_REG_GAIN_TOL   0x0205u
 #define NSD_REG_BLOCK_TOL  0x0206u
+#define NSD_REG_GAP_RUN    0x0207u
+#define NSD_REG_DC_LIMIT   0x0208u
+#define NSD_REG_CREST_MIN  0x0209u
+#define NSD_REG_LEVEL_TOL  0x020Au
 #define NSD_REG_PWR_MIN    0x0210u
 #define NSD_REG_PWR_MAX    0x0212u
 #define NSD_REG_OCC_MIN    0x0214u
@@ -116,6 +120,7 @@
 #define NSD_REG_ADAPT_LIMIT      0x0411u
 #define NSD_REG_TRIP_LIMIT       0x0412u
 #define NSD_REG_CONV_FILT_LOG2   0x0413u
+#define NSD_REG_WD_FLOOR_F       0x0414u
 #define NSD_REG_WD_FLOOR         0x0420u
 
 #define NSD_REG_START_BASE   0x0480u
@@ -165,34 +170,38 @@
 #define NSD_REG_ELEM_STRIDE 0x0040u
 #define NSD_REG_ELEM(e, offset) (NSD_REG_ELEM_BASE + (e) * NSD_REG_ELEM_STRIDE + (offset))
 
-#define NSD_ELEM_STATE_OFFSET       0x00u
-#define NSD_ELEM_DAC_I_OFFSET       0x01u
-#define NSD_ELEM_DAC_Q_OFFSET       0x02u
-#define NSD_ELEM_CODE_I_OFFSET      0x03u
-#define NSD_ELEM_CODE_Q_OFFSET      0x04u
-#define NSD_ELEM_GOOD_I_OFFSET      0x05u
-#define NSD_ELEM_GOOD_Q_OFFSET      0x06u
-#define NSD_ELEM_SKEW_CODE_OFFSET   0x07u
-#define NSD_ELEM_RES_I_OFFSET       0x08u
-#define NSD_ELEM_RES_Q_OFFSET       0x09u
-#define NSD_ELEM_K_EXP_OFFSET       0x0Au
-#define NSD_ELEM_RESID_REF_OFFSET   0x0Bu
-#define NSD_ELEM_ERR_I_OFFSET       0x10u
-#define NSD_ELEM_ERR_Q_OFFSET       0x12u
-#define NSD_ELEM_GOOD_METRIC_OFFSET 0x14u
-#define NSD_ELEM_J00_OFFSET         0x16u
-#define NSD_ELEM_J01_OFFSET         0x18u
-#define NSD_ELEM_J10_OFFSET         0x1Au
-#define NSD_ELEM_J11_OFFSET         0x1Cu
-#define NSD_ELEM_K00_OFFSET         0x1Eu
-#define NSD_ELEM_K01_OFFSET         0x20u
-#define NSD_ELEM_K10_OFFSET         0x22u
-#define NSD_ELEM_K11_OFFSET         0x24u
-#define NSD_ELEM_LOAD_COUNT_OFFSET  0x26u
-#define NSD_ELEM_FILT_I_OFFSET      0x28u
-#define NSD_ELEM_FILT_Q_OFFSET      0x2Au
-#define NSD_ELEM_WIDE_FIRST         0x10u
-#define NSD_ELEM_WIDE_LAST          0x2Bu
+#define NSD_ELEM_STATE_OFFSET        0x00u
+#define NSD_ELEM_DAC_I_OFFSET        0x01u
+#define NSD_ELEM_DAC_Q_OFFSET        0x02u
+#define NSD_ELEM_CODE_I_OFFSET       0x03u
+#define NSD_ELEM_CODE_Q_OFFSET       0x04u
+#define NSD_ELEM_GOOD_I_OFFSET       0x05u
+#define NSD_ELEM_GOOD_Q_OFFSET       0x06u
+#define NSD_ELEM_SKEW_CODE_OFFSET    0x07u
+#define NSD_ELEM_RES_I_OFFSET        0x08u
+#define NSD_ELEM_RES_Q_OFFSET        0x09u
+#define NSD_ELEM_K_EXP_OFFSET        0x0Au
+#define NSD_ELEM_RESID_REF_OFFSET    0x0Bu
+#define NSD_ELEM_PHI_SHIFT_OFFSET    0x0Cu
+#define NSD_ELEM_TRIP_CAUSE_OFFSET   0x0Du
+#define NSD_ELEM_ERR_I_OFFSET        0x10u
+#define NSD_ELEM_ERR_Q_OFFSET        0x12u
+#define NSD_ELEM_GOOD_METRIC_OFFSET  0x14u
+#define NSD_ELEM_J00_OFFSET          0x16u
+#define NSD_ELEM_J01_OFFSET          0x18u
+#define NSD_ELEM_J10_OFFSET          0x1Au
+#define NSD_ELEM_J11_OFFSET          0x1Cu
+#define NSD_ELEM_K00_OFFSET          0x1Eu
+#define NSD_ELEM_K01_OFFSET          0x20u
+#define NSD_ELEM_K10_OFFSET          0x22u
+#define NSD_ELEM_K11_OFFSET          0x24u
+#define NSD_ELEM_LOAD_COUNT_OFFSET   0x26u
+#define NSD_ELEM_FILT_I_OFFSET       0x28u
+#define NSD_ELEM_FILT_Q_OFFSET       0x2Au
+#define NSD_ELEM_CENTRE_ERR_I_OFFSET 0x2Cu
+#define NSD_ELEM_CENTRE_ERR_Q_OFFSET 0x2Eu
+#define NSD_ELEM_WIDE_FIRST          0x10u
+#define NSD_ELEM_WIDE_LAST           0x2Fu
 
 #define NSD_STATE_MODE_LSB         0u
 #define NSD_STATE_MODE_W           3u
@@ -205,6 +214,13 @@
 #define NSD_STATE_MU_LOG2_LSB      12u
 #define NSD_STATE_MU_LOG2_W        3u
 #define NSD_STATE_REF_VALID_BIT    15u
+
+/* Causes of the last watchdog trip */
+#define NSD_TRIP_NONE   0u
+#define NSD_TRIP_METRIC 1u
+#define NSD_TRIP_LIMIT  2u
+#define NSD_TRIP_GROWTH 3u
+#define NSD_TRIP_BOUND  4u
 
 /* Element modes */
 #define NSD_MODE_DISABLED 0u
@@ -227,6 +243,7 @@
 #define NSD_REG_CAUSE_MASK   0x2002u
 #define NSD_REG_GAIN_DEV_MAX 0x2003u
 #define NSD_REG_BLOCK_DEV_MAX 0x2004u
+#define NSD_REG_CAUSE_MASK_HI 0x2005u
 #define NSD_REG_PWR_X        0x2010u
 #define NSD_REG_PWR_Y        0x2012u
 #define NSD_REG_PEAK_X       0x2014u
@@ -240,14 +257,17 @@
 
 #define NSD_VERDICT_ACCEPT_BIT 0u
 #define NSD_VERDICT_BLOCK_STEP_BIT 1u
-#define NSD_VERDICT_CAUSE_LSB  4u
-#define NSD_VERDICT_CAUSE_W    4u
+#define NSD_VERDICT_CAUSE_LSB  3u
+#define NSD_VERDICT_CAUSE_W    5u
 #define NSD_VERDICT_ELEM_LSB   8u
 #define NSD_VERDICT_ELEM_W     2u
 #define NSD_VERDICT_LOG2N_LSB  10u
 #define NSD_VERDICT_LOG2N_W    5u
 #define NSD_VERDICT_SEQ_PHI_SHIFT_LSB 8u
-#define NSD_VERDICT_SEQ_PHI_SHIFT_W   3u
+#define NSD_VERDICT_SEQ_PHI_SHIFT_W   4u
+
+/* CAUSE_MASK holds causes 15:0 and CAUSE_MASK_HI the rest */
+#define NSD_CAUSE_MASK_LOW_W 16u
 
 /* Rails, in CLIP_RAIL order */
 #define NSD_RAIL_REF_I 0u
@@ -270,7 +290,12 @@
 #define NSD_CAUSE_PAPR_HIGH  11u
 #define NSD_CAUSE_OCCUPANCY  12u
 #define NSD_CAUSE_PHI_SAT    13u
-#define NSD_CAUSES           14u
+#define NSD_CAUSE_PHI_SCALE  14u
+#define NSD_CAUSE_GAP_RUN    15u
+#define NSD_CAUSE_DC         16u
+#define NSD_CAUSE_CREST      17u
+#define NSD_CAUSE_BLOCK_LEVEL 18u
+#define NSD_CAUSES           19u
 
 /* Histogram copy, bin b as two words */
 #define NSD_REG_HIST_BASE 0x2100u
@@ -301,7 +326,7 @@
 #define NSD_TLM_MODE_LSB   8u
 #define NSD_TLM_MODE_W     3u
 #define NSD_TLM_PHI_SHIFT_LSB 12u
-#define NSD_TLM_PHI_SHIFT_W   3u
+#define NSD_TLM_PHI_SHIFT_W   4u
 
 /* Solver status */
 #define NSD_RES_OK       0u
@@ -331,12 +356,17 @@
 #define NSD_REG_CNT_RESEEDS    0x301Au
 #define NSD_EVENT_COUNTERS     14u
 
+/* Cause c at the first base below CAUSE2_FIRST and at the second from it */
 #define NSD_REG_CNT_CAUSE_BASE  0x3040u
-#define NSD_REG_CNT_CAUSE(c)    (NSD_REG_CNT_CAUSE_BASE + 2u * (c))
+#define NSD_REG_CNT_CAUSE2_BASE 0x3070u
+#define NSD_CAUSE2_FIRST        14u
+#define NSD_REG_CNT_CAUSE(c)                                  \
+  ((c) < NSD_CAUSE2_FIRST ? NSD_REG_CNT_CAUSE_BASE + 2u * (c) \
+                          : NSD_REG_CNT_CAUSE2_BASE + 2u * ((c) - NSD_CAUSE2_FIRST))
 #define NSD_REG_CNT_STATUS_BASE 0x3060u
 #define NSD_REG_CNT_STATUS(s)   (NSD_REG_CNT_STATUS_BASE + 2u * (s))
 #define NSD_STATUS_COUNTERS     7u
-#define NSD_REG_CNT_LAST        0x306Du
+#define NSD_REG_CNT_LAST        0x3079u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -395,5 +425,10 @@
 #define NSD_RESET_RESID_REF_GAIN_LOG2 2u
 #define NSD_RESET_POOR_FIT_RESEED  16u
 #define NSD_RESET_CONV_FILT_LOG2   6u
+#define NSD_RESET_WD_FLOOR_F       0x1800u
+#define NSD_RESET_GAP_RUN          0u
+#define NSD_RESET_DC_LIMIT         0u
+#define NSD_RESET_CREST_MIN        0u
+#define NSD_RESET_LEVEL_TOL        0u
 
 #endif

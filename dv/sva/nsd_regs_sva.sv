@@ -111,6 +111,25 @@ module nsd_regs_sva
   ));
   assert property ($changed(regs_cfg.wd_floor) |-> $past(wr_valid && access_addr == REG_WD_FLOOR));
 
+  // The short-fault limits and the growth floor change only on their own write
+  assert property ($changed(regs_cfg.gap_run) |-> $past(wr_valid && access_addr == REG_GAP_RUN));
+  assert property ($changed(regs_cfg.dc_limit) |-> $past(wr_valid && access_addr == REG_DC_LIMIT));
+  assert property ($changed(
+      regs_cfg.crest_min
+  ) |-> $past(
+      wr_valid && access_addr == REG_CREST_MIN
+  ));
+  assert property ($changed(
+      regs_cfg.level_tol
+  ) |-> $past(
+      wr_valid && access_addr == REG_LEVEL_TOL
+  ));
+  assert property ($changed(
+      regs_cfg.wd_floor_f
+  ) |-> $past(
+      wr_valid && access_addr == REG_WD_FLOOR_F
+  ));
+
   // ---------------------------------------------------------------------------
   // Outcome inputs, each counted in exactly one cause or status counter
   // ---------------------------------------------------------------------------

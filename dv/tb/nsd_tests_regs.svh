@@ -167,6 +167,7 @@
   } map_word_t;
 
   map_word_t spec_map[int];
+  bit        map_wide[int];
 
   // One register, and its high word when it is wider than 16 bits
   function automatic void map_put(input int address, input access_e access, input int width,
@@ -175,6 +176,8 @@
     spec_map[address] = '{access, width > REG_DATA_W ? REG_DATA_W : width, signed_field, known,
                           reset & 16'hFFFF};
     if (wide) begin
+      map_wide[address]   = 1'b1;
+      map_wide[address+1] = 1'b1;
       spec_map[address+1] = '{access, width > REG_DATA_W ? width - REG_DATA_W : 0, signed_field,
                               known, reset >> REG_DATA_W};
     end
@@ -198,6 +201,7 @@
   // Addresses and reset values typed from the interface specification
   function automatic void build_spec_map();
     spec_map.delete();
+    map_wide.delete();
 
     // Identification, global control and interrupt
     map_known('h0000, 16, 'h4E53);
@@ -230,6 +234,10 @@
     map_rw('h0204, 6, 1);
     map_rw('h0205, 8, 32);
     map_rw('h0206, 8, 8);
+    map_rw('h0207, 10, 0);
+    map_rw('h0208, 16, 0);
+    map_rw('h0209, 8, 0);
+    map_rw('h020A, 8, 0);
     map_rw('h0210, 20, 256, 1'b1);
     map_rw('h0212, 20, 'h20000, 1'b1);
     map_rw('h0214, 17, 16, 1'b1);
@@ -264,6 +272,7 @@
     map_rw('h0411, 8, 255);
     map_rw('h0412, 4, 3);
     map_rw('h0413, 3, 6);
+    map_rw('h0414, 16, 'h1800);
     map_rw('h0420, 32, 'h40000, 1'b1);
     for (int element = 0; element < ELEMENTS; element++) begin
       map_rw('h0480 + 'h10 * element, 8, 128);
@@ -298,6 +307,8 @@
       map_ro(base + 'h09, 14, 1'b1);
       map_ro(base + 'h0A, 6, 1'b1);
       map_ro(base + 'h0B, 16);
+      map_ro(base + 'h0C, 4);
+      map_ro(base + 'h0D, 3);
       map_ro(base + 'h10, 21, 1'b1, 1'b1);
       map_ro(base + 'h12, 21, 1'b1, 1'b1);
       map_ro(base + 'h14, 32, 1'b0, 1'b1);
@@ -306,14 +317,17 @@
       map_known(base + 'h26, 32, 0, 1'b1);
       map_ro(base + 'h28, 21, 1'b1, 1'b1);
       map_ro(base + 'h2A, 21, 1'b1, 1'b1);
+      map_ro(base + 'h2C, 21, 1'b1, 1'b1);
+      map_ro(base + 'h2E, 21, 1'b1, 1'b1);
     end
 
     // Last verdict and statistics
     map_ro('h2000, 15);
-    map_ro('h2001, 11);
-    map_ro('h2002, 14);
+    map_ro('h2001, 12);
+    map_ro('h2002, 16);
     map_ro('h2003, 8, 1'b1);
     map_ro('h2004, 8, 1'b1);
+    map_ro('h2005, 3);
     map_ro('h2010, 20, 1'b0, 1'b1);
     map_ro('h2012, 20, 1'b0, 1'b1);
     map_ro('h2014, 20, 1'b0, 1'b1);
@@ -323,7 +337,7 @@
     for (int bin = 0; bin < HIST_BINS; bin++) map_ro('h2100 + 2 * bin, 17, 1'b0, 1'b1);
 
     // Telemetry
-    map_ro('h2200, 15);
+    map_ro('h2200, 16);
     map_ro('h2201, 8);
     map_ro('h2202, 16);
     map_ro('h2203, 16);
@@ -339,6 +353,7 @@
     for (int counter = 0; counter < 14; counter++) map_known('h3000 + 2 * counter, 32, 0, 1'b1);
     map_ro('h3018, 32, 1'b0, 1'b1);
     for (int cause = 1; cause <= 13; cause++) map_known('h3040 + 2 * cause, 32, 0, 1'b1);
+    for (int cause = 14; cause <= 18; cause++) map_known('h3070 + 2 * (cause - 14), 32, 0, 1'b1);
     for (int status = 0; status <= 6; status++) map_known('h3060 + 2 * status, 32, 0, 1'b1);
   endfunction
 
@@ -441,6 +456,10 @@
     `NSD_REGS_CHECK(REG_OCC_BIN)
     `NSD_REGS_CHECK(REG_GAIN_TOL)
     `NSD_REGS_CHECK(REG_BLOCK_TOL)
+    `NSD_REGS_CHECK(REG_GAP_RUN)
+    `NSD_REGS_CHECK(REG_DC_LIMIT)
+    `NSD_REGS_CHECK(REG_CREST_MIN)
+    `NSD_REGS_CHECK(REG_LEVEL_TOL)
     `NSD_REGS_CHECK(REG_PWR_MIN)
     `NSD_REGS_CHECK(REG_PWR_MAX)
     `NSD_REGS_CHECK(REG_OCC_MIN)
@@ -473,6 +492,7 @@
     `NSD_REGS_CHECK(REG_ADAPT_LIMIT)
     `NSD_REGS_CHECK(REG_TRIP_LIMIT)
     `NSD_REGS_CHECK(REG_CONV_FILT_LOG2)
+    `NSD_REGS_CHECK(REG_WD_FLOOR_F)
     `NSD_REGS_CHECK(REG_WD_FLOOR)
     `NSD_REGS_CHECK(REG_START_BASE)
     `NSD_REGS_CHECK(REG_START_STRIDE)
@@ -518,6 +538,8 @@
     `NSD_REGS_CHECK(ELEM_RES_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_K_EXP_OFFSET)
     `NSD_REGS_CHECK(ELEM_RESID_REF_OFFSET)
+    `NSD_REGS_CHECK(ELEM_PHI_SHIFT_OFFSET)
+    `NSD_REGS_CHECK(ELEM_TRIP_CAUSE_OFFSET)
     `NSD_REGS_CHECK(ELEM_ERR_I_OFFSET)
     `NSD_REGS_CHECK(ELEM_ERR_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_GOOD_METRIC_OFFSET)
@@ -532,6 +554,8 @@
     `NSD_REGS_CHECK(ELEM_LOAD_COUNT_OFFSET)
     `NSD_REGS_CHECK(ELEM_FILT_I_OFFSET)
     `NSD_REGS_CHECK(ELEM_FILT_Q_OFFSET)
+    `NSD_REGS_CHECK(ELEM_CENTRE_ERR_I_OFFSET)
+    `NSD_REGS_CHECK(ELEM_CENTRE_ERR_Q_OFFSET)
     `NSD_REGS_CHECK(ELEM_WIDE_FIRST)
     `NSD_REGS_CHECK(ELEM_WIDE_LAST)
     `NSD_REGS_CHECK(STATE_MODE_LSB)
@@ -545,6 +569,11 @@
     `NSD_REGS_CHECK(STATE_MU_LOG2_LSB)
     `NSD_REGS_CHECK(STATE_MU_LOG2_W)
     `NSD_REGS_CHECK(STATE_REF_VALID_BIT)
+    `NSD_REGS_CHECK(TRIP_NONE)
+    `NSD_REGS_CHECK(TRIP_METRIC)
+    `NSD_REGS_CHECK(TRIP_LIMIT)
+    `NSD_REGS_CHECK(TRIP_GROWTH)
+    `NSD_REGS_CHECK(TRIP_BOUND)
     `NSD_REGS_CHECK(MODE_DISABLED)
     `NSD_REGS_CHECK(MODE_SKEW)
     `NSD_REGS_CHECK(MODE_IDENTIFY)
@@ -561,6 +590,7 @@
     `NSD_REGS_CHECK(REG_CAUSE_MASK)
     `NSD_REGS_CHECK(REG_GAIN_DEV_MAX)
     `NSD_REGS_CHECK(REG_BLOCK_DEV_MAX)
+    `NSD_REGS_CHECK(REG_CAUSE_MASK_HI)
     `NSD_REGS_CHECK(REG_PWR_X)
     `NSD_REGS_CHECK(REG_PWR_Y)
     `NSD_REGS_CHECK(REG_PEAK_X)
@@ -580,6 +610,7 @@
     `NSD_REGS_CHECK(VERDICT_LOG2N_W)
     `NSD_REGS_CHECK(VERDICT_SEQ_PHI_SHIFT_LSB)
     `NSD_REGS_CHECK(VERDICT_SEQ_PHI_SHIFT_W)
+    `NSD_REGS_CHECK(CAUSE_MASK_LOW_W)
     `NSD_REGS_CHECK(RAIL_REF_I)
     `NSD_REGS_CHECK(RAIL_REF_Q)
     `NSD_REGS_CHECK(RAIL_OBS_I)
@@ -598,6 +629,11 @@
     `NSD_REGS_CHECK(CAUSE_PAPR_HIGH)
     `NSD_REGS_CHECK(CAUSE_OCCUPANCY)
     `NSD_REGS_CHECK(CAUSE_PHI_SAT)
+    `NSD_REGS_CHECK(CAUSE_PHI_SCALE)
+    `NSD_REGS_CHECK(CAUSE_GAP_RUN)
+    `NSD_REGS_CHECK(CAUSE_DC)
+    `NSD_REGS_CHECK(CAUSE_CREST)
+    `NSD_REGS_CHECK(CAUSE_BLOCK_LEVEL)
     `NSD_REGS_CHECK(CAUSES)
     `NSD_REGS_CHECK(REG_HIST_BASE)
     `NSD_REGS_CHECK(REG_HIST_LAST)
@@ -649,6 +685,8 @@
     `NSD_REGS_CHECK(REG_CNT_RESEEDS)
     `NSD_REGS_CHECK(EVENT_COUNTERS)
     `NSD_REGS_CHECK(REG_CNT_CAUSE_BASE)
+    `NSD_REGS_CHECK(REG_CNT_CAUSE2_BASE)
+    `NSD_REGS_CHECK(CAUSE2_FIRST)
     `NSD_REGS_CHECK(REG_CNT_STATUS_BASE)
     `NSD_REGS_CHECK(STATUS_COUNTERS)
     `NSD_REGS_CHECK(REG_CNT_LAST)
@@ -708,6 +746,11 @@
     `NSD_REGS_CHECK(RESET_RESID_REF_GAIN_LOG2)
     `NSD_REGS_CHECK(RESET_POOR_FIT_RESEED)
     `NSD_REGS_CHECK(RESET_CONV_FILT_LOG2)
+    `NSD_REGS_CHECK(RESET_WD_FLOOR_F)
+    `NSD_REGS_CHECK(RESET_GAP_RUN)
+    `NSD_REGS_CHECK(RESET_DC_LIMIT)
+    `NSD_REGS_CHECK(RESET_CREST_MIN)
+    `NSD_REGS_CHECK(RESET_LEVEL_TOL)
 
     // Address macros of the header against the package arithmetic
     for (int element = 0; element < MAX_ELEMENTS; element++) begin
@@ -724,10 +767,13 @@
     check_constant("REG_HIST_63", REG_HIST_LAST - 1);
     check_constant("REG_CNT_CAUSE_1", REG_CNT_CAUSE_BASE + 2);
     check_constant("REG_CNT_CAUSE_13", REG_CNT_CAUSE_BASE + 26);
+    check_constant("REG_CNT_CAUSE_14", reg_cause_counter(CAUSE_PHI_SCALE));
+    check_constant("REG_CNT_CAUSE_18", reg_cause_counter(CAUSE_BLOCK_LEVEL));
     check_constant("REG_CNT_STATUS_0", REG_CNT_STATUS_BASE);
     check_constant("REG_CNT_STATUS_6", REG_CNT_STATUS_BASE + 12);
     check_constant("REG_ELEM_1_STATE", elem_addr(1, ELEM_STATE_OFFSET));
     check_constant("REG_ELEM_3_LOAD_COUNT", elem_addr(3, ELEM_LOAD_COUNT_OFFSET));
+    check_constant("REG_ELEM_3_CENTRE_ERR_Q", elem_addr(3, ELEM_CENTRE_ERR_Q_OFFSET));
     check_constant("GET_TEST", 32'h5C);
     check_constant("SET_TEST", 32'hFF0);
 
@@ -742,9 +788,13 @@
 
     // The package addresses against the interface specification
     build_spec_map();
-    expect_true(reg_is_wide(REG_PWR_MIN) && reg_is_wide(REG_WD_FLOOR) &&
-                reg_is_wide(REG_TLM_MISSED) && !reg_is_wide(REG_TLM_CODE_Q) &&
-                !reg_is_wide(REG_SCRATCH), "two-word register set differs from the map");
+    foreach (spec_map[address]) begin
+      if (reg_is_wide(reg_addr_t'(address)) != map_wide.exists(address)) begin
+        fail($sformatf("0x%04h is %0s in the package and %0s in the map", address,
+                       reg_is_wide(reg_addr_t'(address)) ? "two-word" : "one-word",
+                       map_wide.exists(address) ? "two-word" : "one-word"));
+      end
+    end
   endtask
 
 `undef NSD_REGS_CHECK
@@ -911,6 +961,32 @@
                   "0x%04h reads 0x%04h after writes to read-only words, 0x%04h before",
                   address, again[address], image[address]));
     end
+
+    // Every read-write word takes random data and its reset value back, CTRL
+    // aside, so that no element starts
+    begin
+      int unsigned expected[int];
+      int unsigned value;
+      foreach (spec_map[address]) begin
+        if (spec_map[address].access == ACCESS_RW && address != REG_CTRL) begin
+          expected[address] = $urandom() & field_mask(spec_map[address].width);
+          u_spi.write(reg_addr_t'(address), '{reg_data_t'(expected[address])});
+        end
+      end
+      foreach (expected[address]) begin
+        read_word(reg_addr_t'(address), value);
+        expect_true(value == expected[address], $sformatf(
+                    "0x%04h reads 0x%04h after a write of 0x%04h", address, value,
+                    expected[address]));
+        u_spi.write(reg_addr_t'(address), '{reg_data_t'(spec_map[address].reset)});
+      end
+      foreach (expected[address]) begin
+        read_word(reg_addr_t'(address), value);
+        check_map_word(address, value, "read-write word restored");
+      end
+      $display("%s: %0d read-write words written and read back", test_name, expected.size());
+    end
+
     $display("%s: %0d words read twice, %0d read-only or unmapped words written", test_name,
              image.size(), written);
     #1 adc_valid = 1'b1;
