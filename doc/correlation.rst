@@ -73,7 +73,7 @@ Table 1 lists the ports of nsd_corr.
 
 The front end delivers x and y as 10-bit two's complement words after DC
 removal, \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow), and the phi scale p
-of the window in fe_bus.tag.phi_shift (0 to 7). With the product
+of the window in fe_bus.tag.phi_shift (0 to 15). With the product
 v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
 
     phi_full = floor((v * 2^p + 2^12) / 2^13)
@@ -81,7 +81,8 @@ v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
     phi = min(max(phi_full, -32768), 32767)
 
 per component, which is rounding to nearest with ties toward plus infinity,
-then saturation to 16 bits. p is taken from the tag of the pair itself. At
+then saturation to 16 bits. For p of 13 and above the division is exact and
+phi_full = v * 2^(p - 13). p is taken from the tag of the pair itself. At
 p = 0 every 10-bit x gives phi_full within [-32768, 32641], so phi saturates
 only for p >= 1.
 
@@ -90,6 +91,22 @@ saturates when either component does. The window flag phi_sat is set when any
 unclipped pair of the window saturates. Clipped pairs never set it, because
 they add nothing to the sums. p scales phi and therefore B, C and c2 by 2^p,
 2^2p and 2^p. The solver removes the scale from r3 (Solver Specification).
+
+The peak phi of a window is the largest \|phi\|^2 = phi_r^2 + phi_i^2 over
+its unclipped pairs, taken from the saturated phi, which is the per-pair term
+of C. The window flag phi_low is set when
+
+    p < 15 and every unclipped pair of the window has phi_r^2 + phi_i^2 < 2^18
+
+that is, when the peak \|phi\| lies below 2^9. A window with no unclipped
+pair has phi_low = 1 unless p = 15. The front end chooses p so that the
+expected peak \|phi\| lies between 2^12 and 2^13 (Front End Specification,
+section 9), so a window with phi_low set lies below that prediction by more
+than the two octaves of headroom plus one step. Its phi carries at least
+three more bits of rounding error than its level needs, and the qualifier
+refuses it with CAUSE_PHI_SCALE. A window at p = 15 cannot be scaled further
+and never sets phi_low. No window has both flags, because a saturated pair
+has a \|phi\| of at least 2^15 - 1.
 
 4. Products and accumulators
 ============================
@@ -187,19 +204,21 @@ output is valid.
    * - t + 4
      - Multiply the four B, two C and four c2 products
    * - t + 5
-     - Add the products into the B, C and c2 terms
+     - Add the products into the B, C and c2 terms, and compare the C term
+       with 2^18
    * - t + 6
-     - Accumulate, capture the snapshot and report the close
+     - Accumulate, collect phi_sat and phi_low, capture the snapshot and
+       report the close
 
 6. Snapshot and close
 =====================
 
 The pair with fe_bus.last in cycle t closes the window. In cycle t + 6,
 corr_close.valid is asserted for one cycle with the tag of that window and
-its phi_sat flag (section 3), and the sums including the last pair are
-captured in corr_snap, unless the close is an overrun. corr_snap.tag holds the
-tag of the captured window, including p. corr_close.phi_sat is also reported
-for an overrun close. Table 5 lists the fields of corr_close, which hold
+its phi_sat and phi_low flags (section 3), and the sums including the last
+pair are captured in corr_snap, unless the close is an overrun. corr_snap.tag
+holds the tag of the captured window, including p. corr_close.phi_sat and
+corr_close.phi_low are also reported for an overrun close. Table 5 lists the fields of corr_close, which hold
 their value between reports.
 
 .. list-table:: Table 5. corr_close fields
@@ -218,8 +237,11 @@ their value between reports.
    * - phi_sat
      - 1
      - An unclipped pair of the window had a saturated phi component
+   * - phi_low
+     - 1
+     - The peak phi of the window lies below 2^9 with p below 15
    * - tag
-     - 18
+     - 19
      - Tag of the closed window
 
 The snapshot is held, with corr_snap_valid asserted, until solver_corr_release

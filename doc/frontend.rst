@@ -19,9 +19,10 @@ and look-ahead enables, the element and the settle events) pass through one
 programmable delay, so they meet the pairs that were sampled when they
 changed. The framer then cuts the in-service pairs into windows of N = 2^L
 pairs and guards the end of each window for guard_off slots. Every window
-carries a phi scale p in its tag, chosen from the peak power of the last
-closed window of its element, and every in-service pair is marked on fe_bus whether or not a
-window is open, so that the qualifier can form its look-ahead block.
+carries a phi scale p in its tag, chosen from the mean power of the last
+block of service pairs of its element, and every in-service pair is marked on
+fe_bus whether or not a window is open, so that the qualifier can form its
+look-ahead block.
 
 A slot is the position of one cycle in the sample stream. Slot c is the pair
 (valid or not) present at the ADC ports in cycle c. The unit is a five-stage
@@ -415,79 +416,187 @@ window first.
 9. Phi scale
 ============
 
-Each window carries a phi scale p (tag.phi_shift, 0 to 7), with which the
+Each window carries a phi scale p (tag.phi_shift, 0 to 15), with which the
 correlation engine forms phi = x\|x\|^2 2^(p-13) (Correlation Engine
-Specification, section 3). p is chosen so that the peak phi of the window uses
-most of the 16 bits of phi with one to three bits of headroom, judged from
-the last closed window of the same element. Each step of p halves the rounding error of phi relative to
-its size, which limits the accuracy of r3 for weak signals.
+Specification, section 3). p is chosen at the open of the window from the
+level of its element just before the open, so that the expected peak
+\|phi\| of the window lies between 2^12 and 2^13, two octaves below full
+scale. Each step of p halves the rounding error of phi relative to its size.
 
-The peak of a window, peak_x, is the largest x_pow over its unclipped pairs,
-and 0 when every pair is clipped. It is the same value as the qualifier's
-peak_x. Each element keeps the peak_x of its own most recent closed window,
-whatever that window's verdict. A window of element k opens with
+9.1 Level blocks
+----------------
 
-* p = 0 when element k has had no closed window since reset, or when the
-  peak_x kept for it is 0,
-* otherwise p = min(max(floor((51 - 3 e) / 2), 0), 7), with
-  e = floor(log2(peak_x)) of that window.
+The front end measures the level of the observed element in blocks of
+service slots, in S3. The qualifier's block powers are ready only after the
+window that opens on the next pair has started, so the front end keeps its
+own block accumulator for the observed element. A block is formed like the
+qualifier's blocks, with the differences that it also runs outside windows
+and that clipped pairs are included, because a clipped pair is a loud pair.
 
-Aborted windows leave the kept peak as it is, and so do gaps, HOLD and
-windows of other elements, so the scale carries over a burst end or an
-element switch. A window that opens back to back after a close of the same
-element, in the slot after it, takes its p from that closed window,
-including its last pair. Table 7 lists p against e.
+With L = min(max(win_log2, LOG2N_LOW), 16) and b = min(6, L - 3), both read
+in the cycle the slot is in S3, each slot is treated as follows:
 
-.. list-table:: Table 7. Phi scale
+* A slot that is not a service slot ends the block in progress without a
+  result.
+* A service slot whose element (elem_d) differs from the element of the
+  block in progress, a service slot that carries the first pair of a window,
+  and a service slot with no block in progress start a new block, of which
+  the slot is the first pair.
+* Any other service slot adds its pair to the block in progress.
+
+The block holds the count of its pairs and the sum S of their x_pow (26 bit).
+A block ends with a result at the pair that brings its count to 2^b or more.
+Its level result is computed with the L and b of that last pair, and the next
+service slot starts a new block. Within a window the blocks therefore
+coincide with the qualifier's blocks, and the last block of a window ends
+with its last pair.
+
+9.2 Scale of a block
+--------------------
+
+The logarithm of S is taken in units of 1/16 octave with a truncated
+linear mantissa. With e = floor(log2(S)) for S > 0,
+
+    lg16(S) = 16 e + floor(S 2^(4 - e)) - 16
+
+which is exact integer arithmetic (a left shift for e < 4), and lg16(0) = 0.
+The block's scale is then
+
+    z = lg16(S) - 16 b + K(L)
+
+    p_block = min(max(floor((832 - 3 z) / 32), 0), 15)
+
+where floor() of a negative value rounds toward minus infinity. K(L) is the
+peak-to-mean ratio of \|x\|^2 expected over N = 2^L pairs, in the same
+units, K(L) = ceil(16 log2(ln(2^L) + 0.5772)), the mean peak of N
+exponentially distributed powers. Table 7 lists it.
+
+.. list-table:: Table 7. Block length and expected peak-to-mean ratio
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 20 40 40
 
-   * - e = floor(log2(peak_x))
-     - peak_x
-     - p
-   * - 0 to 12
-     - 1 to 8,191
-     - 7
-   * - 13
-     - 8,192 to 16,383
-     - 6
-   * - 14
-     - 16,384 to 32,767
+   * - L
+     - Block length 2^b
+     - K(L)
+   * - 4
+     - 2
+     - 28
+   * - 5
      - 4
+     - 33
+   * - 6
+     - 8
+     - 36
+   * - 7
+     - 16
+     - 40
+   * - 8
+     - 32
+     - 42
+   * - 9
+     - 64
+     - 45
+   * - 10
+     - 64
+     - 47
+   * - 11
+     - 64
+     - 49
+   * - 12
+     - 64
+     - 51
+   * - 13
+     - 64
+     - 53
+   * - 14
+     - 64
+     - 54
    * - 15
-     - 32,768 to 65,535
-     - 3
+     - 64
+     - 56
    * - 16
-     - 65,536 to 131,071
-     - 1
-   * - 17 to 19
-     - 131,072 and above
+     - 64
+     - 57
+
+z/16 estimates log2 of the expected window peak \|x\|^2, and the expected
+peak \|phi\| at scale p is 2^(1.5 z/16 + p - 13). p_block is the largest p
+that keeps it at or below 2^13, two octaves of phi below full scale, so it
+lies above 2^12 unless the clamp acts. The linear mantissa and its truncation
+read the level low by at most 0.15 octave, which K(L) absorbs. With the 64
+pairs of a block as the estimate and Gaussian-like x, a clean window at a
+steady level then saturates phi less than once in 10^4 windows at every L
+from 10 to 16 (3.5 x 10^-5 at L = 10 in the worst position of the level
+against the steps of p). Table 8 gives p for the nominal block sum at a few levels.
+
+.. list-table:: Table 8. Phi scale against the level at N = 4,096
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - x rms, fraction of full scale
+     - Block sum S
+     - p
+   * - 0.25 (-12 dBFS)
+     - 1,048,576
      - 0
+   * - 0.10
+     - 167,772
+     - 4
+   * - 0.05
+     - 41,943
+     - 7
+   * - 0.031
+     - 16,122
+     - 9
 
-p is fixed on fe_bus, not in the framer. The peaks are kept in S3 and p is
-formed there from the peak kept for the window's element, in the cycle in
-which the first pair of the new window moves from S3 to S4. The
-framer's own state, the delay line and the timing of every event are
-unchanged by p. Every fe_bus entry of a window (its pairs and its abort) and
-its fe_tail event carry the same p. At -12 dBFS rms the peak \|x\|^2 of a
-1,024-pair window lies near 2^17, so p is 0 or 1 at the reference level and
-rises for weaker signals, to 7 at 0.05 of full scale rms.
+9.3 Store and window scale
+--------------------------
 
-The rule puts the peak \|phi\| of the window that set p between 2^12 and
-2^14, so a window can saturate phi only when its own peak \|x\|^3 exceeds
-that one by more than a factor of two, which is 2 dB in peak power. The
-qualifier rejects such a window with its own cause, so saturation costs only
-that window, and a burst that is louder than the one before costs at most its
-first window. A window with too small a p is not rejected. At a weak level
-its r3 carries the full rounding error of phi (several LSB-equivalents at
-0.05 of full scale rms with p = 0), and the controller would apply it. The
-scale is therefore kept across gaps, aborts and switches rather than
-cleared.
+Each element k keeps its own scale p_k (4 bit). The block result of element
+k replaces p_k at the end of the block's last slot. Nothing else writes p_k.
+An element switch, a gap, HOLD, an aborted window and the windows of other
+elements leave it as it is.
+
+A window of element k takes p = p_k as it stands after the slot before its
+first pair. A window that opens on the slot after the end of a block of its
+own element, for example back to back after a close, therefore uses that
+block. A window that opens with no block of its element measured since the
+element was last observed (the first window after reset, or the first after
+a switch before the new element's first block ends) uses the p_k left by
+the element's earlier blocks. Every fe_bus entry of a window (its pairs and
+its abort) and its fe_tail event carry the same p. fe_status.phi_shift
+reports p_k for every element.
+
+Reset sets every p_k to 15. The first window of an element after reset then
+saturates phi at any level above about 0.02 of full scale rms and is refused
+with CAUSE_PHI_SAT, rather than being solved at a scale that does not fit its
+level. A reset value of 0 would let a first window at 0.10 of full scale and
+N = 65,536 through (expected peak \|phi\| near 700, above the PHI_SCALE
+threshold of the Correlation Engine Specification, section 3), and its r3
+would carry the rounding error of a scale three steps below its own. Every
+later window of the element opens with a measured level.
+
+The scale is fixed before any pair of the window is multiplied, so a window
+whose level departs from the block before it is not rescaled. A window
+louder than that block by more than the headroom saturates phi and is
+refused with CAUSE_PHI_SAT. A window quieter than the prediction by more
+than the headroom plus one step is refused with CAUSE_PHI_SCALE by the
+correlation engine. A burst that is louder than the one before therefore
+costs its first window, and the windows after it take the new level.
+
+9.4 Timing
+----------
+
+The block accumulator and the store sit in S3. A block whose last pair is in
+S3 in cycle c + 4 (slot c) has its sum registered at the end of that cycle.
+p_block is formed in cycle c + 5 and written to the store at its end, and a
+window whose first pair is slot c + 1 takes p_block by a bypass in the same
+cycle. The framer's own state, the delay line and the timing of every event
+are unchanged by p.
 
 10. Outputs
 ===========
 
-fe_bus carries one entry per cycle, with the fields of Table 8. An entry is a
+fe_bus carries one entry per cycle, with the fields of Table 9. An entry is a
 window entry when pair or abort is set, and a service entry when service is
 set. The sample fields (clip, rail_hit, x, y, x_pow, y_pow) are filled in every
 service entry and are 0 otherwise, so they are 0 in an abort entry unless the
@@ -495,7 +604,7 @@ abort is a halt during a switch drain. The window fields (first, last,
 abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
 0 in an entry that is neither.
 
-.. list-table:: Table 8. fe_bus fields
+.. list-table:: Table 9. fe_bus fields
    :header-rows: 1
    :widths: 16 12 72
 
@@ -528,7 +637,7 @@ abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
      - 4
      - CAUSE_ABORT or CAUSE_HALT with abort, else CAUSE_NONE
    * - tag
-     - 18
+     - 19
      - Sequence number, element, log2n and phi scale p of the window
    * - x, y
      - 20 each
@@ -540,10 +649,10 @@ abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
 The squares are taken in S3, one multiply per component, and summed in S4.
 
 fe_tail carries the tail events of section 8 in the cycle that fe_bus carries
-the slot which ended the guard. Its fields are given in Table 9 and are all 0
+the slot which ended the guard. Its fields are given in Table 10 and are all 0
 while valid is 0.
 
-.. list-table:: Table 9. fe_tail fields
+.. list-table:: Table 10. fe_tail fields
    :header-rows: 1
    :widths: 16 12 72
 
@@ -560,13 +669,13 @@ while valid is 0.
      - 1
      - The guard was cut by the window enable falling
    * - tag
-     - 18
+     - 19
      - Tag of the closed window, with its p
 
-fe_status is read by the registers and holds the values of Table 10 in cycle t,
+fe_status is read by the registers and holds the values of Table 11 in cycle t,
 which reflect every slot up to slot t - 3.
 
-.. list-table:: Table 10. fe_status fields
+.. list-table:: Table 11. fe_status fields
    :header-rows: 1
    :widths: 22 12 66
 
@@ -585,6 +694,10 @@ which reflect every slot up to slot t - 3.
    * - next_seq
      - 8
      - Sequence number of the next window to open
+   * - phi_shift
+     - 4 per element
+     - Stored phi scale p_k of each element (section 9.3), which reflects
+       the blocks ending up to slot t - 6
 
 fe_seq_busy is high in cycle t when any of the following holds:
 
@@ -607,8 +720,8 @@ fe_regs_open equals fe_bus.first.
 Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
-the pair count and next_seq are 0, no window is open, no tail guard runs and
-no element has a kept peak, so the first window of each element has p = 0.
+the pair count and next_seq are 0, no window is open, no tail guard or level
+block runs, and the stored scale p_k of every element is 15 (section 9.3).
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
 12. Limitations

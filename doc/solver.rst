@@ -122,7 +122,7 @@ Table 3 gives the formats of the solver's inputs and outputs. Full scale is
    rho2                unsigned 16    rho squared = rho2 * 2^-16, saturated
    resid               unsigned 16    residual fraction = resid * 2^-16
    solver_resid_ref    unsigned 16    same format as resid
-   tag.phi_shift       unsigned 3     p, phi scale of the window, 0 to 7
+   tag.phi_shift       unsigned 4     p, phi scale of the window, 0 to 15
    det_tau             unsigned 16    tau = det_tau * 2^-16
    resid_max           unsigned 16    lambda = resid_max * 2^-16
    jac_tau             unsigned 16    jac_tau * 2^-16
@@ -139,7 +139,7 @@ the exponent of the phi column (section 6.1). The r3 format and every other
 result are the same at every p.
 
 The supported range of a3 is 2^-11 to 2^-7 full-scale r3 units per DAC code,
-at every p from 0 to 7. The smallest LSB-equivalent is therefore 2^-11, and
+at every p from 0 to 15. The smallest LSB-equivalent is therefore 2^-11, and
 1/64 of it is 2^-17. The r3 LSB of 2^-20 is 1/512 of the smallest
 LSB-equivalent, and the r3 range of +-8 covers the full DAC span at the
 largest a3 (2^-7 * 256 = 2). A Jacobian entry at that a3 range is 2^13 to
@@ -159,7 +159,7 @@ therefore forms num from 47-bit operands with three products per term
 (section 6.2) and normalizes num apart from den before the quotient
 (section 6.3). Its distance from the double-precision solve of the same sums
 is then at most 0.012 LSB-equivalent at the smallest a3 from 0.03 to 0.40 of
-full scale rms, at every p from 0 to 7 (make test, unit test
+full scale rms, at every p from 0 to 15 (make test, unit test
 solver_phi_scale).
 
 5 Arithmetic primitives
@@ -228,7 +228,8 @@ RES_SINGULAR at once.
 The phi column then carries the exponent t = s + p, with p = tag.phi_shift of
 the snapshot. s and the mantissas do not depend on p except through the sums
 themselves, and t replaces s only in the r3 exponent u (section 6.3). s lies
-in -24 to 23, so t lies in -24 to 30.
+in -24 to 23, so t lies in -24 to 38. The exponents are held in 10-bit
+signed registers, which cover this range and every exponent derived from it.
 
 6.2 First product pass
 ----------------------
