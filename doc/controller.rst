@@ -19,9 +19,13 @@ usable result moves an 8.12 accumulator toward the code-domain error
 e = -K r3 with an NLMS step, and the committed code follows the accumulator
 with hysteresis, a step limit and bounds. A filtered copy f of the error
 decides when an element has converged, so that one noisy window neither holds
-an element in ADAPT nor lets it leave early. In TRACK the bank saves the
-codes and the metric of a converged element as last good. A watchdog compares every
-update with a reference metric and, when r3 grows, restores the last-good
+an element in ADAPT nor lets it leave early, and in TRACK f drives the
+accumulator instead of e. Identification also measures the error at its
+centre, e_c, from the mean r3 of all its windows. f starts from e_c, and e_c
+is the reference of the ADAPT watchdog. In TRACK the bank saves the codes and
+the metric of a converged element as last good. The watchdog compares every
+update with its references, on one window's r3 and on f, and watches every
+axis that sits at a bound. When the error grows it restores the last-good
 codes and has the element identified again or parked.
 
 The DAC output stage sits outside the banks. It holds the DAC registers, the
@@ -184,8 +188,9 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - ident_step
      - 3
      - IDLE
-     - Identification step (Table 5). CENTRE is held in the output stage
-       and never stored here.
+     - Identification step (Table 5). The bank holds CENTRE from the K write
+       to the centre error write, and the output stage holds the wait for
+       the centre load after it.
    * - centre_i, centre_q
      - 8 each
      - 128
@@ -198,6 +203,18 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 32 each, signed
      - 0
      - Sum of r3 at c + delta minus sum at c - delta
+   * - centre_sum_re, centre_sum_im
+     - 33 each, signed
+     - 0
+     - Sum of r3 over every window of the identification (section 6.2)
+   * - centre_err_i, centre_err_q
+     - 21 each, signed
+     - 0
+     - Error at the identification centre e_c, 12 fraction bits (section 6.3)
+   * - centre_fmetric
+     - 32
+     - 0
+     - fmetric of e_c (section 5.4), reference of the ADAPT growth test
    * - mu_log2
      - 3
      - 0
@@ -214,11 +231,20 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - adapt_ref, adapt_ref_valid
      - 32, 1
      - 0
-     - Metric of the first update after ADAPT entry
+     - Metric of r3 at the identification centre (section 6.3)
    * - held_i, held_q
      - 1 each
      - 0
-     - Axis held at a bound at the last update
+     - Axis held at a bound at the last update (section 5.5)
+   * - settle_i, settle_q
+     - 8 each
+     - 0
+     - Updates since the axis's last walking move (section 5.6)
+   * - last_move_i, last_move_q
+     - 2 each
+     - NONE
+     - Direction of the axis's last move since the identification start
+       (NONE 0, UP 1, DOWN 2)
    * - alarm
      - 1
      - 0
@@ -229,14 +255,26 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 128, 128, 0
      - Last-good codes and metric. Enable loads the start codes and a zero
        metric.
+   * - good_fmetric
+     - 32
+     - 0
+     - fmetric of the saving update, reference of the TRACK growth test
    * - wd_armed
      - 1
      - 0
-     - The TRACK test of the watchdog is armed
+     - The TRACK tests of the watchdog are armed
    * - wd_run
      - 8
      - 0
-     - Consecutive updates above the watchdog threshold
+     - Consecutive updates above the one-window threshold
+   * - growth_run
+     - 8
+     - 0
+     - Consecutive updates above the growth threshold (section 11.2)
+   * - bound_run_i, bound_run_q
+     - 8 each
+     - 0
+     - Consecutive updates with the axis at a bound, f outward and not held
    * - adapt_count
      - 8
      - 0
@@ -245,6 +283,11 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 4
      - 0
      - Watchdog trips since the last save or enable
+   * - trip_cause
+     - 3
+     - TRIP_NONE
+     - Test that caused the last trip (trip_cause_e, section 11.2). Cleared
+       only by enable.
 
 The output stage holds, per element, the fields of Table 3.
 
@@ -292,7 +335,9 @@ codes differ from its DAC codes.
 
 A bank is written only by seq_ctrl_enable, by seq_ctrl_abandon, or in a cycle
 in which seq_ctrl_obs_settled is high and seq_ctrl_obs_elem names the
-element. Writes of the last kind are made from a result (section 4), by
+element. Writes of the last kind are made from a result (section 4),
+including the centre error write that follows a RES_JAC_OK result while
+ctrl_seq_busy and ctrl_seq_jac_pending keep the switch still, by
 seq_ctrl_ident_start, which the sequencer issues only for the observed
 element, and by the restart at the end of a hold-off. The restart comes at
 most two cycles after the result that ends the hold-off, before the switch
@@ -338,8 +383,8 @@ of the front end aborts it. That requires a window longer than the tx_en delay
 plus one, which every product build meets and which the reduced build must
 keep by its tx_en delay setting.
 
-Results must arrive at least 16 cycles apart. The solver's own latency gives
-that spacing. A window result that arrives while an update is still running is
+Results must arrive at least 32 cycles apart. The solver's own latency gives
+that spacing, because its shortest item, the Jacobian job, takes longer. A window result that arrives while an update is still running is
 dropped with ctrl_event.stale, and the assertion checker flags it.
 
 5. Update
@@ -359,8 +404,9 @@ With kexp the signed exponent of K and s = kexp - 5,
     e   = sat_21(floor((x + 2^(-s-1)) / 2^-s))   for s < 0
 
 so e is rounded to the nearest 2^-12 code with ties toward plus infinity and
-saturated to +-256 codes. The four products and the two squares of the metric
-below are made one per cycle on one 24 x 24 multiplier.
+saturated to +-256 codes. The four products, the two squares of the metric
+below, the square of the growth floor and the two squares of fmetric
+(section 5.4) are made one per cycle on one 24 x 24 multiplier.
 
 The metric of a result is
 
@@ -371,13 +417,17 @@ The metric of a result is
 5.2 Accumulator and code
 ------------------------
 
-Each axis keeps its committed code c and residual res. With the step exponent
-m and the hysteresis threshold T = 2048 + h, where h is 0 in ADAPT and
-cfg.track_hyst in TRACK, one update computes
+Each axis keeps its committed code c and residual res. The accumulator is
+driven by u, which is e of section 5.1 in ADAPT and the filtered error fm of
+section 5.4 in TRACK. In TRACK a code change therefore needs a shift of the
+optimum that lasts for about 2^keff windows, and the noise that reaches the
+accumulator does not grow as N falls. With the step exponent m and the
+hysteresis threshold T = 2048 + h, where h is 0 in ADAPT and cfg.track_hyst in
+TRACK, one update computes
 
 ::
 
-    diff = e - res
+    diff = u - res
     step = diff                                  for m = 0
     step = floor((diff + 2^(m-1)) / 2^m)         for m >= 1
     acc  = res + step
@@ -403,7 +453,7 @@ the code to the optimum, and TRACK moves the code only when that exceeds
 0.5 + h. TRACK can therefore hold a code up to (0.5 + h) / g codes from the
 optimum, and ADAPT up to 0.5 / g.
 
-The accumulator follows the mean of e, so an axis is held at the code nearest
+The accumulator follows the mean of u, so an axis is held at the code nearest
 to the optimum as the windows measure it. That estimate carries the noise of
 the averaged windows and any offset of r3 itself. Where the optimum lies close
 to a half code, the noise decides which of the two neighbouring codes is held,
@@ -444,14 +494,37 @@ One update, with e the error of section 5.1 and f the stored value, forms
 
 where c and c' are the code before and after the update on the same axis
 (section 5.2), so f stays an estimate of the distance from the committed code
-to the optimum. The load takes place at the first update after the
-identification start, which is the update that also takes the ADAPT
-reference (section 5.5). fm always lies between f and e, so it needs no
-saturation. A tripping update writes zero to f instead of f' (section 11.3),
-and an enable zeroes it. Identification leaves f unchanged.
+to the optimum. fm is formed before the accumulator step, which uses it in
+TRACK. f is loaded with the centre error e_c when K is written (section 6.3),
+which also sets adapt_ref_valid, so every ADAPT update starts from the
+identification. An update with adapt_ref_valid clear, which the sequencer
+never issues because ADAPT follows identification, loads f with its own e as
+above. fm always lies between f and e, so it needs no saturation. A tripping
+update writes zero to f instead of f' (section 11.3), and an enable zeroes
+it. Measurement windows leave f unchanged.
 
-The good test, TRACK entry and the save use fm, the filtered distance from
-the code the window was measured at. With k = 0, fm equals e at every update.
+The good test, TRACK entry, the save and the tests of sections 5.5 and 11.2
+use fm, the filtered distance from the code the window was measured at. With
+k = 0, fm equals e at every update.
+
+The growth tests compare the squared magnitude of fm over both axes, in units
+of 2^-12 codes squared:
+
+::
+
+    fmetric = floor((fm_i^2 + fm_q^2) / 2^12)
+
+fmetric is below 2^30 and needs no saturation. Its floor comes from
+cfg.wd_floor_f, a magnitude in codes with 12 fraction bits:
+
+::
+
+    x       = max(0, max(0, L - 10) - k)
+    floor_f = floor(wd_floor_f^2 / 2^(12 + x))
+
+x is zero while keff > 0, where the filter keeps the noise of f the same at
+every N, so the floor is then constant in codes. Only where keff is zero
+does the noise of fm fall as 1/sqrt(N), and the floor's square falls with it.
 
 With the error noise sigma_e of one window on one axis and the weight
 a = 2^-keff, the filtered noise is sigma_e * sqrt(a / (2 - a)). Table 4
@@ -494,18 +567,26 @@ N = 1,024, so the filtered noise there is near 0.45 LSB.
 5.5 TRACK entry
 ---------------
 
-An axis is good at an update when ``|fm| <= cfg.good_thresh``, or when it is
-held at a bound. An axis is held when c = code_max and e > 0, or c = code_min
-and e < 0, where c is the code before the update, and the metric does not
-exceed the ADAPT threshold
+An axis is at its bound, pointing outward, when c = code_max and fm > 0, or
+c = code_min and fm < 0, where c is the code before the update. Such an axis
+is held when its own error has shrunk since the identification and, in
+TRACK, when the element's error has not grown since the last save:
 
 ::
 
-    threshold = max(cfg.wd_floor, min(2^32 - 1, adapt_ref * 2^wd_gain_log2))
+    held = outward and |fm| < |centre_err| and not (TRACK and growth_above)
 
-adapt_ref is the metric of the first update after ADAPT entry, and that
-update uses its own metric as the reference. held_i and held_q report the
-held test of the last update.
+centre_err is the axis's e_c (section 6.3) and growth_above is the TRACK
+growth test of section 11.2 at the same update. A correct Jacobian reaches a
+bound beyond which its optimum lies with an error at least delta smaller than
+at the centre, because the centre lies at least delta inside the bounds. A
+wrong-sign column arrives there with a larger one. An axis at its bound,
+outward and not held counts toward the bound test of section 11.2. held_i
+and held_q report the held test of the last update.
+
+An axis is good at an update when its settle count after the update (section
+5.6) is at least 2^keff and either ``|fm| <= cfg.good_thresh`` or the axis is
+held.
 
 In ADAPT, good_run counts updates in which both axes are good, saturating at
 255, and returns to zero at any other update. An update meets the TRACK entry
@@ -515,6 +596,37 @@ cfg.track_count (zero acts as one), and the incremented adapt_count (section
 element and good_run returns to zero, unless the watchdog trips at that
 update (section 11.2). The sequencer then moves the element to TRACK. In
 TRACK good_run counts toward a save (section 11.1).
+
+5.6 Settle count
+----------------
+
+f is shifted by every code move on the assumption that the move went toward
+the optimum. Under a wrong-sign column each move goes the other way, so f
+falls by the moved distance while the true error grows by it. A column that
+walks the code one step at a time keeps f near zero for as long as the walk
+lasts, and at a bound f then rises through zero toward the true error. In both
+intervals ``|fm|`` is small and the axis would pass the good test. Each axis
+therefore keeps a settle count, and the good test waits until f has had
+2^keff updates, its own time constant, to follow the windows since the last
+move that could have biased it.
+
+At an update with the move m = c' - c on the axis (section 5.2, before a trip
+replaces the codes), the settle count
+
+- returns to zero when ``|m| >= 2``, or when ``|m| = 1`` and last_move of
+  the axis has the same direction as m,
+- otherwise increments, saturating at 255.
+
+When m is not zero, last_move takes its direction. The identification start,
+a trip and an enable zero both fields.
+
+A move back in the other direction does not clear the count. A code near a
+half code dithers between two neighbours in ADAPT, whose hysteresis is zero,
+and every such pair of moves leaves f unbiased under a correct Jacobian, so
+the count does not hold an element at -15 dBFS in ADAPT until its ADAPT limit.
+A one-code move after a long rest in the same direction, such as a TRACK step
+that follows drift, clears the count and defers the next save by 2^keff
+updates.
 
 6. Identification
 =================
@@ -562,7 +674,7 @@ code of the next point as it starts.
    * - CENTRE
      - 6
      - (ci, cq)
-     - The centre code has loaded
+     - The centre error is written and the centre code has loaded
    * - HOLDOFF
      - 7
      - (ci, cq)
@@ -570,8 +682,9 @@ code of the next point as it starts.
 
 seq_ctrl_ident_start takes the centre from the committed code moved inside
 [code_min + delta, code_max - delta] on each axis, zeroes the residuals, the
-sums, ident_count, adapt_ref_valid, wd_armed, wd_run and adapt_count, and
-enters PLUS_I. A restart after the hold-off does the same. A start during a
+sums, the centre sums, ident_count, adapt_ref_valid, wd_armed, wd_run,
+growth_run, bound_run_i and bound_run_q, adapt_count, the settle counts and
+last_move, and enters PLUS_I. A restart after the hold-off does the same. A start during a
 running identification restarts it around the stored centre.
 
 6.2 Measurement
@@ -591,6 +704,13 @@ the column of J is written from the sums D and the sums return to zero.
 
 Row 0 of the column comes from the r3_re sum and row 1 from the r3_im sum.
 
+Every result taken at any of the four points also adds r3_re and r3_im to
+centre_sum_re and centre_sum_im, plus and minus points alike. The plus and
+minus points of each axis lie symmetrically about the centre, so the mean of
+r3 over the 4M windows is r3 at the centre, with the noise of 4M windows.
+The sums hold 4M results of 24 bits for every M of the field without
+wrapping.
+
 6.3 Jacobian job
 ----------------
 
@@ -599,18 +719,37 @@ Jacobian job. The controller keeps one job outstanding at a time and requests
 for the lowest-numbered element in JOB. ctrl_jac_req.valid is held with the
 element and J until solver_jac_ready, and the job is then outstanding until
 its result (jacobian = 1) arrives. ctrl_seq_jac_pending is high while any
-element is in JOB or a job is outstanding.
+element is in JOB or holds CENTRE in its bank, or a job is outstanding.
 
-A RES_JAC_OK result writes K, returns ident_step to IDLE, sets mu_log2 and
-halve_count as in section 5.3, and clears good_run and the alarm. When the
-centre has already loaded, ctrl_seq_ident_done pulses in the next cycle.
-Otherwise centre_wait is set and the element is in CENTRE until the grant
-that loads the centre. That load clears centre_wait and pulses
+A RES_JAC_OK result writes K, sets ident_step to CENTRE, sets mu_log2 and
+halve_count as in section 5.3, and clears good_run and the alarm. The
+controller then computes the error at the centre with the new K. With
+a = cfg.ident_avg_log2 in the cycle the computation starts, it forms
+
+::
+
+    r3_c = sat_24(floor((centre_sum + 2^(a+1)) / 2^(a+2)))     per component
+    e_c  = -K r3_c                                              section 5.1
+
+with the arithmetic, rounding and saturation of section 5.1, on the update's
+multiplier. Its write sets centre_err_i and centre_err_q to e_c, loads f with
+e_c on both axes, sets adapt_ref to the metric of r3_c (section 5.1) and
+adapt_ref_valid, sets centre_fmetric to the fmetric of e_c (section 5.4),
+and returns ident_step to IDLE. The first ADAPT update therefore starts from
+the identification, and both ADAPT references have the noise of 4M windows
+instead of one. While the computation runs, ctrl_seq_busy and
+ctrl_seq_jac_pending are high, and results of the element are not used,
+because it is in IDENTIFY with ident_step CENTRE. Table 8 gives the latency.
+
+When the centre has already loaded at the centre error write,
+ctrl_seq_ident_done pulses with the write. Otherwise centre_wait is set and
+the element stays in CENTRE until the grant that loads the centre. That load clears centre_wait and pulses
 ctrl_seq_ident_done in the cycle after dac_load, and no bank is written,
 because the element need not be observed at its load. An enable, abandon or
 identification start of the element in the grant cycle or the cycle after
-clears centre_wait without the pulse. ctrl_bank_status reports ident_step
-CENTRE while centre_wait is set. A RES_JAC_ILL result keeps the old K, pulses
+clears centre_wait without the pulse, and one during the centre error
+computation discards it. ctrl_bank_status reports ident_step CENTRE while
+the bank holds it or centre_wait is set. A RES_JAC_ILL result keeps the old K, pulses
 ctrl_seq_ident_fail with ctrl_event.alarm, sets the alarm and enters
 HOLDOFF with ident_count = cfg.ident_holdoff. Every window result of the
 element that passes the bank-write rule, of any status, counts one down.
@@ -685,8 +824,9 @@ element.
 9. Status and events
 ====================
 
-ctrl_bank_status carries the bank fields of the same names, with
-load_pending from the output stage. ctrl_event is registered, and each of its
+ctrl_bank_status carries the bank fields of the same names, among them
+centre_err_i, centre_err_q and trip_cause, with load_pending from the output
+stage. ctrl_event is registered, and each of its
 bits, listed in Table 7, is a one-cycle pulse. Several elements can raise a pulse in one
 cycle (a load grant loads every pending element), so each bit is the OR over
 the elements, and elem names the element of an update or a stale result when
@@ -725,25 +865,30 @@ value is visible in the cycle given.
 
    * - Event
      - Cycle
-   * - K written, ctrl_seq_ident_done or ctrl_seq_ident_fail after a
-       Jacobian result
+   * - K written and ident_step CENTRE after a RES_JAC_OK result,
+       ctrl_seq_ident_fail after a RES_JAC_ILL result
      - R + 1
    * - Sums, counts, J column and next point of an identification result,
        ctrl_event.stale
      - R + 2
+   * - Centre error, f, adapt_ref and centre_fmetric after a RES_JAC_OK
+       result, ident_step IDLE, and ctrl_seq_ident_done when the centre has
+       loaded
+     - R + 22
    * - Codes, residuals, e, f and schedule of an update, last good and
        watchdog fields, ctrl_event.update, ctrl_seq_converge,
        ctrl_seq_rollback, ctrl_seq_park, ctrl_solver_ref_clear of a trip
-     - R + 16
+     - R + 22
    * - ctrl_seq_ident_done after the centre loads
      - one cycle after dac_load
    * - ctrl_solver_ref_clear after an enable, an identification start or a
        hold-off restart
      - one cycle after the command or the restart
 
-ctrl_seq_busy is high in cycles R + 1 to R + 15 for an update and in cycle
-R + 1 for any other result, so it is never high for more than 15 cycles in a
-row while results keep the spacing of section 4.
+ctrl_seq_busy is high in cycles R + 1 to R + 21 for an update and for a
+RES_JAC_OK result, and in cycle R + 1 for any other result, so it is never
+high for more than 21 cycles in a row while results keep the spacing of
+section 4. The update fits the controller's budget of 64 cycles.
 
 11. Last good and watchdog
 ==========================
@@ -762,42 +907,77 @@ not trip, good_run returns to zero and the update saves last good:
 
 - good_i and good_q take the codes committed before the update, which are
   the codes the window was measured at,
-- good_metric takes the metric of the update,
+- good_metric takes the metric of the update and good_fmetric its fmetric,
 - wd_armed is set and trip_count returns to zero.
 
 The rest of the update is applied as usual, so the committed codes can move
 away from the saved ones in the same update. S = 0 turns saving off. good_run
 then stays at zero in TRACK, last good keeps the start codes and the TRACK
-test of section 11.2 is never armed.
+tests of section 11.2 are never armed.
 
 11.2 Watchdog
 -------------
 
 Only updates are tested. A result that section 4 does not use for an update,
-for any reason, changes no field of this section. Each update is above the
-threshold or not, by the mode it was taken in (cycle R):
+for any reason, changes no field of this section. The watchdog has four
+tests. Two compare the element's error with a reference, once on one
+window's metric and once on the filtered error, the third watches the axes
+at a bound, and the fourth limits the time in ADAPT. With
+g = cfg.wd_gain_log2, the threshold of a reference ref over a floor fl is
 
-- ADAPT: the metric exceeds the ADAPT threshold of section 5.5. The first
-  update after the identification start uses its own metric as the
-  reference, so it is never above.
-- TRACK with wd_armed set: the metric exceeds
-  max(cfg.wd_floor, min(2^32 - 1, good_metric * 2^wd_gain_log2)), with
-  good_metric as held before the update.
+::
+
+    thr(ref, fl) = max(fl, min(2^32 - 1, ref * 2^g))
+
+Each update is above the one-window threshold or not, by the mode it was
+taken in (cycle R):
+
+- ADAPT: the metric exceeds thr(adapt_ref, cfg.wd_floor). An update with
+  adapt_ref_valid clear uses its own metric as adapt_ref.
+- TRACK with wd_armed set: the metric exceeds thr(good_metric, cfg.wd_floor),
+  with good_metric as held before the update.
 - TRACK with wd_armed clear: never above.
 
-With W = cfg.wd_count, an update that is above increments wd_run, which
-saturates at 255, and any other update sets it to zero. The metric test fails
-at an update that is above and brings wd_run to W or more. W = 0 turns the
-metric test off and keeps wd_run at zero.
+In the same way each update is above the growth threshold or not
+(growth_above), with fmetric and floor_f of section 5.4:
+
+- ADAPT: fmetric exceeds thr(centre_fmetric, floor_f). An update with
+  adapt_ref_valid clear uses its own fmetric as centre_fmetric.
+- TRACK with wd_armed set: fmetric exceeds thr(good_fmetric, floor_f), with
+  good_fmetric as held before the update.
+- TRACK with wd_armed clear: never above.
+
+The one-window test catches a gross jump of r3 at once. The growth test sees
+a slow walk that stays below the one-window floor, such as a wrong-sign
+column that drives a code 12 codes into a bound, and its floor is in codes,
+so it does not depend on N.
+
+With W = cfg.wd_count, three counters run side by side:
+
+- wd_run counts consecutive updates above the one-window threshold,
+- growth_run counts consecutive updates above the growth threshold,
+- bound_run_i and bound_run_q count, per axis, consecutive updates at which
+  the axis is at its bound, pointing outward and not held (section 5.5).
+
+Each counter increments at an update that meets its condition, saturating at
+255, and returns to zero at any other update. Its test fails at an update
+that meets the condition and brings the counter to W or more. W = 0 turns
+these three tests off and keeps their counters at zero.
 
 Every ADAPT update increments adapt_count, which saturates at 255. With
 A = cfg.adapt_limit, the limit test fails at an ADAPT update that brings
 adapt_count to A or more, unless that update meets the TRACK entry condition
 of section 5.5. A = 0 turns the limit test off.
 
-The watchdog trips at an update where either test fails. A trip that comes
-from the metric test takes precedence over TRACK entry, so that update pulses
-no ctrl_seq_converge. A tripping update does not save.
+The watchdog trips at an update where any test fails, and trip_cause records
+the first failing test of the list below, which is the order of
+trip_cause_e. A trip takes precedence over TRACK entry and over a save, so a
+tripping update pulses no ctrl_seq_converge and does not save.
+
+1. TRIP_METRIC (1), the one-window test
+2. TRIP_LIMIT (2), the ADAPT limit
+3. TRIP_GROWTH (3), the growth test
+4. TRIP_BOUND (4), the bound test of either axis
 
 11.3 Trip
 ---------
@@ -817,19 +997,23 @@ A tripping update is applied as in section 5, except for the fields below.
      - 0
    * - filt_i, filt_q
      - 0
-   * - good_run, wd_run, adapt_count
+   * - good_run, wd_run, growth_run, bound_run_i, bound_run_q, adapt_count
      - 0
+   * - settle_i, settle_q, last_move_i, last_move_q
+     - 0 and NONE
    * - wd_armed
      - 0
+   * - trip_cause
+     - The first failing test (section 11.2)
    * - trip_count
      - Incremented, saturating at 15
    * - alarm
      - Set
-   * - good_i, good_q, good_metric
+   * - good_i, good_q, good_metric, good_fmetric
      - Unchanged
 
-err_i, err_q, held_i, held_q, mu_log2, halve_count and adapt_ref take their
-update values. The change is marked as a restoring load, so it is granted
+err_i, err_q, held_i, held_q, mu_log2 and halve_count take their update
+values, and centre_err, centre_fmetric and adapt_ref are unchanged. The change is marked as a restoring load, so it is granted
 while the engine is frozen or the element is disabled or parked.
 ctrl_event.rollback and ctrl_event.alarm pulse.
 
@@ -890,7 +1074,18 @@ LSB squared).
        the fault that it exists for
    * - ident_avg_log2
      - 3
-     - M = 8 windows per point keeps identification at 32 windows
+     - M = 8 windows per point keeps identification at 32 windows. The
+       centre error e_c averages all 4M windows, so its noise is
+       sigma_e / sqrt(4M), and it must stay below delta / 4 so that the held
+       test of section 5.5 tells a correct column, which reaches a bound
+       with an error at least delta below e_c, from a wrong-sign one. That
+       asks for M > 4 sigma_e^2 / delta^2. At N = 1,024 and -15 dBFS, the
+       weakest level of the stability target (sigma_e about 5 LSB), the
+       minimum M is 2 with delta = 8. M = 8 gives 0.88 LSB there, and meets
+       the rule up to sigma_e = 11 LSB, about -18 dBFS at N = 1,024 or
+       -24 dBFS at N = 16,384. Below that level the J columns themselves
+       carry more than 30 percent of error at N = 1,024, and the window
+       must be longer
    * - mu_adapt_log2
      - 0
      - An adapt step of 1 moves the code to the estimated optimum at once
@@ -900,9 +1095,9 @@ LSB squared).
        so the noise of later updates is averaged
    * - mu_track_log2
      - 6
-     - The smallest step. The accumulator noise in TRACK is then 0.09 of
-       sigma_e, 0.18 LSB at N = 1,024 and 0.04 LSB at N = 16,384 at the
-       default level
+     - The smallest step. In TRACK the accumulator follows fm, whose noise
+       is near 0.2 LSB at the default level at every N (Table 4), and a
+       step of 2^-6 leaves about 0.09 of that, 0.02 LSB
    * - track_hyst
      - 0x400
      - 0.25 code. An optimum at a half code then has 0.25 code of margin
@@ -940,13 +1135,25 @@ LSB squared).
        Jacobian
    * - wd_gain_log2
      - 2
-     - A fourfold growth of the metric over its reference counts as growth
+     - A fourfold growth of the metric or of fmetric over its reference,
+       twice the error, counts as growth
    * - wd_floor
      - 0x4_0000
      - 256 LSB squared, an r3 magnitude of 16 LSB. A clean window at
        -15 dBFS and N = 1,024 (about 5 LSB of r3 noise per axis) has a
        mean metric near 50 LSB squared, so it exceeds the floor with a
        probability of about e^-5 per window
+   * - wd_floor_f
+     - 0x2000
+     - 2 codes. TRACK holds a code up to 0.5 + h = 0.75 code from the
+       optimum on each axis (1.06 codes for the element) and follows a
+       drift with a lag of 2^keff windows, and at -15 dBFS and N = 1,024
+       the noise of f is near 0.45 LSB per axis. 2 codes keeps a clean
+       element more than two sigma above its largest offset, and the walk
+       of a wrong-sign column to a bound (8 codes or more from a centre
+       delta inside it) still crosses the floor within about 20 updates at
+       N = 1,024. 1.5 codes would leave about one sigma at the largest
+       offset at -15 dBFS
    * - wd_count
      - 3
      - Three consecutive windows above the threshold. With the floor above,
@@ -960,10 +1167,11 @@ LSB squared).
        any step that lifts r3 past 16 LSB trips once the watchdog is armed
    * - adapt_limit
      - 255
-     - The largest value of the field. The filter starts from the error of
-       one window and forgets it with a time constant of 2^keff updates, so
-       at -15 dBFS and N = 1,024 TRACK entry can come well after the 64
-       updates that the minimum asks for
+     - The largest value of the field. TRACK entry needs 2^keff updates
+       after the last walking move of each axis (section 5.6), and at
+       -15 dBFS and N = 1,024 the filter's noise can hold fm above
+       good_thresh for a while after that, so TRACK entry can come well
+       after the 64 updates that the minimum asks for
    * - trip_limit
      - 3
      - Three trips without a save park the element
@@ -977,12 +1185,15 @@ of the last-good codes, that a result other than RES_OK never reaches an
 update or an identification sum, that last good changes only at an enable or
 a save, that a trip restores the last-good codes with zero residuals as a
 restoring load, the load rules of section 7, that an element in CENTRE
-has a load pending, that a seeding result never reaches an update, and that
-enable, identification start and every trip pulse ctrl_solver_ref_clear.
+has a load pending, that a seeding result never reaches an update, that
+enable, identification start and every trip pulse ctrl_solver_ref_clear, that
+no axis counts as good before its settle count reaches 2^keff, that a trip
+records a cause, and that no element enters TRACK with an axis at its bound,
+pointing outward and not held.
 
 Three proofs (make formal) run the controller with the update arithmetic left
-free, so the error, the accumulator and the metric take any value in every
-cycle. The sequencer commands, the grants and the results are free inputs.
+free, so the error, the accumulator, the filtered error and both metrics take
+any value in every cycle, including those of a centre error computation. The sequencer commands, the grants and the results are free inputs.
 The steps and rollback proofs run by k-induction for one and for four
 elements, and the bank proof for four. Table 11 lists them.
 

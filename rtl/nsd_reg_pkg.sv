@@ -345,7 +345,7 @@ package nsd_reg_pkg;
   localparam int RESET_RESID_REF_GAIN_LOG2 = 2;
   localparam int RESET_POOR_FIT_RESEED  = 16;
   localparam int RESET_CONV_FILT_LOG2   = 6;
-  localparam int RESET_WD_FLOOR_F       = 'h1800;
+  localparam int RESET_WD_FLOOR_F       = 'h2000;
   localparam int RESET_GAP_RUN          = 0;
   localparam int RESET_DC_LIMIT         = 0;
   localparam int RESET_CREST_MIN        = 0;
