@@ -30,6 +30,12 @@ the look-ahead, which ends within one block. A block-test failure does not
 reject the window. It marks an accepted window with block_step, and the
 solver then solves the window without letting it update a code.
 
+Four short-fault tests look for faults that cover only part of a window: a
+run of pairs without signal, a DC offset on any rail, a segment without the
+peaks of a modulated signal, and a block of raised or lowered x power. They
+are running sums and comparisons, and they reject the window with a cause of
+their own.
+
 The verdict carries accept, block_step, one primary cause, the mask of every
 failed test and the window tag. The solver starts only on an accept, and the
 registers count each verdict under its primary cause.
@@ -141,6 +147,20 @@ minimum.
    * - block_tol
      - 8
      - Block gain-step tolerance, in units of 1/64 octave of power ratio
+   * - gap_run
+     - 10
+     - Shortest refused run of pairs below the gap floor (section 9.1)
+   * - dc_limit
+     - 16
+     - DC limit of the rail sums, in counts times the square root of the
+       pair count (section 9.2)
+   * - crest_min
+     - 8
+     - Minimum segment peak-to-mean ratio, unsigned with 3 fraction bits
+       (section 9.3)
+   * - level_tol
+     - 8
+     - Block level tolerance, in units of 1/64 octave of power (section 9.4)
 
 cfg.tlm_hold is not sampled per window. It acts on the histogram copy in the
 cycle described in section 5.
@@ -273,6 +293,17 @@ without division.
        any block k of the window (section 8.1)
    * - CAUSE_GAIN_STEP
      - abs(d[s]) > gain_tol for any segment s from 1 to 7 (section 7)
+   * - CAUSE_GAP_RUN
+     - A run of pairs below the gap floor reaches its limit (section 9.1)
+   * - CAUSE_DC
+     - A rail sum of the window or of a segment exceeds its limit
+       (section 9.2)
+   * - CAUSE_CREST
+     - A segment peak lies below crest_min times the segment mean
+       (section 9.3)
+   * - CAUSE_BLOCK_LEVEL
+     - The x power of a block differs from the block before by more than
+       the tolerance (section 9.4)
 
 The occupancy test needs occ_min unclipped pairs on each side of the edge of
 bin occ_bin, so it refuses a window whose envelope stays on one side of the
@@ -479,11 +510,141 @@ which covers a step that falls on the weaker samples of the two blocks it
 straddles and changes their power ratios by less than its share of the
 pairs.
 
-9. Verdict
-==========
+9. Short-fault tests
+====================
 
-9.1 Inputs of the verdict
--------------------------
+The four tests of this section are made on every closed window. Each has its
+own limit field, sampled with the first pair of the window (section 3), and a
+limit of 0 turns the test off. A failed test sets its own bit in the cause
+mask, so it rejects the window. An aborted window carries its abort cause
+alone (section 10.1), and none of the four tests applies to it. The tests
+are running sums and comparisons that finish within the existing verdict
+path, so the verdict timing of section 10.3 holds with every limit set.
+
+9.1 Gap run
+-----------
+
+A pair of the window is low when it is not clipped and x_pow < gap_floor.
+The run length is counted over the pairs of the window in order. It is 0
+before the first pair, rises by one at every low pair and returns to 0 at
+every other pair, clipped pairs included. The run limit is
+
+    R = gap_run * 2^w, with w = floor(max(0, L - 10) / 2),
+
+so R is gap_run for L up to 11 and 8 gap_run at L = 16. The window fails
+with CAUSE_GAP_RUN when gap_run is not 0 and the run length reaches R at any
+pair. A run does not carry over from one window to the next, and a run that
+ends with the window counts.
+
+The limit widens with L because a fault of a fixed number of pairs moves r3
+as 1 / sqrt(N), and R doubles for every factor of four in N. Unlike the
+segment and block forms of CAUSE_GAP (section 6), the run finds a gap
+wherever it lies.
+
+9.2 DC
+------
+
+For each rail (x.re, x.im, y.re and y.im of fe_bus, the DC-corrected words
+of the front end) the qualifier forms the sum of the word over the unclipped
+pairs of the window, S[r], and over the unclipped pairs of each segment s,
+S[r][s]. The sums are signed and exact, 26 bits for the window and 23 bits
+for a segment. A sum over 2^l pairs, with l = L for the window and l = L - 3
+for a segment, has the limit
+
+    D(l) = floor(dc_limit * K * 2^floor(l / 2) / 128),
+
+with K = 128 for even l and K = 181 for odd l, so D(l) equals
+dc_limit * sqrt(2^l) within 0.01 %. The window fails with CAUSE_DC when
+dc_limit is not 0 and abs(S[r]) > D(L) for any rail, or abs(S[r][s]) >
+D(L - 3) for any rail and segment.
+
+dc_limit bounds a rail mean over n pairs by dc_limit / sqrt(n) counts. An
+offset of a counts over the last m pairs of a window adds a * m to the
+window sums and up to a * 2^(L-3) to a segment sum. The window sum is the
+more sensitive form for an offset that covers more than about a third of the
+window, and the segment sums for a shorter one. The reference stimulus
+carries no energy at DC, so the clean sums grow more slowly than sqrt(n),
+and the limit is set by the shortest window.
+
+9.3 Segment crest
+-----------------
+
+For each segment s the qualifier keeps peak_seg[s], the largest x_pow over
+the unclipped pairs of the segment, and 0 if every pair is clipped. The
+window fails with CAUSE_CREST when crest_min is not 0, L >= 10, and
+
+    peak_seg[s] * 2^L < crest_min * seg_x[s]
+
+for any segment s. This is the peak-to-mean ratio of the segment,
+peak_seg[s] * 2^(L-3) / seg_x[s], below crest_min / 8. A segment whose every
+pair is clipped has peak_seg[s] = seg_x[s] = 0 and does not fail. A tone or
+a constant envelope has a peak-to-mean ratio near 1, while a modulated
+signal has a segment peak several times its mean, so a segment covered by a
+tone fails. A tone that covers 2^(L-2) pairs or more covers a whole segment
+wherever it lies.
+
+The test is not made for L below 10, because the segments of the reduced
+build hold too few pairs for a peak-to-mean ratio.
+
+9.4 Block level
+---------------
+
+The block level test uses the blocks of section 8.1 and the logarithms
+lg(bx[k]) that the shared logarithm of section 8.3 already forms for the
+block gain test, so it needs no logarithm of its own and adds none to the
+logarithm's load. Every unskipped block k is compared with the latest
+unskipped block j before it in the same window, when there is one:
+
+* e = lg(bx[k]) - lg(bx[j]),
+* the comparison fails when abs(e) > V, with
+  V = level_tol + floor(level_tol * max(0, L - 10) / 16).
+
+The window fails with CAUSE_BLOCK_LEVEL when level_tol is not 0 and any
+comparison fails. Skipped blocks take no part, as in the block gain test,
+and the first unskipped block of a window is compared with nothing. The
+look-ahead block of section 8.2 takes no part either, so the level test
+judges only the pairs of the window and never waits for the look-ahead.
+
+One unit of e is 3.01/64 dB of x power. V widens by one sixteenth of
+level_tol for every step of L above 10 (37.5 % at L = 16), because a window
+makes 2^(L-6) - 1 comparisons and a fault of fixed size moves r3 as
+1 / sqrt(N). A burst that triples the amplitude of D pairs inside one block
+raises the block's power by the factor 1 + D / 8 for pairs of average
+power, which is 64 log2(1 + D / 8) units.
+
+9.5 Reset values
+----------------
+
+Table 7 gives the reset values of the four limits. Until the smallest
+refused size of each fault kind has been measured, every limit resets to 0,
+so the four tests are off and every verdict equals that of the qualifier
+without them.
+
+.. list-table:: Table 7. Reset values of the short-fault limits
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Field
+     - Reset
+     - Effect
+   * - gap_run
+     - 0
+     - Off
+   * - dc_limit
+     - 0
+     - Off
+   * - crest_min
+     - 0
+     - Off
+   * - level_tol
+     - 0
+     - Off
+
+10. Verdict
+===========
+
+10.1 Inputs of the verdict
+--------------------------
 
 A window ends either with its last pair (fe_bus.pair and fe_bus.last) or with
 an abort (fe_bus.abort, in a cycle without a pair). The verdict of an aborted
@@ -494,31 +655,34 @@ A closed window needs four inputs: the statistics above, the tail event
 (fe_tail), the close report (corr_close) and the result of its look-ahead
 block (section 8). The tail event fails the window with CAUSE_HALT if
 fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is clear and halt is not
-set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set
-and with CAUSE_PHI_SAT if corr_close.phi_sat is set. These bits join the limit
-tests of section 6 in the mask. The block test adds nothing to the mask.
+set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set,
+with CAUSE_PHI_SAT if corr_close.phi_sat is set, and with CAUSE_PHI_SCALE if
+corr_close.phi_low is set. These bits join the limit tests of section 6 and
+the short-fault tests of section 9 in the mask. The block gain test adds
+nothing to the mask.
 
 The inputs are matched to windows by order, because the front end and the
 correlation engine report windows in sequence order. The tags of fe_tail and
 corr_close are checked against the window by the qualifier's assertions, not
 used by the logic.
 
-9.2 Mask, cause and accept
---------------------------
+10.2 Mask, cause and accept
+---------------------------
 
 cause_mask bit k is set when the test of cause value k failed, so bit 0
 (CAUSE_NONE) is never set. The primary cause is the failed cause with the
 lowest value, which is the order of cause_e in nsd_pkg:
 
 ABORT, HALT, TAIL, OVERRUN, GAP, GAIN_STEP, CLIP, POWER_LOW, POWER_HIGH,
-PAPR_LOW, PAPR_HIGH, OCCUPANCY, PHI_SAT.
+PAPR_LOW, PAPR_HIGH, OCCUPANCY, PHI_SAT, PHI_SCALE, GAP_RUN, DC, CREST,
+BLOCK_LEVEL.
 
 accept is set when the mask is zero, and the cause is then CAUSE_NONE.
 block_step is set when accept is set and the window's block test failed
 (section 8.4). An aborted window has block_step = 0.
 
-9.3 Timing
-----------
+10.3 Timing
+-----------
 
 Let t be the cycle in which a window's last pair or its abort is on fe_bus.
 The verdict of an aborted window is output in cycle t + 8. The verdict of a
@@ -566,7 +730,28 @@ this block, and an assertion checks the second.
 qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
 
-10. Reset
+With the short-fault tests the budgets of the verdict path are those of the
+block gain test. Table 8 restates them in cycles at B = 64.
+
+.. list-table:: Table 8. Verdict path budgets
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Cycles
+   * - Verdict after the last pair, no look-ahead wait
+     - 8
+   * - Verdict after the last pair, longest look-ahead
+     - 71 (64 pairs and 7 cycles)
+   * - Verdict after an abort
+     - 8
+   * - Window turnaround
+     - The longer of guard_off (at most 255) and 71, plus the solver,
+       update and Jacobian job latencies of their specifications
+   * - Added to the hold bound by the qualifier
+     - 8 after the entry that ends service
+
+11. Reset
 =========
 
 rst_n clears the verdict, qual_stats, qual_seq_busy, the readable histogram
