@@ -733,29 +733,29 @@ Qualifier Specification. All are sampled when a window opens.
      - RW
      - 9:0
      - 0
-     - Gap-run limit in pairs, 0 turns the test off (Qualifier
-       Specification)
+     - Shortest refused run of pairs below the gap floor, 0 turns the
+       test off (Qualifier Specification)
    * - 0x0208
      - DC_LIMIT
      - RW
      - 15:0
      - 0
-     - DC limit of the rails, 0 turns the test off (Qualifier
-       Specification)
+     - DC limit of the rail sums, in counts times the square root of the
+       pair count, 0 turns the test off (Qualifier Specification)
    * - 0x0209
      - CREST_MIN
      - RW
      - 7:0
      - 0
-     - Least segment crest factor, 0 turns the test off (Qualifier
-       Specification)
+     - Least segment peak-to-mean ratio, unsigned with 3 fraction bits,
+       0 turns the test off (Qualifier Specification)
    * - 0x020A
      - LEVEL_TOL
      - RW
      - 7:0
      - 0
-     - Block-level tolerance, 0 turns the test off (Qualifier
-       Specification)
+     - Block level tolerance, in units of 1/64 octave of power, 0 turns
+       the test off (Qualifier Specification)
    * - 0x0210
      - PWR_MIN
      - RW
@@ -989,7 +989,7 @@ Specification.
      - WD_FLOOR_F
      - RW
      - 15:0
-     - 0x1800
+     - 0x2000
      - Floor of the watchdog growth test on the filtered error, unsigned,
        2^-12 code (Controller Specification)
    * - 0x0420
@@ -1230,8 +1230,8 @@ front end's stored phi scale of the element.
      - TRIP_CAUSE
      - 2:0
      - Cause of the last watchdog trip: 0 none, 1 one-window metric test,
-       2 ADAPT limit, 3 growth of the filtered error, 4 held-at-bound
-       failure
+       2 ADAPT limit, 3 growth of the filtered error, 4 bound test of
+       either axis (Controller Specification)
    * - 0x10
      - ERR_I
      - 20:0

@@ -272,7 +272,7 @@
     map_rw('h0411, 8, 255);
     map_rw('h0412, 4, 3);
     map_rw('h0413, 3, 6);
-    map_rw('h0414, 16, 'h1800);
+    map_rw('h0414, 16, 'h2000);
     map_rw('h0420, 32, 'h40000, 1'b1);
     for (int element = 0; element < ELEMENTS; element++) begin
       map_rw('h0480 + 'h10 * element, 8, 128);
