@@ -59,6 +59,7 @@ typedef struct {
 typedef struct {
   double gain;
   double phase;
+  double i_axis_gain;
   double q_axis_gain;
   cplx_t b3;
   cplx_t b5;
@@ -200,7 +201,7 @@ static void build_all_levels(void) {
 }
 
 static cplx_t element_a3(const element_t *el) {
-  double axis_i = el->level_i[el->code_i];
+  double axis_i = el->level_i[el->code_i] * el->i_axis_gain;
   double axis_q = el->level_q[el->code_q] * el->q_axis_gain;
   cplx_t code = plant.swap_axes ? c_make(axis_q, axis_i) : c_make(axis_i, axis_q);
   cplx_t turn = c_polar(plant.a3_lsb, plant.rotation_deg * M_PI / 180.0);
@@ -266,7 +267,7 @@ static double level_at(const double *level, double code) {
 }
 
 static cplx_t element_a3_at(const element_t *el, double code_i, double code_q) {
-  double axis_i = level_at(el->level_i, code_i);
+  double axis_i = level_at(el->level_i, code_i) * el->i_axis_gain;
   double axis_q = level_at(el->level_q, code_q) * el->q_axis_gain;
   cplx_t code = plant.swap_axes ? c_make(axis_q, axis_i) : c_make(axis_i, axis_q);
   cplx_t turn = c_polar(plant.a3_lsb, plant.rotation_deg * M_PI / 180.0);
@@ -412,6 +413,7 @@ int nsd_plant_init(const char *x_path, int elements, int seed) {
   for (int e = 0; e < PLANT_ELEMENTS; e++) {
     element_t *el = &plant.elem[e];
     el->gain = 0.9;
+    el->i_axis_gain = 1.0;
     el->q_axis_gain = 1.0;
     el->b3 = c_make(-0.05 - 0.01 * e, 0.02 + 0.005 * e);
     el->b5 = c_make(-0.02, 0.005);
@@ -461,6 +463,7 @@ int nsd_plant_set_elem(int elem, const char *name, double value) {
 
   if (!strcmp(name, "gain")) el->gain = value;
   else if (!strcmp(name, "phase_deg")) el->phase = value * M_PI / 180.0;
+  else if (!strcmp(name, "i_axis_gain")) el->i_axis_gain = value;
   else if (!strcmp(name, "q_axis_gain")) el->q_axis_gain = value;
   else if (!strcmp(name, "b3_re")) el->b3.re = value;
   else if (!strcmp(name, "b3_im")) el->b3.im = value;
