@@ -253,12 +253,16 @@ Table 2 lists the fields of one bank with their values after reset. Enable
    * - good_i, good_q, good_metric
      - 8, 8, 32
      - 128, 128, 0
-     - Last-good codes and metric. Enable loads the start codes and a zero
-       metric.
+     - Last-good codes, and the largest metric of the save run. Enable loads
+       the start codes and a zero metric.
    * - good_fmetric
      - 32
      - 0
-     - fmetric of the saving update, reference of the TRACK growth test
+     - Largest fmetric of the save run, reference of the TRACK growth test
+   * - run_metric, run_fmetric
+     - 32 each
+     - 0
+     - Largest metric and fmetric of the current good run (section 11.1)
    * - wd_armed
      - 1
      - 0
@@ -453,6 +457,17 @@ the code to the optimum, and TRACK moves the code only when that exceeds
 0.5 + h. TRACK can therefore hold a code up to (0.5 + h) / g codes from the
 optimum, and ADAPT up to 0.5 / g.
 
+In TRACK the code follows a drifting optimum with a lag of about
+2^keff + 2^m updates of the element, the filter's and the accumulator's time
+constants. A drift of v codes per second, with T seconds between updates of
+the element, adds about v T (2^keff + 2^m) codes to the distance that TRACK
+holds, which may reach 0.5 + h before a move. TRACK keeps every axis within
+1 LSB of a drifting optimum while that term stays below 0.25 code. At reset
+values the supported drift is 20 codes per second at N = 1,024 and 2 codes
+per second at N = 16,384, in both builds (about 0.03 and 0.13 code of lag at
+N = 1,024 in Nisida-DPD-1 and Nisida-DPD-4, whose element is observed one
+quarter of the time).
+
 The accumulator follows the mean of u, so an axis is held at the code nearest
 to the optimum as the windows measure it. That estimate carries the noise of
 the averaged windows and any offset of r3 itself. Where the optimum lies close
@@ -569,18 +584,24 @@ N = 1,024, so the filtered noise there is near 0.45 LSB.
 
 An axis is at its bound, pointing outward, when c = code_max and fm > 0, or
 c = code_min and fm < 0, where c is the code before the update. Such an axis
-is held when its own error has shrunk since the identification and, in
-TRACK, when the element's error has not grown since the last save:
+is held when its own error has shrunk since the identification by more than
+a quarter of delta and, in TRACK, when the element's error has not grown
+since the last save:
 
 ::
 
-    held = outward and |fm| < |centre_err| and not (TRACK and growth_above)
+    held = outward and |fm| < |centre_err| - 1024 * 2^d
+                   and not (TRACK and growth_above)
 
-centre_err is the axis's e_c (section 6.3) and growth_above is the TRACK
-growth test of section 11.2 at the same update. A correct Jacobian reaches a
-bound beyond which its optimum lies with an error at least delta smaller than
-at the centre, because the centre lies at least delta inside the bounds. A
-wrong-sign column arrives there with a larger one. An axis at its bound,
+centre_err is the axis's e_c (section 6.3), 1024 * 2^d is delta / 4 in the
+format of fm (d as in section 6.1), and growth_above is the TRACK growth
+test of section 11.2 at the same update. A correct Jacobian reaches a bound
+beyond which its optimum lies with an error at least delta smaller than at
+the centre, because the centre lies at least delta inside the bounds, and
+the noise of e_c is below delta / 4 (Table 10, ident_avg_log2). A wrong-sign
+column arrives there with a larger error, or with a smaller one only where
+e_c itself was measured across a plant change, and the margin of delta / 4
+keeps such an axis from counting as held while f settles outward. An axis at its bound,
 outward and not held counts toward the bound test of section 11.2. held_i
 and held_q report the held test of the last update.
 
@@ -614,11 +635,20 @@ At an update with the move m = c' - c on the axis (section 5.2, before a trip
 replaces the codes), the settle count
 
 - returns to zero when ``|m| >= 2``, or when ``|m| = 1`` and last_move of
-  the axis has the same direction as m,
+  the axis has the same direction as m, or when the axis is at its bound
+  (c = code_max and fm < -wd_floor_f, or c = code_min and
+  fm > wd_floor_f) with fm pointing inward by more than the growth floor,
 - otherwise increments, saturating at 255.
 
 When m is not zero, last_move takes its direction. The identification start,
 a trip and an enable zero both fields.
+
+A walk that ends at a bound leaves f inward by about twice the walked
+distance, and f then rises through zero toward the outward error with the
+filter's time constant. That takes longer than 2^keff updates when the walk
+was long, so the count restarts for as long as f stays inward by more than
+the growth floor, where a correct Jacobian would already have moved the code
+off the bound.
 
 A move back in the other direction does not clear the count. A code near a
 half code dithers between two neighbours in ADAPT, whose hysteresis is zero,
@@ -902,12 +932,20 @@ of full-scale r3 squared, and the value saturates at 2^32 - 1.
 
 With S = cfg.save_count not zero, good_run counts consecutive TRACK updates in
 which both axes are good (section 5.5, including the held test) and returns
-to zero at any other TRACK update. When it reaches S at an update that does
+to zero at any other TRACK update. run_metric and run_fmetric hold the
+largest metric and fmetric of the updates that good_run counts. An update in
+which both axes are good sets them to its own metric and fmetric when the
+good_run before it was zero, and to the larger of the held and its own
+values otherwise. Other updates leave them unchanged. The references of the
+TRACK tests are therefore the largest values of the save run rather than of
+one window, so an element held at a bound with an optimum 20 codes beyond it
+is not judged against a window that happened to be small. When it reaches S at an update that does
 not trip, good_run returns to zero and the update saves last good:
 
 - good_i and good_q take the codes committed before the update, which are
   the codes the window was measured at,
-- good_metric takes the metric of the update and good_fmetric its fmetric,
+- good_metric and good_fmetric take run_metric and run_fmetric after the
+  update,
 - wd_armed is set and trip_count returns to zero.
 
 The rest of the update is applied as usual, so the committed codes can move
@@ -1187,9 +1225,8 @@ a save, that a trip restores the last-good codes with zero residuals as a
 restoring load, the load rules of section 7, that an element in CENTRE
 has a load pending, that a seeding result never reaches an update, that
 enable, identification start and every trip pulse ctrl_solver_ref_clear, that
-no axis counts as good before its settle count reaches 2^keff, that a trip
-records a cause, and that no element enters TRACK with an axis at its bound,
-pointing outward and not held.
+no axis counts as good before its settle count reaches 2^keff, and that a
+trip records a cause.
 
 Three proofs (make formal) run the controller with the update arithmetic left
 free, so the error, the accumulator, the filtered error and both metrics take
