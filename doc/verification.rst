@@ -348,6 +348,12 @@ in make nightly and are not counted here.
      - 2
      - reject3_target_1k_dpd1, reject3_target_1k_dpd4 (accepted faulty
        windows that lead to another code than their twins, section 17)
+   * - reject4.list
+     - 10, and 3 nightly
+     - 6
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4,
+       reject4_target_1k_dpd1, reject4_target_1k_dpd4 (faults at the
+       smallest sizes of section 19 accepted, section 19)
    * - cover.list
      - 9
      - 8
@@ -1419,4 +1425,12 @@ test. Table 22 lists the tests.
        and offsets included. No accepted faulty window leads to another
        code than its twin, and every final code is within 1 LSB per axis of
        the plant's least-squares optimum. The counts are printed per kind
-     - 2.1 M (DPD-1), 2.0 M (DPD-4), estimates
+     - 2.04 M (DPD-1), 2.0 M (DPD-4), estimate
+   * - reject4_clean_{1k,16k,64k}_{m15,m12,m9}_dpd1
+     - Clean windows at -15, -12 and -9 dBFS at the register reset values,
+       2,000 at N = 1,024 and 400 at N = 16,384 and 65,536 (65,536 in make
+       nightly). Each of the gap-run, DC, crest and block level tests
+       refuses at most one window in 200, counted by its bit in the cause
+       mask. The qualifier is the same in both builds, so the rates are
+       measured in Nisida-DPD-1 only
+     - 2.07 M, 6.57 M and 26.5 M (estimate)

@@ -380,11 +380,68 @@
     reject3_final_error(1'b0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Clean windows: refusals by each short-fault test
+  // ---------------------------------------------------------------------------
+  // The stimulus level comes from the list. Every closed window is clean, and
+  // each of the four tests may refuse at most one in 200 of them. A test is
+  // counted by its bit in the cause mask, whatever the primary cause.
+  task automatic test_reject4_clean(input int log2n, input int windows);
+    cause_e      fault_causes[4];
+    int unsigned seen;
+    int          closed;
+    int          refused[4];
+    int          any_new;
+    longint      stop;
+
+    fault_causes = '{CAUSE_GAP_RUN, CAUSE_DC, CAUSE_CREST, CAUSE_BLOCK_LEVEL};
+    void'(nsd_plant_set("snr_db", 35.0));
+    loop_cfg(log2n);
+    loop_strobe_on = 1'b1;
+    start_engine();
+    seen    = obs_verdicts;
+    closed  = 0;
+    any_new = 0;
+    refused = '{default: 0};
+    stop    = cycle + longint'(windows) * (window_cycles() + 512) * 2;
+    while (closed < windows && cycle < stop) begin
+      @(posedge clk);
+      #1;
+      if (obs_verdicts == seen) continue;
+      if (obs_verdicts != seen + 1) fail("verdicts missed by the count");
+      seen = obs_verdicts;
+      if (obs_last_cause == int'(CAUSE_ABORT) || obs_last_cause == int'(CAUSE_HALT)) continue;
+      closed++;
+      foreach (fault_causes[test])
+        if (obs_last_mask[int'(fault_causes[test])]) refused[test]++;
+      if ((obs_last_mask & 32'h0007_8000) != 0) any_new++;
+    end
+    loop_strobe_on = 1'b0;
+    if (closed < windows) fail($sformatf("only %0d of %0d windows closed", closed, windows));
+    foreach (fault_causes[test]) begin
+      $display("%s: N = %0d, %s refused %0d of %0d clean windows (%.2f%%, limit %.2f%%)", test_name,
+               1 << log2n, fault_causes[test].name(), refused[test], closed,
+               100.0 * refused[test] / closed, 0.5);
+      if (200 * refused[test] > closed)
+        fail($sformatf("%s refused %0d of %0d clean windows", fault_causes[test].name(),
+                       refused[test], closed));
+    end
+    $display("%s: N = %0d, %0d of %0d clean windows refused by a short-fault test, %0d accepted",
+             test_name, 1 << log2n, any_new, closed, obs_accepts);
+  endtask
+
   task automatic run_reject4_test(input string name, output bit known);
     known = 1'b1;
     case (name)
       "reject4_target_1k": test_reject4_target(10, 2000);
       "reject4_sizes_1k":  test_reject4_sizes(10);
+      // The level of the clean runs is set by the list's stimulus
+      "reject4_clean_1k_m15", "reject4_clean_1k_m12", "reject4_clean_1k_m9":
+        test_reject4_clean(10, 2000);
+      "reject4_clean_16k_m15", "reject4_clean_16k_m12", "reject4_clean_16k_m9":
+        test_reject4_clean(14, 400);
+      "reject4_clean_64k_m15", "reject4_clean_64k_m12", "reject4_clean_64k_m9":
+        test_reject4_clean(16, 400);
       default:             known = 1'b0;
     endcase
   endtask
