@@ -1,6 +1,6 @@
 // =============================================================================
 // nsd_qual_block.sv
-// Short-block gain test and look-ahead block
+// Short-block gain and level tests and look-ahead block
 // =============================================================================
 
 module nsd_qual_block
@@ -17,10 +17,12 @@ module nsd_qual_block
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [POW_W-1:0] gap_floor,
     input logic        [      7:0] block_tol,
+    input logic        [      7:0] level_tol,
 
     output logic                    closed_fail,
     output logic                    closed_gap,
     output logic signed [DEV_W-1:0] closed_dev,
+    output logic                    closed_level,
 
     output logic                    look_done,
     output logic                    look_fail,
@@ -37,6 +39,10 @@ module nsd_qual_block
   localparam int LOG2_W = 12;
   localparam int RATIO_W = LOG2_W + 1;
   localparam int LOG2_STAGES = 3;
+  localparam int LEVEL_TOL_W = TOL_W + 1;
+  localparam int WIDEN_W = 3;
+  localparam int WIDEN_PRODUCT_W = TOL_W + WIDEN_W;
+  localparam int WIDEN_SHIFT = 4;
 
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEGMENT_LOG2);
   localparam logic [BL_W-1:0] BL_QUARTER = 2;
@@ -45,115 +51,130 @@ module nsd_qual_block
   localparam logic [BLOCK_LOG2_MAX-1:0] MASK_FULL = '1;
   localparam logic signed [DEV_W-1:0] DEV_ZERO = '0;
   localparam logic [LOG2N_W-1:0] BLOCK_LOG2N_MAX = LOG2N_W'(BLOCK_LOG2_MAX + SEGMENT_LOG2);
+  localparam logic [LOG2N_W-1:0] WIDEN_LOG2N = LOG2N_W'(LOG2N_MIN);
 
   typedef struct packed {
-    logic [BL_W-1:0]  bl;
-    logic [POW_W-1:0] gap_floor;
-    logic [TOL_W-1:0] tol;
+    logic [BL_W-1:0]        bl;
+    logic [POW_W-1:0]       gap_floor;
+    logic [TOL_W-1:0]       tol;
+    logic                   level_on;
+    logic [LEVEL_TOL_W-1:0] level_tol;
   } block_param_t;
 
   typedef struct packed {
-    logic             look;
-    logic             first;
-    logic             last;
-    logic             skip;
-    logic [TOL_W-1:0] tol;
+    logic                   look;
+    logic                   first;
+    logic                   last;
+    logic                   skip;
+    logic [TOL_W-1:0]       tol;
+    logic                   level_on;
+    logic [LEVEL_TOL_W-1:0] level_tol;
   } job_side_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  block_param_t                      param_now;
-  block_param_t                      window_param;
-  logic         [          BL_W-1:0] bl_now;
-  logic         [BLOCK_LOG2_MAX-1:0] mask_now;
-  logic         [BLOCK_LOG2_MAX-1:0] offset;
-  logic         [BLOCK_LOG2_MAX-1:0] offset_now;
-  logic                              first_block;
-  logic                              first_block_now;
+  block_param_t                       param_now;
+  logic         [        WIDEN_W-1:0] widen_now;
+  logic         [WIDEN_PRODUCT_W-1:0] widen_product;
+  logic         [    LEVEL_TOL_W-1:0] level_tol_now;
+  block_param_t                       window_param;
+  logic         [           BL_W-1:0] bl_now;
+  logic         [ BLOCK_LOG2_MAX-1:0] mask_now;
+  logic         [ BLOCK_LOG2_MAX-1:0] offset;
+  logic         [ BLOCK_LOG2_MAX-1:0] offset_now;
+  logic                               first_block;
+  logic                               first_block_now;
 
-  logic                              service_q1;
-  logic                              pair_q1;
-  logic                              last_q1;
-  logic                              abort_q1;
-  logic                              clip_q1;
-  logic         [         POW_W-1:0] x_pow_q1;
-  logic         [         POW_W-1:0] y_pow_q1;
-  logic                              block_start_q1;
-  logic                              block_end_q1;
-  logic                              first_block_q1;
-  logic         [         POW_W-1:0] x_pow_used;
-  logic         [         POW_W-1:0] y_pow_used;
+  logic                               service_q1;
+  logic                               pair_q1;
+  logic                               last_q1;
+  logic                               abort_q1;
+  logic                               clip_q1;
+  logic         [          POW_W-1:0] x_pow_q1;
+  logic         [          POW_W-1:0] y_pow_q1;
+  logic                               block_start_q1;
+  logic                               block_end_q1;
+  logic                               first_block_q1;
+  logic         [          POW_W-1:0] x_pow_used;
+  logic         [          POW_W-1:0] y_pow_used;
 
-  logic         [         SUM_W-1:0] block_x;
-  logic         [         SUM_W-1:0] block_y;
-  logic         [         SUM_W-1:0] block_x_next;
-  logic         [         SUM_W-1:0] block_y_next;
-  logic                              block_job_valid;
-  logic         [         SUM_W-1:0] block_job_x;
-  logic         [         SUM_W-1:0] block_job_y;
-  job_side_t                         block_job_side;
-  logic         [         SUM_W-1:0] block_floor;
+  logic         [          SUM_W-1:0] block_x;
+  logic         [          SUM_W-1:0] block_y;
+  logic         [          SUM_W-1:0] block_x_next;
+  logic         [          SUM_W-1:0] block_y_next;
+  logic                               block_job_valid;
+  logic         [          SUM_W-1:0] block_job_x;
+  logic         [          SUM_W-1:0] block_job_y;
+  job_side_t                          block_job_side;
+  logic         [          SUM_W-1:0] block_floor;
 
-  block_param_t                      look_param;
-  logic                              look_active;
-  logic         [  COUNT_W_LOOK-1:0] look_count;
-  logic         [  COUNT_W_LOOK-1:0] look_count_next;
-  logic         [  COUNT_W_LOOK-1:0] look_block;
-  logic         [  COUNT_W_LOOK-1:0] look_minimum;
-  logic                              look_short;
-  logic                              look_full;
-  logic         [         SUM_W-1:0] look_x;
-  logic         [         SUM_W-1:0] look_y;
-  logic         [         SUM_W-1:0] look_x_next;
-  logic         [         SUM_W-1:0] look_y_next;
-  logic         [       FLOOR_W-1:0] look_floor;
-  logic         [       FLOOR_W-1:0] look_floor_next;
-  logic                              look_take;
-  logic                              look_end;
-  logic                              look_job_valid;
-  logic                              look_job_log;
-  logic         [         SUM_W-1:0] look_job_x;
-  logic         [         SUM_W-1:0] look_job_y;
-  job_side_t                         look_job_side;
+  block_param_t                       look_param;
+  logic                               look_active;
+  logic         [   COUNT_W_LOOK-1:0] look_count;
+  logic         [   COUNT_W_LOOK-1:0] look_count_next;
+  logic         [   COUNT_W_LOOK-1:0] look_block;
+  logic         [   COUNT_W_LOOK-1:0] look_minimum;
+  logic                               look_short;
+  logic                               look_full;
+  logic         [          SUM_W-1:0] look_x;
+  logic         [          SUM_W-1:0] look_y;
+  logic         [          SUM_W-1:0] look_x_next;
+  logic         [          SUM_W-1:0] look_y_next;
+  logic         [        FLOOR_W-1:0] look_floor;
+  logic         [        FLOOR_W-1:0] look_floor_next;
+  logic                               look_take;
+  logic                               look_end;
+  logic                               look_job_valid;
+  logic                               look_job_log;
+  logic         [          SUM_W-1:0] look_job_x;
+  logic         [          SUM_W-1:0] look_job_y;
+  job_side_t                          look_job_side;
 
-  logic                              log_in_valid;
-  logic         [         SUM_W-1:0] log_in_x;
-  logic         [         SUM_W-1:0] log_in_y;
-  job_side_t                         log_in_side;
-  logic                              log_out_valid;
-  logic                              log_out_valid_x;
-  logic                              log_out_valid_y;
-  logic         [        LOG2_W-1:0] log2_x;
-  logic         [        LOG2_W-1:0] log2_y;
-  job_side_t                         side_pipe            [LOG2_STAGES];
-  logic         [   LOG2_STAGES-1:0] skip_only_pipe;
+  logic                               log_in_valid;
+  logic         [          SUM_W-1:0] log_in_x;
+  logic         [          SUM_W-1:0] log_in_y;
+  job_side_t                          log_in_side;
+  logic                               log_out_valid;
+  logic                               log_out_valid_x;
+  logic                               log_out_valid_y;
+  logic         [         LOG2_W-1:0] log2_x;
+  logic         [         LOG2_W-1:0] log2_y;
+  job_side_t                          side_pipe             [LOG2_STAGES];
+  logic         [    LOG2_STAGES-1:0] skip_only_pipe;
 
-  logic signed  [       RATIO_W-1:0] ratio;
-  job_side_t                         side_out;
-  logic                              chain_valid;
-  logic signed  [       RATIO_W-1:0] chain_ratio;
-  logic                              chain_fail;
-  logic                              chain_gap;
-  logic signed  [         DEV_W-1:0] chain_dev;
-  logic         [         DEV_W-1:0] chain_magnitude;
-  logic                              chain_base_valid;
-  logic                              chain_base_fail;
-  logic signed  [         DEV_W-1:0] chain_base_dev;
-  logic         [         DEV_W-1:0] chain_base_magnitude;
-  logic signed  [         DEV_W-1:0] block_deviation;
-  logic         [         DEV_W-1:0] block_magnitude;
-  logic                              chain_valid_next;
-  logic signed  [       RATIO_W-1:0] chain_ratio_next;
-  logic                              chain_fail_next;
-  logic                              chain_gap_next;
-  logic signed  [         DEV_W-1:0] chain_dev_next;
-  logic         [         DEV_W-1:0] chain_magnitude_next;
-  logic                              closed_valid;
-  logic signed  [       RATIO_W-1:0] closed_ratio;
-  logic signed  [         DEV_W-1:0] look_deviation;
-  logic         [         DEV_W-1:0] look_magnitude;
-  logic                              look_compare;
+  logic signed  [        RATIO_W-1:0] ratio;
+  job_side_t                          side_out;
+  logic                               chain_valid;
+  logic signed  [        RATIO_W-1:0] chain_ratio;
+  logic                               chain_fail;
+  logic                               chain_gap;
+  logic signed  [          DEV_W-1:0] chain_dev;
+  logic         [          DEV_W-1:0] chain_magnitude;
+  logic                               chain_base_valid;
+  logic                               chain_base_fail;
+  logic signed  [          DEV_W-1:0] chain_base_dev;
+  logic         [          DEV_W-1:0] chain_base_magnitude;
+  logic signed  [          DEV_W-1:0] block_deviation;
+  logic         [          DEV_W-1:0] block_magnitude;
+  logic                               chain_valid_next;
+  logic signed  [        RATIO_W-1:0] chain_ratio_next;
+  logic                               chain_fail_next;
+  logic                               chain_gap_next;
+  logic signed  [          DEV_W-1:0] chain_dev_next;
+  logic         [          DEV_W-1:0] chain_magnitude_next;
+  logic         [         LOG2_W-1:0] chain_level;
+  logic                               chain_level_fail;
+  logic         [         LOG2_W-1:0] chain_level_next;
+  logic                               chain_level_fail_next;
+  logic                               chain_base_level_fail;
+  logic signed  [          DEV_W-1:0] level_deviation;
+  logic         [          DEV_W-1:0] level_magnitude;
+  logic                               closed_valid;
+  logic signed  [        RATIO_W-1:0] closed_ratio;
+  logic signed  [          DEV_W-1:0] look_deviation;
+  logic         [          DEV_W-1:0] look_magnitude;
+  logic                               look_compare;
 
   // ---------------------------------------------------------------------------
   // Window parameters, sampled with the first pair
@@ -162,10 +183,17 @@ module nsd_qual_block
   assign bl_now = (fe_bus.tag.log2n >= BLOCK_LOG2N_MAX)
                 ? BL_W'(BLOCK_LOG2_MAX) : BL_W'(fe_bus.tag.log2n - SEG_LOG2N);
 
+  // V = level_tol + floor(level_tol * max(0, L - 10) / 16)
+  assign widen_now = (fe_bus.tag.log2n > WIDEN_LOG2N) ? WIDEN_W'(fe_bus.tag.log2n - WIDEN_LOG2N) : '0;
+  assign widen_product = WIDEN_PRODUCT_W'(level_tol) * WIDEN_PRODUCT_W'(widen_now);
+  assign level_tol_now = LEVEL_TOL_W'(level_tol) + LEVEL_TOL_W'(widen_product >> WIDEN_SHIFT);
+
   always_comb begin
     param_now.bl        = fe_bus.first ? bl_now : window_param.bl;
     param_now.gap_floor = fe_bus.first ? gap_floor : window_param.gap_floor;
     param_now.tol       = fe_bus.first ? block_tol : window_param.tol;
+    param_now.level_on  = fe_bus.first ? (level_tol != '0) : window_param.level_on;
+    param_now.level_tol = fe_bus.first ? level_tol_now : window_param.level_tol;
   end
 
   assign mask_now        = ~(MASK_FULL << param_now.bl);
@@ -230,13 +258,15 @@ module nsd_qual_block
       block_y <= block_y_next;
     end
     if (pair_q1 && block_end_q1) begin
-      block_job_x          <= block_x_next;
-      block_job_y          <= block_y_next;
-      block_job_side.look  <= 1'b0;
-      block_job_side.first <= first_block_q1;
-      block_job_side.last  <= last_q1;
-      block_job_side.skip  <= block_x_next < block_floor;
-      block_job_side.tol   <= window_param.tol;
+      block_job_x              <= block_x_next;
+      block_job_y              <= block_y_next;
+      block_job_side.look      <= 1'b0;
+      block_job_side.first     <= first_block_q1;
+      block_job_side.last      <= last_q1;
+      block_job_side.skip      <= block_x_next < block_floor;
+      block_job_side.tol       <= window_param.tol;
+      block_job_side.level_on  <= window_param.level_on;
+      block_job_side.level_tol <= window_param.level_tol;
     end
   end
 
@@ -302,14 +332,16 @@ module nsd_qual_block
 
   always_ff @(posedge clk) begin
     if (look_end) begin
-      look_job_log        <= look_count_next >= look_minimum;
-      look_job_x          <= look_x_next;
-      look_job_y          <= look_y_next;
-      look_job_side.look  <= 1'b1;
-      look_job_side.first <= 1'b0;
-      look_job_side.last  <= 1'b0;
-      look_job_side.skip  <= FLOOR_W'(look_x_next) < look_floor_next;
-      look_job_side.tol   <= look_param.tol;
+      look_job_log            <= look_count_next >= look_minimum;
+      look_job_x              <= look_x_next;
+      look_job_y              <= look_y_next;
+      look_job_side.look      <= 1'b1;
+      look_job_side.first     <= 1'b0;
+      look_job_side.last      <= 1'b0;
+      look_job_side.skip      <= FLOOR_W'(look_x_next) < look_floor_next;
+      look_job_side.tol       <= look_param.tol;
+      look_job_side.level_on  <= look_param.level_on;
+      look_job_side.level_tol <= look_param.level_tol;
     end
   end
 
@@ -382,27 +414,36 @@ module nsd_qual_block
   // Block chain
   // ---------------------------------------------------------------------------
   // The first block of a window restarts the chain, and each unskipped block
-  // is compared with the latest unskipped block before it. A skipped block
-  // also marks the window as a gap.
+  // is compared with the latest unskipped block before it, in gain and in
+  // level. A skipped block also marks the window as a gap.
   always_comb begin
-    chain_base_valid     = side_out.first ? 1'b0 : chain_valid;
-    chain_base_fail      = side_out.first ? 1'b0 : chain_fail;
-    chain_base_dev       = side_out.first ? DEV_ZERO : chain_dev;
+    chain_base_valid = side_out.first ? 1'b0 : chain_valid;
+    chain_base_fail = side_out.first ? 1'b0 : chain_fail;
+    chain_base_dev = side_out.first ? DEV_ZERO : chain_dev;
     chain_base_magnitude = side_out.first ? '0 : chain_magnitude;
 
-    block_deviation      = DEV_W'(ratio) - DEV_W'(chain_ratio);
-    block_magnitude      = $unsigned(block_deviation[DEV_W-1] ? -block_deviation : block_deviation);
+    chain_base_level_fail = side_out.first ? 1'b0 : chain_level_fail;
 
-    chain_valid_next     = chain_base_valid;
-    chain_ratio_next     = chain_ratio;
-    chain_fail_next      = chain_base_fail;
-    chain_gap_next       = (!side_out.first && chain_gap) || side_out.skip;
-    chain_dev_next       = chain_base_dev;
+    block_deviation = DEV_W'(ratio) - DEV_W'(chain_ratio);
+    block_magnitude = $unsigned(block_deviation[DEV_W-1] ? -block_deviation : block_deviation);
+    level_deviation = $signed(DEV_W'(log2_x) - DEV_W'(chain_level));
+    level_magnitude = $unsigned(level_deviation[DEV_W-1] ? -level_deviation : level_deviation);
+
+    chain_valid_next = chain_base_valid;
+    chain_ratio_next = chain_ratio;
+    chain_fail_next = chain_base_fail;
+    chain_gap_next = (!side_out.first && chain_gap) || side_out.skip;
+    chain_dev_next = chain_base_dev;
     chain_magnitude_next = chain_base_magnitude;
+    chain_level_next = chain_level;
+    chain_level_fail_next = chain_base_level_fail;
     if (!side_out.skip) begin
       chain_valid_next = 1'b1;
       chain_ratio_next = ratio;
+      chain_level_next = log2_x;
       if (chain_base_valid) begin
+        chain_level_fail_next = chain_base_level_fail
+                              || (side_out.level_on && (level_magnitude > DEV_W'(side_out.level_tol)));
         chain_fail_next = chain_base_fail || (block_magnitude > DEV_W'(side_out.tol));
         if (block_magnitude > chain_base_magnitude) begin
           chain_dev_next       = block_deviation;
@@ -414,30 +455,36 @@ module nsd_qual_block
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_valid     <= 1'b0;
-      chain_ratio     <= '0;
-      chain_fail      <= 1'b0;
-      chain_gap       <= 1'b0;
-      chain_dev       <= '0;
-      chain_magnitude <= '0;
-      closed_valid    <= 1'b0;
-      closed_ratio    <= '0;
-      closed_fail     <= 1'b0;
-      closed_gap      <= 1'b0;
-      closed_dev      <= '0;
+      chain_valid      <= 1'b0;
+      chain_ratio      <= '0;
+      chain_fail       <= 1'b0;
+      chain_gap        <= 1'b0;
+      chain_dev        <= '0;
+      chain_magnitude  <= '0;
+      chain_level      <= '0;
+      chain_level_fail <= 1'b0;
+      closed_valid     <= 1'b0;
+      closed_ratio     <= '0;
+      closed_fail      <= 1'b0;
+      closed_gap       <= 1'b0;
+      closed_dev       <= '0;
+      closed_level     <= 1'b0;
     end else if (log_out_valid && !side_out.look) begin
-      chain_valid     <= chain_valid_next;
-      chain_ratio     <= chain_ratio_next;
-      chain_fail      <= chain_fail_next;
-      chain_gap       <= chain_gap_next;
-      chain_dev       <= chain_dev_next;
-      chain_magnitude <= chain_magnitude_next;
+      chain_valid      <= chain_valid_next;
+      chain_ratio      <= chain_ratio_next;
+      chain_fail       <= chain_fail_next;
+      chain_gap        <= chain_gap_next;
+      chain_dev        <= chain_dev_next;
+      chain_magnitude  <= chain_magnitude_next;
+      chain_level      <= chain_level_next;
+      chain_level_fail <= chain_level_fail_next;
       if (side_out.last) begin
         closed_valid <= chain_valid_next;
         closed_ratio <= chain_ratio_next;
         closed_fail  <= chain_fail_next;
         closed_gap   <= chain_gap_next;
         closed_dev   <= chain_dev_next;
+        closed_level <= chain_level_fail_next;
       end
     end
   end

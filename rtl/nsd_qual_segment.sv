@@ -1,16 +1,36 @@
 // =============================================================================
 // nsd_qual_segment.sv
-// Segment gap and gain-step tests of the qualifier
+// Segment, gap-run, DC and crest tests of the qualifier
 // =============================================================================
 
 module nsd_qual_segment
   import nsd_pkg::*;
 #(
-    parameter int SEG_W = 33
+    parameter int SEG_W          = 33,
+    parameter int RUN_W          = 14,
+    parameter int DC_WIN_LIMIT_W = 25,
+    parameter int DC_SEG_LIMIT_W = 23
 ) (
     input logic clk,
     input logic rst_n,
 
+    // Stage 1 pair of the qualifier, with the limits of its window
+    input logic                              pair_valid,
+    input logic                              pair_first,
+    input logic                              pair_clip,
+    input logic                              pair_seg_start,
+    input logic                              pair_seg_end,
+    input cplx_sample_t                      pair_x,
+    input cplx_sample_t                      pair_y,
+    input logic         [         POW_W-1:0] pair_x_pow,
+    input logic         [         POW_W-1:0] pair_gap_floor,
+    input logic         [         RUN_W-1:0] pair_run_limit,
+    input logic         [DC_WIN_LIMIT_W-1:0] pair_dc_win_limit,
+    input logic         [DC_SEG_LIMIT_W-1:0] pair_dc_seg_limit,
+    input logic         [               7:0] pair_crest_min,
+    input logic                              pair_crest_on,
+
+    // Stage 2 segment sums
     input logic               seg_valid,
     input logic               seg_first,
     input logic               seg_last,
@@ -23,7 +43,11 @@ module nsd_qual_segment
     output logic              win_valid,
     output logic              win_gap,
     output logic              win_gain_step,
-    output logic signed [7:0] win_gain_dev
+    output logic signed [7:0] win_gain_dev,
+
+    output logic win_gap_run,
+    output logic win_dc,
+    output logic win_crest
 );
 
   localparam int LOG2_W = 12;
@@ -42,36 +66,199 @@ module nsd_qual_segment
 
   localparam logic [LOG2N_W-1:0] SEG_LOG2 = 3;
 
+  localparam int DC_WIN_W = ADC_W + LOG2N_MAX;
+  localparam int DC_SEG_W = ADC_W + LOG2N_MAX - SEGMENT_LOG2;
+  localparam int CREST_W = 8 + SEG_W;
+
+  typedef logic signed [DC_WIN_W-1:0] dc_win_t;
+  typedef logic signed [DC_SEG_W-1:0] dc_seg_t;
+
+  localparam logic [RUN_W-1:0] RUN_ONE = 1;
+  localparam logic [RUN_W-1:0] RUN_FULL = '1;
+
   localparam logic signed [DEV_W-1:0] DEV_ZERO = '0;
   localparam logic signed [DEV_W-1:0] DEV_REPORT_MAX = 127;
   localparam logic signed [DEV_W-1:0] DEV_REPORT_MIN = -128;
 
-  logic        [  SEG_W-1:0] gap_threshold;
-  seg_side_t                 side_in;
-  seg_side_t                 side_pipe             [SIDE_STAGES];
-  logic                      side_valid            [SIDE_STAGES];
+  logic        [         SEG_W-1:0] gap_threshold;
+  seg_side_t                        side_in;
+  seg_side_t                        side_pipe             [SIDE_STAGES];
+  logic                             side_valid            [SIDE_STAGES];
 
-  logic                      log2_valid;
-  logic        [ LOG2_W-1:0] log2_x;
-  logic        [ LOG2_W-1:0] log2_y;
-  logic                      log2_valid_x;
-  logic                      log2_valid_y;
+  logic                             log2_valid;
+  logic        [        LOG2_W-1:0] log2_x;
+  logic        [        LOG2_W-1:0] log2_y;
+  logic                             log2_valid_x;
+  logic                             log2_valid_y;
 
-  logic signed [RATIO_W-1:0] ratio;
-  logic signed [RATIO_W-1:0] ratio_first;
-  logic signed [  DEV_W-1:0] deviation;
+  logic signed [       RATIO_W-1:0] ratio;
+  logic signed [       RATIO_W-1:0] ratio_first;
+  logic signed [         DEV_W-1:0] deviation;
 
-  logic                      dev_valid_s4;
-  seg_side_t                 side_s4;
-  logic signed [  DEV_W-1:0] deviation_s4;
-  logic        [  DEV_W-1:0] magnitude_s4;
+  logic                             dev_valid_s4;
+  seg_side_t                        side_s4;
+  logic signed [         DEV_W-1:0] deviation_s4;
+  logic        [         DEV_W-1:0] magnitude_s4;
 
-  logic                      window_gap;
-  logic                      window_step;
-  logic signed [  DEV_W-1:0] window_dev;
-  logic        [  DEV_W-1:0] window_magnitude;
-  logic signed [  DEV_W-1:0] window_dev_next;
-  logic        [  DEV_W-1:0] window_magnitude_next;
+  sample_t                          rail_word             [      RAILS];
+  sample_t                          rail_used             [      RAILS];
+  logic        [         POW_W-1:0] x_pow_used;
+  logic                             pair_low;
+  logic        [         RUN_W-1:0] run_length;
+  logic        [         RUN_W-1:0] run_next;
+  logic                             run_fail;
+  logic                             run_fail_next;
+  dc_win_t                          dc_win                [      RAILS];
+  dc_win_t                          dc_win_next           [      RAILS];
+  dc_seg_t                          dc_seg                [      RAILS];
+  dc_seg_t                          dc_seg_next           [      RAILS];
+  logic        [         POW_W-1:0] peak_seg;
+  logic        [         POW_W-1:0] peak_seg_next;
+
+  dc_win_t                          dc_win_q2             [      RAILS];
+  dc_seg_t                          dc_seg_q2             [      RAILS];
+  logic        [         POW_W-1:0] peak_seg_q2;
+  logic                             run_fail_q2;
+  logic        [DC_WIN_LIMIT_W-1:0] dc_win_limit_q2;
+  logic        [DC_SEG_LIMIT_W-1:0] dc_seg_limit_q2;
+  logic        [               7:0] crest_min_q2;
+  logic                             crest_on_q2;
+  logic        [      DC_WIN_W-1:0] dc_win_magnitude      [      RAILS];
+  logic        [      DC_SEG_W-1:0] dc_seg_magnitude      [      RAILS];
+  logic        [         RAILS-1:0] dc_win_over;
+  logic        [         RAILS-1:0] dc_seg_over;
+
+  logic                             fault_valid_q3;
+  logic                             fault_first_q3;
+  logic                             fault_last_q3;
+  logic                             run_fail_q3;
+  logic                             dc_fail_q3;
+  logic                             crest_on_q3;
+  logic        [       CREST_W-1:0] crest_peak_q3;
+  logic        [       CREST_W-1:0] crest_floor_q3;
+
+  logic                             window_dc;
+  logic                             window_crest;
+  logic                             window_dc_next;
+  logic                             window_crest_next;
+
+  logic                             window_gap;
+  logic                             window_step;
+  logic signed [         DEV_W-1:0] window_dev;
+  logic        [         DEV_W-1:0] window_magnitude;
+  logic signed [         DEV_W-1:0] window_dev_next;
+  logic        [         DEV_W-1:0] window_magnitude_next;
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: gap run, rail sums and segment peak
+  // ---------------------------------------------------------------------------
+  // Clipped pairs add nothing to the sums and end a run.
+  assign rail_word[RAIL_REF_I] = pair_x.re;
+  assign rail_word[RAIL_REF_Q] = pair_x.im;
+  assign rail_word[RAIL_OBS_I] = pair_y.re;
+  assign rail_word[RAIL_OBS_Q] = pair_y.im;
+  assign x_pow_used            = pair_clip ? '0 : pair_x_pow;
+  assign pair_low              = !pair_clip && (pair_x_pow < pair_gap_floor);
+
+  always_comb begin
+    if (!pair_low) begin
+      run_next = '0;
+    end else if (pair_first) begin
+      run_next = RUN_ONE;
+    end else if (run_length == RUN_FULL) begin
+      run_next = RUN_FULL;
+    end else begin
+      run_next = run_length + RUN_ONE;
+    end
+    run_fail_next = (!pair_first && run_fail)
+                  || ((pair_run_limit != '0) && (run_next >= pair_run_limit));
+
+    for (int rail = 0; rail < RAILS; rail++) begin
+      rail_used[rail] = pair_clip ? sample_t'(0) : rail_word[rail];
+      dc_win_next[rail] = (pair_first ? dc_win_t'(0) : dc_win[rail]) + dc_win_t'(rail_used[rail]);
+      dc_seg_next[rail] = (pair_seg_start ? dc_seg_t'(0) : dc_seg[rail]) + dc_seg_t'(rail_used[rail]);
+    end
+
+    peak_seg_next = (pair_seg_start || (x_pow_used > peak_seg)) ? x_pow_used : peak_seg;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_valid) begin
+      run_length <= run_next;
+      run_fail   <= run_fail_next;
+      dc_win     <= dc_win_next;
+      dc_seg     <= dc_seg_next;
+      peak_seg   <= peak_seg_next;
+    end
+    if (pair_valid && pair_seg_end) begin
+      dc_win_q2       <= dc_win_next;
+      dc_seg_q2       <= dc_seg_next;
+      peak_seg_q2     <= peak_seg_next;
+      run_fail_q2     <= run_fail_next;
+      dc_win_limit_q2 <= pair_dc_win_limit;
+      dc_seg_limit_q2 <= pair_dc_seg_limit;
+      crest_min_q2    <= pair_crest_min;
+      crest_on_q2     <= pair_crest_on;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: DC limits and crest products
+  // ---------------------------------------------------------------------------
+  // Both limits are zero exactly when dc_limit is, which turns the test off.
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      dc_win_magnitude[rail] = $unsigned(dc_win_q2[rail] < 0 ? -dc_win_q2[rail] : dc_win_q2[rail]);
+      dc_seg_magnitude[rail] = $unsigned(dc_seg_q2[rail] < 0 ? -dc_seg_q2[rail] : dc_seg_q2[rail]);
+      dc_win_over[rail]      = dc_win_magnitude[rail] > DC_WIN_W'(dc_win_limit_q2);
+      dc_seg_over[rail]      = dc_seg_magnitude[rail] > dc_seg_limit_q2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid_q3 <= 1'b0;
+    end else begin
+      fault_valid_q3 <= seg_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_valid) begin
+      fault_first_q3 <= seg_first;
+      fault_last_q3  <= seg_last;
+      run_fail_q3    <= run_fail_q2;
+      dc_fail_q3     <= (dc_seg_limit_q2 != '0) && ((|dc_seg_over) || (seg_last && (|dc_win_over)));
+      crest_on_q3    <= crest_on_q2;
+      crest_peak_q3  <= CREST_W'(peak_seg_q2) << seg_log2n;
+      crest_floor_q3 <= CREST_W'(crest_min_q2) * CREST_W'(seg_sum_x);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: short-fault result of the window
+  // ---------------------------------------------------------------------------
+  assign window_dc_next = dc_fail_q3 || (!fault_first_q3 && window_dc);
+  assign window_crest_next = (crest_on_q3 && (crest_peak_q3 < crest_floor_q3))
+                           || (!fault_first_q3 && window_crest);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_dc    <= 1'b0;
+      window_crest <= 1'b0;
+      win_gap_run  <= 1'b0;
+      win_dc       <= 1'b0;
+      win_crest    <= 1'b0;
+    end else if (fault_valid_q3) begin
+      window_dc    <= window_dc_next;
+      window_crest <= window_crest_next;
+      if (fault_last_q3) begin
+        win_gap_run <= run_fail_q3;
+        win_dc      <= window_dc_next;
+        win_crest   <= window_crest_next;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Logarithms of the segment powers

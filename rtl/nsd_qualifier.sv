@@ -13,7 +13,7 @@ module nsd_qualifier
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // The qualifier reads the powers of the pair, not its samples.
+    // The qualifier reads the pair fields, not the look-ahead service flag.
     /* verilator lint_off UNUSEDSIGNAL */
     input sample_bus_t fe_bus,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +51,18 @@ module nsd_qualifier
   localparam int TOL_W = 8;
   localparam int END_STAGES = 6;
   localparam int DEV_W = 14;
+  localparam int RUN_W = 14;
+  localparam int DC_LIMIT_W = 16;
+  localparam int DC_SCALE_W = 8;
+  localparam int DC_PRODUCT_W = DC_LIMIT_W + DC_SCALE_W + LOG2N_MAX / 2;
+  localparam int DC_WIN_LIMIT_W = DC_PRODUCT_W - 7;
+  localparam int DC_SEG_LIMIT_W = DC_WIN_LIMIT_W - 2;
+  localparam int CREST_W = 8;
+
+  // sqrt(2) * 128, for the DC limit of an odd pair-count exponent
+  localparam logic [DC_SCALE_W-1:0] DC_SCALE_EVEN = 8'd128;
+  localparam logic [DC_SCALE_W-1:0] DC_SCALE_ODD = 8'd181;
+  localparam int DC_SCALE_SHIFT = 7;
 
   localparam logic signed [DEV_W-1:0] DEV_REPORT_MAX = 127;
   localparam logic signed [DEV_W-1:0] DEV_REPORT_MIN = -128;
@@ -61,21 +73,27 @@ module nsd_qualifier
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEG_LOG2);
   localparam logic [LOG2N_W-1:0] PAPR_LOG2N = LOG2N_W'(PAPR_FRAC);
   localparam logic [LOG2N_W-1:0] CLIP_LOG2N = LOG2N_W'(CLIP_FRAC_W);
+  localparam logic [LOG2N_W-1:0] WIDEN_LOG2N = LOG2N_W'(LOG2N_MIN);
 
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [SHIFT_W-1:0]     hist_shift;
-    logic [HIST_BIN_W-1:0]  occ_bin;
-    logic [COUNT_W-1:0]     occ_min;
-    logic [POW_W-1:0]       pwr_min;
-    logic [POW_W-1:0]       pwr_max;
-    logic [PAPR_W-1:0]      papr_min;
-    logic [PAPR_W-1:0]      papr_max;
-    logic [CLIP_FRAC_W-1:0] clip_frac;
-    logic [TOL_W-1:0]       gain_tol;
-    logic [POW_W-1:0]       gap_floor;
+    logic [SHIFT_W-1:0]        hist_shift;
+    logic [HIST_BIN_W-1:0]     occ_bin;
+    logic [COUNT_W-1:0]        occ_min;
+    logic [POW_W-1:0]          pwr_min;
+    logic [POW_W-1:0]          pwr_max;
+    logic [PAPR_W-1:0]         papr_min;
+    logic [PAPR_W-1:0]         papr_max;
+    logic [CLIP_FRAC_W-1:0]    clip_frac;
+    logic [TOL_W-1:0]          gain_tol;
+    logic [POW_W-1:0]          gap_floor;
+    logic [RUN_W-1:0]          run_limit;
+    logic [DC_WIN_LIMIT_W-1:0] dc_win_limit;
+    logic [DC_SEG_LIMIT_W-1:0] dc_seg_limit;
+    logic [CREST_W-1:0]        crest_min;
+    logic                      crest_on;
   } limits_t;
 
   typedef struct packed {
@@ -121,6 +139,7 @@ module nsd_qualifier
     logic valid;
     logic overrun;
     logic phi_sat;
+    logic phi_low;
   } corr_flags_t;
 
   typedef struct packed {
@@ -142,6 +161,10 @@ module nsd_qualifier
   logic          [  SEG_MASK_W-1:0] seg_mask_now;
   logic          [  SEG_MASK_W-1:0] seg_offset_now;
   logic          [       POW_W-1:0] x_pow_scaled;
+  logic          [     LOG2N_W-1:0] widen_now;
+  logic          [     LOG2N_W-1:0] seg_log2n_now;
+  logic          [DC_PRODUCT_W-1:0] dc_win_product;
+  logic          [DC_PRODUCT_W-1:0] dc_seg_product;
 
   logic                             pair_q1;
   logic                             first_q1;
@@ -154,6 +177,8 @@ module nsd_qualifier
   win_tag_t                         tag_q1;
   logic          [       POW_W-1:0] x_pow_q1;
   logic          [       POW_W-1:0] y_pow_q1;
+  cplx_sample_t                     x_q1;
+  cplx_sample_t                     y_q1;
   logic          [  HIST_BIN_W-1:0] bin_q1;
   win_end_t                         end_q1;
 
@@ -217,6 +242,10 @@ module nsd_qualifier
   logic                             seg_win_gap;
   logic                             seg_win_gain_step;
   logic signed   [             7:0] seg_win_gain_dev;
+  logic                             seg_win_gap_run;
+  logic                             seg_win_dc;
+  logic                             seg_win_crest;
+  logic                             block_closed_level;
 
   tail_flags_t                      tail_in;
   corr_flags_t                      corr_in;
@@ -228,6 +257,7 @@ module nsd_qualifier
   logic                             tail_halt_now;
   logic                             corr_overrun_now;
   logic                             corr_phi_sat_now;
+  logic                             corr_phi_low_now;
   logic                             tail_avail;
   logic                             corr_avail;
   cause_mask_t                      stats_mask;
@@ -258,7 +288,26 @@ module nsd_qualifier
     limits_now.clip_frac  = cfg.clip_frac;
     limits_now.gain_tol   = cfg.gain_tol;
     limits_now.gap_floor  = cfg.gap_floor;
+
+    // R = gap_run * 2^floor(max(0, L - 10) / 2)
+    limits_now.run_limit  = RUN_W'(cfg.gap_run) << (widen_now >> 1);
+
+    // D(l) = floor(dc_limit * K * 2^floor(l / 2) / 128) for 2^l pairs
+    limits_now.dc_win_limit = DC_WIN_LIMIT_W'(dc_win_product >> DC_SCALE_SHIFT);
+    limits_now.dc_seg_limit = DC_SEG_LIMIT_W'(dc_seg_product >> DC_SCALE_SHIFT);
+
+    limits_now.crest_min  = cfg.crest_min;
+    limits_now.crest_on   = (cfg.crest_min != '0) && (fe_bus.tag.log2n >= WIDEN_LOG2N);
   end
+
+  assign widen_now = (fe_bus.tag.log2n > WIDEN_LOG2N) ? fe_bus.tag.log2n - WIDEN_LOG2N : '0;
+  assign seg_log2n_now = fe_bus.tag.log2n - SEG_LOG2N;
+  assign dc_win_product = (DC_PRODUCT_W'(cfg.dc_limit)
+                           * DC_PRODUCT_W'(fe_bus.tag.log2n[0] ? DC_SCALE_ODD : DC_SCALE_EVEN))
+                        << (fe_bus.tag.log2n >> 1);
+  assign dc_seg_product = (DC_PRODUCT_W'(cfg.dc_limit)
+                           * DC_PRODUCT_W'(seg_log2n_now[0] ? DC_SCALE_ODD : DC_SCALE_EVEN))
+                        << (seg_log2n_now >> 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,6 +358,8 @@ module nsd_qualifier
       tag_q1       <= fe_bus.tag;
       x_pow_q1     <= fe_bus.x_pow;
       y_pow_q1     <= fe_bus.y_pow;
+      x_q1         <= fe_bus.x;
+      y_q1         <= fe_bus.y;
       bin_q1       <= (x_pow_scaled > POW_W'(BIN_TOP)) ? BIN_TOP : HIST_BIN_W'(x_pow_scaled);
     end
   end
@@ -397,22 +448,42 @@ module nsd_qualifier
   // Segment tests
   // ---------------------------------------------------------------------------
   nsd_qual_segment #(
-      .SEG_W(SEG_W)
+      .SEG_W         (SEG_W),
+      .RUN_W         (RUN_W),
+      .DC_WIN_LIMIT_W(DC_WIN_LIMIT_W),
+      .DC_SEG_LIMIT_W(DC_SEG_LIMIT_W)
   ) u_segment (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seg_valid    (seg_valid_q2),
-      .seg_first    (seg_zero_q2),
-      .seg_last     (seg_last_q2),
-      .seg_sum_x    (seg_x_q2),
-      .seg_sum_y    (seg_y_q2),
-      .seg_log2n    (seg_log2n_q2),
-      .seg_gap_floor(seg_gap_floor_q2),
-      .seg_gain_tol (seg_gain_tol_q2),
-      .win_valid    (seg_win_valid),
-      .win_gap      (seg_win_gap),
-      .win_gain_step(seg_win_gain_step),
-      .win_gain_dev (seg_win_gain_dev)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pair_valid       (pair_q1),
+      .pair_first       (first_q1),
+      .pair_clip        (clip_q1),
+      .pair_seg_start   (seg_start_q1),
+      .pair_seg_end     (seg_end_q1),
+      .pair_x           (x_q1),
+      .pair_y           (y_q1),
+      .pair_x_pow       (x_pow_q1),
+      .pair_gap_floor   (limits.gap_floor),
+      .pair_run_limit   (limits.run_limit),
+      .pair_dc_win_limit(limits.dc_win_limit),
+      .pair_dc_seg_limit(limits.dc_seg_limit),
+      .pair_crest_min   (limits.crest_min),
+      .pair_crest_on    (limits.crest_on),
+      .seg_valid        (seg_valid_q2),
+      .seg_first        (seg_zero_q2),
+      .seg_last         (seg_last_q2),
+      .seg_sum_x        (seg_x_q2),
+      .seg_sum_y        (seg_y_q2),
+      .seg_log2n        (seg_log2n_q2),
+      .seg_gap_floor    (seg_gap_floor_q2),
+      .seg_gain_tol     (seg_gain_tol_q2),
+      .win_valid        (seg_win_valid),
+      .win_gap          (seg_win_gap),
+      .win_gain_step    (seg_win_gain_step),
+      .win_gain_dev     (seg_win_gain_dev),
+      .win_gap_run      (seg_win_gap_run),
+      .win_dc           (seg_win_dc),
+      .win_crest        (seg_win_crest)
   );
 
   // ---------------------------------------------------------------------------
@@ -426,9 +497,11 @@ module nsd_qualifier
       .fe_bus       (fe_bus),
       .gap_floor    (cfg.gap_floor),
       .block_tol    (cfg.block_tol),
+      .level_tol    (cfg.level_tol),
       .closed_fail  (block_closed_fail),
       .closed_gap   (block_closed_gap),
       .closed_dev   (block_closed_dev),
+      .closed_level (block_closed_level),
       .look_done    (look_in.valid),
       .look_fail    (look_in.fail),
       .look_compared(look_in.compared),
@@ -509,31 +582,38 @@ module nsd_qualifier
   assign corr_in.valid    = corr_close.valid;
   assign corr_in.overrun  = corr_close.overrun;
   assign corr_in.phi_sat  = corr_close.phi_sat;
+  assign corr_in.phi_low  = corr_close.phi_low;
   assign tail_avail       = tail_held.valid || tail_in.valid;
   assign corr_avail       = corr_held.valid || corr_in.valid;
   assign tail_ok_now      = tail_held.valid ? tail_held.ok : tail_in.ok;
   assign tail_halt_now    = tail_held.valid ? tail_held.halt : tail_in.halt;
   assign corr_overrun_now = corr_held.valid ? corr_held.overrun : corr_in.overrun;
   assign corr_phi_sat_now = corr_held.valid ? corr_held.phi_sat : corr_in.phi_sat;
+  assign corr_phi_low_now = corr_held.valid ? corr_held.phi_low : corr_in.phi_low;
   assign look_now         = look_held.valid ? look_held : look_in;
   assign look_avail       = look_now.valid;
 
   always_comb begin
-    stats_mask                   = '0;
-    stats_mask[CAUSE_GAP]        = seg_win_gap || block_closed_gap;
-    stats_mask[CAUSE_GAIN_STEP]  = seg_win_gain_step;
-    stats_mask[CAUSE_CLIP]       = fail_clip_q4;
-    stats_mask[CAUSE_POWER_LOW]  = fail_power_low_q4;
-    stats_mask[CAUSE_POWER_HIGH] = fail_power_high_q4;
-    stats_mask[CAUSE_PAPR_LOW]   = fail_papr_low_q4;
-    stats_mask[CAUSE_PAPR_HIGH]  = fail_papr_high_q4;
-    stats_mask[CAUSE_OCCUPANCY]  = fail_occ_q4;
+    stats_mask                    = '0;
+    stats_mask[CAUSE_GAP]         = seg_win_gap || block_closed_gap;
+    stats_mask[CAUSE_GAIN_STEP]   = seg_win_gain_step;
+    stats_mask[CAUSE_CLIP]        = fail_clip_q4;
+    stats_mask[CAUSE_POWER_LOW]   = fail_power_low_q4;
+    stats_mask[CAUSE_POWER_HIGH]  = fail_power_high_q4;
+    stats_mask[CAUSE_PAPR_LOW]    = fail_papr_low_q4;
+    stats_mask[CAUSE_PAPR_HIGH]   = fail_papr_high_q4;
+    stats_mask[CAUSE_OCCUPANCY]   = fail_occ_q4;
+    stats_mask[CAUSE_GAP_RUN]     = seg_win_gap_run;
+    stats_mask[CAUSE_DC]          = seg_win_dc;
+    stats_mask[CAUSE_CREST]       = seg_win_crest;
+    stats_mask[CAUSE_BLOCK_LEVEL] = block_closed_level;
 
-    input_mask                   = '0;
-    input_mask[CAUSE_HALT]       = tail_halt_now;
-    input_mask[CAUSE_TAIL]       = !tail_ok_now && !tail_halt_now;
-    input_mask[CAUSE_OVERRUN]    = corr_overrun_now;
-    input_mask[CAUSE_PHI_SAT]    = corr_phi_sat_now;
+    input_mask                    = '0;
+    input_mask[CAUSE_HALT]        = tail_halt_now;
+    input_mask[CAUSE_TAIL]        = !tail_ok_now && !tail_halt_now;
+    input_mask[CAUSE_OVERRUN]     = corr_overrun_now;
+    input_mask[CAUSE_PHI_SAT]     = corr_phi_sat_now;
+    input_mask[CAUSE_PHI_SCALE]   = corr_phi_low_now;
   end
 
   always_comb begin
