@@ -181,6 +181,109 @@ module nsd_qualifier_sva
   assert property (qual_verdict.valid && !qual_verdict.accept |-> !qual_verdict.block_step);
 
   // ---------------------------------------------------------------------------
+  // Short-fault tests
+  // ---------------------------------------------------------------------------
+  // Per sequence number: the window closed, the limits that were on at its
+  // first pair, its own gap-run result and its phi scale flag.
+  localparam int SEQS = 1 << SEQ_W;
+  localparam int RUN_W = 14;
+
+  logic [   SEQS-1:0] seq_closed;
+  logic [   SEQS-1:0] seq_gap_run_on;
+  logic [   SEQS-1:0] seq_dc_on;
+  logic [   SEQS-1:0] seq_crest_on;
+  logic [   SEQS-1:0] seq_level_on;
+  logic [   SEQS-1:0] seq_gap_run;
+  logic [   SEQS-1:0] seq_phi_low;
+  logic [  RUN_W-1:0] run_limit;
+  logic [  RUN_W-1:0] run_length;
+  logic               run_hit;
+  logic [  RUN_W-1:0] run_next;
+  logic               run_hit_next;
+  logic [  SEQ_W-1:0] verdict_seq;
+  logic [LOG2N_W-1:0] widen_now;
+  logic [  POW_W-1:0] gap_floor_held;
+  logic [  POW_W-1:0] gap_floor_now;
+  logic [  RUN_W-1:0] run_limit_now;
+
+  assign widen_now = (fe_bus.tag.log2n > LOG2N_W'(LOG2N_MIN))
+                   ? fe_bus.tag.log2n - LOG2N_W'(LOG2N_MIN) : '0;
+
+  assign gap_floor_now = fe_bus.first ? cfg.gap_floor : gap_floor_held;
+  assign run_limit_now = fe_bus.first ? RUN_W'(cfg.gap_run) << (widen_now >> 1) : run_limit;
+
+  // Gap run of the open window, counted from the bus
+  always_comb begin
+    if (fe_bus.clip || (fe_bus.x_pow >= gap_floor_now)) begin
+      run_next = '0;
+    end else if (fe_bus.first) begin
+      run_next = RUN_W'(1);
+    end else begin
+      run_next = (run_length == '1) ? run_length : run_length + 1'b1;
+    end
+    run_hit_next = (!fe_bus.first && run_hit) || ((run_limit_now != '0) && (run_next >= run_limit_now));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_closed     <= '0;
+      seq_gap_run_on <= '0;
+      seq_dc_on      <= '0;
+      seq_crest_on   <= '0;
+      seq_level_on   <= '0;
+      seq_gap_run    <= '0;
+      seq_phi_low    <= '0;
+      run_limit      <= '0;
+      run_length     <= '0;
+      run_hit        <= 1'b0;
+      gap_floor_held <= '0;
+    end else begin
+      if (fe_bus.pair) begin
+        run_length <= run_next;
+        run_hit    <= run_hit_next;
+      end
+      if (fe_bus.pair && fe_bus.first) begin
+        run_limit <= run_limit_now;
+        gap_floor_held <= cfg.gap_floor;
+        seq_gap_run_on[fe_bus.tag.seq] <= cfg.gap_run != '0;
+        seq_dc_on[fe_bus.tag.seq] <= cfg.dc_limit != '0;
+        seq_crest_on[fe_bus.tag.seq]   <= (cfg.crest_min != '0)
+                                          && (fe_bus.tag.log2n >= LOG2N_W'(LOG2N_MIN));
+        seq_level_on[fe_bus.tag.seq] <= cfg.level_tol != '0;
+      end
+      if (bus_close) begin
+        seq_closed[fe_bus.tag.seq]  <= 1'b1;
+        seq_gap_run[fe_bus.tag.seq] <= run_hit_next;
+      end else if (fe_bus.abort) begin
+        seq_closed[fe_bus.tag.seq] <= 1'b0;
+      end
+      if (corr_close.valid) begin
+        seq_phi_low[corr_close.tag.seq] <= corr_close.phi_low;
+      end
+    end
+  end
+
+  assign verdict_seq = qual_verdict.tag.seq;
+
+  // A test whose limit was 0 when its window opened never fails.
+  assert property (qual_verdict.valid && !seq_gap_run_on[verdict_seq]
+                   |-> !qual_verdict.cause_mask[CAUSE_GAP_RUN]);
+  assert property (qual_verdict.valid && !seq_dc_on[verdict_seq]
+                   |-> !qual_verdict.cause_mask[CAUSE_DC]);
+  assert property (qual_verdict.valid && !seq_crest_on[verdict_seq]
+                   |-> !qual_verdict.cause_mask[CAUSE_CREST]);
+  assert property (qual_verdict.valid && !seq_level_on[verdict_seq]
+                   |-> !qual_verdict.cause_mask[CAUSE_BLOCK_LEVEL]);
+
+  // The gap run of a closed window matches the run counted on the bus.
+  assert property (qual_verdict.valid && seq_closed[verdict_seq]
+                   |-> qual_verdict.cause_mask[CAUSE_GAP_RUN] == seq_gap_run[verdict_seq]);
+
+  // The phi scale flag of the close report maps to its own cause.
+  assert property (qual_verdict.valid && seq_closed[verdict_seq]
+                   |-> qual_verdict.cause_mask[CAUSE_PHI_SCALE] == seq_phi_low[verdict_seq]);
+
+  // ---------------------------------------------------------------------------
   // Inputs
   // ---------------------------------------------------------------------------
   property close_report_p;
@@ -226,6 +329,11 @@ module nsd_qualifier_sva
   cover property (look_end && !look_job_log);
   cover property (block_job_valid && look_job_valid && look_job_log);
   cover property (look_in_valid && pending_valid);
+  cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_PHI_SCALE]);
+  cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_GAP_RUN]);
+  cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_DC]);
+  cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_CREST]);
+  cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_BLOCK_LEVEL]);
 
 endmodule
 
