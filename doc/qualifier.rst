@@ -439,15 +439,18 @@ logarithm takes three cycles and the comparison one more. A look-ahead that
 collected fewer than M pairs does not use the logarithm, and its result is
 delayed to the same cycle. The look-ahead result of window n is therefore
 ready in cycle a + 6, and the result of its last block no later than t + 7.
-The segment test keeps its own logarithm pair, so its timing is unchanged.
+The segment test and the spans of section 8.5 keep logarithm pairs of their
+own, so their timing is unchanged.
 
 8.4 Window result
 -----------------
 
 The block test of window n fails when any of its comparisons fails,
-including the look-ahead comparison. Its deviation block_dev is the d of
-largest magnitude over the comparisons in order of the blocks, with d_a
-last, taking the first on a tie, and 0 when no comparison was made.
+including the look-ahead comparison and the span comparisons of section 8.5.
+Its deviation block_dev is the d of largest magnitude over the block
+comparisons in order of the blocks, with d_a last, taking the first on a
+tie, and 0 when no comparison was made. The span deviations do not enter
+block_dev.
 qual_stats.block_dev_max reports block_dev saturated to -128 to 127.
 
 The test is not a cause of rejection. verdict.block_step is set when the
@@ -509,6 +512,48 @@ lies 18 units below the 26.6 units of the worst-placed 64-pair 3 dB step,
 which covers a step that falls on the weaker samples of the two blocks it
 straddles and changes their power ratios by less than its share of the
 pairs.
+
+8.5 Spans
+---------
+
+A short receiver dip changes the power ratio of its 64-pair block too little
+to pass block_tol when it falls on weak pairs or straddles two blocks. The
+block test therefore also compares spans of 16 pairs, one ending every 8
+pairs, with the blocks. Spans exist only when B = 64 (L >= 9).
+
+Span m (m >= 1) holds the pairs with index i from 8 (m - 1) to 8 m + 7, so
+it ends at pair e = 8 m + 7 and two consecutive spans share 8 pairs. For
+every span the qualifier forms sx[m] and sy[m], the sums of x_pow and y_pow
+over its unclipped pairs. Span m is compared when all of the following
+hold:
+
+* its last pair e lies outside the first block of the window (e >= 64),
+* sx[m] >= gap_floor * 16,
+* the window has an unskipped block whose last pair comes before e, and j is
+  the latest such block.
+
+The comparison is ds = lg(sy[m]) - lg(sx[m]) - r[j], and it fails when
+abs(ds) > 2 block_tol. The block j is the one before the block that holds
+e, or an earlier one when that block is skipped, so a span that ends with a
+block is compared with the block before it and not with its own. A failed
+span comparison fails the window's block test like any other comparison
+(section 8.4). Spans take no part in the look-ahead, the level test of
+section 9.4 or CAUSE_GAP.
+
+At least 9 pairs of any run of 10 pairs lie in one span, so a 10-pair dip of
+6 dB lowers the ratio of that span by about 64 log2(1 - 0.75 * 9 / 16) = 51
+units for pairs of average power, wherever the dip falls after the first
+block. A dip inside the first block of a window is judged by the block
+comparisons alone, because no earlier block exists to compare a span with.
+
+The clean spread of ds at 35 dB SNR is about 1.2 units rms, from the four
+table roundings and the noise over 16 pairs, and the tolerance of
+2 block_tol (16 at reset) keeps the spans from marking clean windows.
+
+The spans have a logarithm pair of their own. The result of a span that
+ends with the last pair of a window, in cycle t, is ready in cycle t + 5,
+no later than the block result of section 8.3, so the verdict timing is
+unchanged.
 
 9. Short-fault tests
 ====================
@@ -612,33 +657,99 @@ makes 2^(L-6) - 1 comparisons and a fault of fixed size moves r3 as
 raises the block's power by the factor 1 + D / 8 for pairs of average
 power, which is 64 log2(1 + D / 8) units.
 
-9.5 Reset values
-----------------
+9.5 Reset values and fault sizes
+--------------------------------
 
-Table 7 gives the reset values of the four limits. Until the smallest
-refused size of each fault kind has been measured, every limit resets to 0,
-so the four tests are off and every verdict equals that of the qualifier
-without them.
+Each fault kind has a smallest size that must be refused. It is the size at
+which the fault moves one window's r3 by half of one window's r3 noise at
+N = 1,024 and -12 dBFS, against the same window without the fault. The
+sizes and the clean statistics of the four tests were measured from the
+models as described in the Verification Plan, section 19, and the reset
+values of Table 7 follow from them. Every limit was chosen so that no clean
+window at -15, -12 or -9 dBFS was refused, in 2,000 windows per level at
+N = 1,024 and 400 at N = 16,384 and 65,536.
 
 .. list-table:: Table 7. Reset values of the short-fault limits
    :header-rows: 1
-   :widths: 20 14 66
+   :widths: 16 10 74
 
    * - Field
      - Reset
-     - Effect
+     - Reason
    * - gap_run
-     - 0
-     - Off
+     - 16
+     - Clean runs below the gap floor last at most 2 pairs at every level
+       and N. A 16-pair gap moves r3 by 0.19 of the noise on average and
+       by up to 0.7, so the limit lies well below the rule's 128 pairs.
    * - dc_limit
-     - 0
-     - Off
+     - 512
+     - The largest clean value needed is 475, at -9 dBFS and N = 1,024,
+       because the lowest subcarriers of the reference make the segment
+       sums large. This refuses a lasting offset of 16 counts on any rail
+       at N = 1,024, and 45 counts over a whole segment.
    * - crest_min
-     - 0
-     - Off
+     - 16
+     - A peak-to-mean ratio of 2. Clean segments reach 22.2/8 at the lowest
+       at N = 1,024 and 44.8/8 from N = 16,384 up, while a tone gives
+       about 8/8.
    * - level_tol
-     - 0
-     - Off
+     - 80
+     - The largest clean abs(e) is 77 at N = 1,024, 85 at 16,384 and 97
+       at 65,536, against V = 80, 100 and 110.
+
+Table 8 gives, for the fault kinds that these tests address, the size by
+the rule with its mean effect and the smallest size that is refused at the
+reset values at N = 1,024.
+
+.. list-table:: Table 8. Fault sizes at N = 1,024
+   :header-rows: 1
+   :widths: 24 24 30 22
+
+   * - Fault
+     - Size by the rule (mean effect)
+     - Refused at reset from
+     - Test
+   * - x = 0 with tx_en high
+     - 128 pairs (0.53)
+     - 16 pairs anywhere
+     - Gap run
+   * - x at 0.1 of its level
+     - 128 pairs (0.50)
+     - 127 pairs anywhere, 64 over a whole block
+     - Block level
+   * - Tone of 0.25 or 0.088 of full scale replacing x
+     - 256 pairs (0.76, 0.84)
+     - 255 pairs anywhere, 128 over a whole segment
+     - Segment crest
+   * - x raised over 64 pairs
+     - 2 dB (0.54)
+     - 3.8 dB over a whole block
+     - Block level
+   * - x raised over 16 pairs
+     - 4 dB (0.92)
+     - 8.1 dB inside one block
+     - Block level
+   * - Offset step on one rail for 64 or 256 pairs
+     - 4 to 8 counts (0.56 to 0.98)
+     - 45 counts over a whole segment
+     - DC
+   * - Lasting offset on one rail
+     - 1 count (0.50 to 0.59)
+     - 16 counts
+     - DC
+   * - Receiver dip of 10 pairs
+     - 1 dB (1.16)
+     - 1.3 to 1.5 dB after the first block, for pairs of average power
+     - Spans (block step)
+
+The gap-run and crest limits meet the rule, and the spans refuse a 10-pair
+dip from slightly above the rule's size. The block level and DC tests do not meet the
+rule, because a clean window of this stimulus already varies by
+more than the rule's sizes. A block's x power moves by up to 3.6 dB between
+neighbouring blocks, and the segment sums carry the lowest subcarriers of
+the reference, so these two tests refuse only the coarse faults of their
+kinds. The smaller raised-x faults and offsets are left to the solver's
+poor-fit test.
 
 10. Verdict
 ===========
@@ -731,9 +842,9 @@ qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
 
 With the short-fault tests the budgets of the verdict path are those of the
-block gain test. Table 8 restates them in cycles at B = 64.
+block gain test. Table 9 restates them in cycles at B = 64.
 
-.. list-table:: Table 8. Verdict path budgets
+.. list-table:: Table 9. Verdict path budgets
    :header-rows: 1
    :widths: 40 60
 
