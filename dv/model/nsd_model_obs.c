@@ -40,6 +40,7 @@ typedef struct {
   int dc_en, dc_shift, rail_margin, tx_delay, guard_on, guard_off, settle_cycles, win_log2;
   int pwr_min, pwr_max, papr_min, papr_max, clip_frac, hist_shift, occ_bin, occ_min, gain_tol,
       gap_floor, block_tol;
+  int gap_run, dc_limit, crest_min, level_tol;
 } cfg_t;
 
 typedef struct {
@@ -76,6 +77,7 @@ typedef struct {
   int     skipped;
   int     dev;
   int     gap_floor, tol;
+  int     level_tol, level_has, level_lg, level_fail;
 } block_test_t;
 
 typedef struct {
@@ -95,6 +97,7 @@ typedef struct {
   int          overrun_known;
   int          overrun;
   int          phi_sat;
+  int          phi_low;
   block_test_t block;
   look_t       look;
 } closed_t;
@@ -103,6 +106,7 @@ typedef struct {
   int64_t cycle;
   int     tag;
   int     phi_sat;
+  int     phi_low;
   sums_t  sums;
 } pending_close_t;
 
@@ -118,7 +122,7 @@ typedef struct {
 typedef struct {
   int     valid;
   int64_t cycle;
-  int     overrun, phi_sat, tag;
+  int     overrun, phi_sat, phi_low, tag;
 } close_event_t;
 
 /* ---------------------------------------------------------------------------
@@ -162,6 +166,11 @@ static struct {
   int      clip_pair;
   int      occ_count;
   int64_t  seg_x[SEGMENTS], seg_y[SEGMENTS];
+  int      peak_seg[SEGMENTS];
+  int64_t  dc_sum[RAILS];
+  int64_t  dc_seg[RAILS][SEGMENTS];
+  int      run_length;
+  int      run_fail;
   block_test_t block;
   int      block_dev_now;
   int      hist[HIST_BINS];
@@ -333,6 +342,13 @@ void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay
 void nsd_obs_cfg_hold(int tlm_hold) { m.tlm_hold = tlm_hold & 1; }
 
 void nsd_obs_cfg_block(int block_tol) { m.cfg.block_tol = block_tol & 0xFF; }
+
+void nsd_obs_cfg_short(int gap_run, int dc_limit, int crest_min, int level_tol) {
+  m.cfg.gap_run = gap_run & 0x3FF;
+  m.cfg.dc_limit = dc_limit & 0xFFFF;
+  m.cfg.crest_min = crest_min & 0xFF;
+  m.cfg.level_tol = level_tol & 0xFF;
+}
 
 void nsd_obs_look(int look_en) { m.look_next = look_en & 1; }
 
@@ -561,7 +577,8 @@ static void flush_waiting(void) {
     closed_t *w = &m.waiting[0];
     if (!w->tail_seen || !w->overrun_known || !w->look.done) return;
     int mask = w->limit_mask | w->tail_mask | (w->overrun ? 1 << OBS_CAUSE_OVERRUN : 0) |
-               (w->phi_sat ? 1 << OBS_CAUSE_PHI_SAT : 0);
+               (w->phi_sat ? 1 << OBS_CAUSE_PHI_SAT : 0) |
+               (w->phi_low ? 1 << OBS_CAUSE_PHI_SCALE : 0);
     schedule_verdict(w->due, mask, w->tag, w);
     memmove(&m.waiting[0], &m.waiting[1], sizeof(closed_t) * (size_t)(m.waiting_count - 1));
     m.waiting_count--;
@@ -582,6 +599,12 @@ static int64_t round_phi(int64_t cube, int shift, int *saturated) {
     return phi > PHI_MAX ? PHI_MAX : PHI_MIN;
   }
   return phi;
+}
+
+/* DC limit of a sum over 2^l pairs, dc_limit * sqrt(2^l) */
+static int64_t dc_bound(int dc_limit, int l) {
+  int64_t k = (l & 1) ? 181 : 128;
+  return ((int64_t)dc_limit * k << (l >> 1)) >> 7;
 }
 
 static void limit_tests(closed_t *w) {
@@ -612,6 +635,24 @@ static void limit_tests(closed_t *w) {
     if (abs(dev) > abs(worst)) worst = dev;
   }
 
+  /* Short-fault tests */
+  if (m.run_fail) mask |= 1 << OBS_CAUSE_GAP_RUN;
+  if (c->dc_limit != 0) {
+    int64_t window_limit = dc_bound(c->dc_limit, log2n);
+    int64_t segment_limit = dc_bound(c->dc_limit, log2n - 3);
+    for (int rail = 0; rail < RAILS; rail++) {
+      if (llabs(m.dc_sum[rail]) > window_limit) mask |= 1 << OBS_CAUSE_DC;
+      for (int s = 0; s < SEGMENTS; s++)
+        if (llabs(m.dc_seg[rail][s]) > segment_limit) mask |= 1 << OBS_CAUSE_DC;
+    }
+  }
+  if (c->crest_min != 0 && log2n >= 10) {
+    for (int s = 0; s < SEGMENTS; s++)
+      if (((int64_t)m.peak_seg[s] << log2n) < (int64_t)c->crest_min * m.seg_x[s])
+        mask |= 1 << OBS_CAUSE_CREST;
+  }
+  if (m.block.level_fail) mask |= 1 << OBS_CAUSE_BLOCK_LEVEL;
+
   w->limit_mask = mask;
   w->stats.tag = w->tag;
   w->stats.pwr_x = (int)pwr_x;
@@ -638,6 +679,9 @@ static void block_start(block_test_t *b, int log2n) {
   b->length = 1 << shift;
   b->gap_floor = m.qcfg.gap_floor;
   b->tol = m.qcfg.block_tol;
+  b->level_tol = m.qcfg.level_tol == 0
+                     ? 0
+                     : m.qcfg.level_tol + m.qcfg.level_tol * (log2n > 10 ? log2n - 10 : 0) / 16;
 }
 
 static void block_pair(block_test_t *b, const fe_entry_t *e) {
@@ -649,7 +693,11 @@ static void block_pair(block_test_t *b, const fe_entry_t *e) {
 
   if (b->sum_x >= (int64_t)b->gap_floor * b->length) {
     int ratio = lg(b->sum_y) - lg(b->sum_x);
+    int level = lg(b->sum_x);
     if (b->has_ratio) block_compare(b, ratio - b->ratio);
+    if (b->level_tol != 0 && b->has_ratio && abs(level - b->level_lg) > b->level_tol)
+      b->level_fail = 1;
+    b->level_lg = level;
     b->ratio = ratio;
     b->has_ratio = 1;
   } else {
@@ -703,6 +751,11 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       memset(m.clip_rail, 0, sizeof(m.clip_rail));
       memset(m.seg_x, 0, sizeof(m.seg_x));
       memset(m.seg_y, 0, sizeof(m.seg_y));
+      memset(m.peak_seg, 0, sizeof(m.peak_seg));
+      memset(m.dc_sum, 0, sizeof(m.dc_sum));
+      memset(m.dc_seg, 0, sizeof(m.dc_seg));
+      m.run_length = 0;
+      m.run_fail = 0;
       memset(m.hist, 0, sizeof(m.hist));
       memset(&m.acc, 0, sizeof(m.acc));
       m.acc_phi_sat = 0;
@@ -720,6 +773,16 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
     for (int rail = 0; rail < RAILS; rail++)
       if (e->rail_hit & (1 << rail)) m.clip_rail[rail]++;
     block_pair(&m.block, e);
+
+    /* gap run, R = gap_run * 2^floor(max(0, L - 10) / 2) */
+    if (!e->clip && e->x_pow < m.qcfg.gap_floor) {
+      int run_limit = m.qcfg.gap_run << ((log2n > 10 ? log2n - 10 : 0) >> 1);
+      m.run_length++;
+      if (m.qcfg.gap_run != 0 && m.run_length >= run_limit) m.run_fail = 1;
+    } else {
+      m.run_length = 0;
+    }
+
     if (e->clip) {
       m.clip_pair++;
     } else {
@@ -732,6 +795,14 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       m.hist[bin]++;
       m.seg_x[segment] += e->x_pow;
       m.seg_y[segment] += e->y_pow;
+      if (e->x_pow > m.peak_seg[segment]) m.peak_seg[segment] = e->x_pow;
+      {
+        int word[RAILS] = {e->x_re, e->x_im, e->y_re, e->y_im};
+        for (int rail = 0; rail < RAILS; rail++) {
+          m.dc_sum[rail] += word[rail];
+          m.dc_seg[rail][segment] += word[rail];
+        }
+      }
 
       /* correlation terms */
       int64_t xr = e->x_re, xi = e->x_im, yr = e->y_re, yi = e->y_im;
@@ -815,12 +886,14 @@ static void correlation_close(int64_t cycle, int release) {
     m.close_next.cycle = cycle + 1;
     m.close_next.overrun = overrun;
     m.close_next.phi_sat = p.phi_sat;
+    m.close_next.phi_low = p.phi_low;
     m.close_next.tag = p.tag;
     for (int k = 0; k < m.waiting_count; k++) {
       if (m.waiting[k].tag == p.tag && !m.waiting[k].overrun_known) {
         m.waiting[k].overrun_known = 1;
         m.waiting[k].overrun = overrun;
         m.waiting[k].phi_sat = p.phi_sat;
+        m.waiting[k].phi_low = p.phi_low;
         break;
       }
     }
@@ -1019,6 +1092,8 @@ int nsd_obs_block_step(void) { return m.out_verdict.block_step; }
 int nsd_obs_block_dev_max(void) { return m.block_dev_now; }
 
 int nsd_obs_phi_sat(void) { return m.close_now.phi_sat; }
+
+int nsd_obs_phi_low(void) { return m.close_now.phi_low; }
 
 int nsd_obs_close(int *overrun, int *tag) {
   *overrun = m.close_now.overrun;

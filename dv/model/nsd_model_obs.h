@@ -16,20 +16,25 @@ extern "C" {
  * Cause values, as in the shared package
  * --------------------------------------------------------------------------- */
 enum {
-  OBS_CAUSE_NONE       = 0,
-  OBS_CAUSE_ABORT      = 1,
-  OBS_CAUSE_HALT       = 2,
-  OBS_CAUSE_TAIL       = 3,
-  OBS_CAUSE_OVERRUN    = 4,
-  OBS_CAUSE_GAP        = 5,
-  OBS_CAUSE_GAIN_STEP  = 6,
-  OBS_CAUSE_CLIP       = 7,
-  OBS_CAUSE_POWER_LOW  = 8,
-  OBS_CAUSE_POWER_HIGH = 9,
-  OBS_CAUSE_PAPR_LOW   = 10,
-  OBS_CAUSE_PAPR_HIGH  = 11,
-  OBS_CAUSE_OCCUPANCY  = 12,
-  OBS_CAUSE_PHI_SAT    = 13
+  OBS_CAUSE_NONE        = 0,
+  OBS_CAUSE_ABORT       = 1,
+  OBS_CAUSE_HALT        = 2,
+  OBS_CAUSE_TAIL        = 3,
+  OBS_CAUSE_OVERRUN     = 4,
+  OBS_CAUSE_GAP         = 5,
+  OBS_CAUSE_GAIN_STEP   = 6,
+  OBS_CAUSE_CLIP        = 7,
+  OBS_CAUSE_POWER_LOW   = 8,
+  OBS_CAUSE_POWER_HIGH  = 9,
+  OBS_CAUSE_PAPR_LOW    = 10,
+  OBS_CAUSE_PAPR_HIGH   = 11,
+  OBS_CAUSE_OCCUPANCY   = 12,
+  OBS_CAUSE_PHI_SAT     = 13,
+  OBS_CAUSE_PHI_SCALE   = 14,
+  OBS_CAUSE_GAP_RUN     = 15,
+  OBS_CAUSE_DC          = 16,
+  OBS_CAUSE_CREST       = 17,
+  OBS_CAUSE_BLOCK_LEVEL = 18
 };
 
 /* ---------------------------------------------------------------------------
@@ -51,6 +56,7 @@ void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay
                           int guard_on, int guard_off, int settle_cycles, int win_log2);
 void nsd_obs_cfg_hold(int tlm_hold);
 void nsd_obs_cfg_block(int block_tol);
+void nsd_obs_cfg_short(int gap_run, int dc_limit, int crest_min, int level_tol);
 void nsd_obs_cfg_qualifier(int pwr_min, int pwr_max, int papr_min, int papr_max,
                            int clip_frac, int hist_shift, int occ_bin, int occ_min,
                            int gain_tol, int gap_floor);
@@ -77,6 +83,7 @@ int nsd_obs_block_step(void);
 int nsd_obs_block_dev_max(void);
 int nsd_obs_close(int *overrun, int *tag);
 int nsd_obs_phi_sat(void);
+int nsd_obs_phi_low(void);
 void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, int *open,
                     int *tail_pending, int *next_seq);
 int nsd_obs_snap(int *tag, long long *a, long long *b_re, long long *b_im, long long *c,

@@ -48,6 +48,9 @@ module nsd_obs_checker
   import "DPI-C" function int nsd_obs_block_step();
   import "DPI-C" function int nsd_obs_block_dev_max();
   import "DPI-C" function int nsd_obs_phi_sat();
+  import "DPI-C" function int nsd_obs_phi_low();
+  import "DPI-C" function void nsd_obs_cfg_short(input int gap_run, input int dc_limit,
+                                                 input int crest_min, input int level_tol);
 
   // The model packs a tag as win_tag_t with these field positions
   localparam int TAG_BITS          = 19;
@@ -118,7 +121,7 @@ module nsd_obs_checker
   int v_valid, v_accept, v_block_step, v_cause, v_mask, v_tag;
   int s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3;
   int s_clip_pair, s_occ_count, s_gain_dev, s_block_dev;
-  int c_valid, c_overrun, c_phi_sat, c_tag;
+  int c_valid, c_overrun, c_phi_sat, c_phi_low, c_tag;
   int n_valid, n_tag;
   int st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail, st_next_seq;
   int b_fe, b_qual, b_corr;
@@ -134,6 +137,8 @@ module nsd_obs_checker
                           int'(value.gap_floor));
     nsd_obs_cfg_hold(int'(value.tlm_hold));
     nsd_obs_cfg_block(int'(value.block_tol));
+    nsd_obs_cfg_short(int'(value.gap_run), int'(value.dc_limit), int'(value.crest_min),
+                      int'(value.level_tol));
   endfunction
 
   function automatic longint wide(input logic [ACC_W-1:0] value, input bit is_signed);
@@ -191,6 +196,7 @@ module nsd_obs_checker
     if (rst_n === 1'b1) begin
       check("correlation", "corr_close.overrun", c_overrun, corr_close.overrun);
       check("correlation", "corr_close.phi_sat", c_phi_sat, corr_close.phi_sat);
+      check("correlation", "corr_close.phi_low", c_phi_low, corr_close.phi_low);
       check_tag("correlation", "corr_close.tag", c_tag, corr_close.tag);
     end
 
@@ -277,6 +283,7 @@ module nsd_obs_checker
     s_block_dev = nsd_obs_block_dev_max();
     c_valid = nsd_obs_close(c_overrun, c_tag);
     c_phi_sat = nsd_obs_phi_sat();
+    c_phi_low = nsd_obs_phi_low();
     nsd_obs_busy(b_fe, b_qual, b_corr);
     nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
                    st_next_seq);
@@ -318,9 +325,9 @@ module nsd_obs_checker
   // ---------------------------------------------------------------------------
   // Bins count in the coverage data, one per value
   covergroup verdict_cg @(posedge clk iff (rst_n === 1'b1 && qual_verdict.valid === 1'b1));
-    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_PHI_SAT]};}
+    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_BLOCK_LEVEL]};}
     alone : coverpoint qual_verdict.cause iff (qual_verdict.cause_mask == cause_mask_t'(1) << qual_verdict.cause) {
-      bins value[] = {[CAUSE_ABORT : CAUSE_PHI_SAT]};
+      bins value[] = {[CAUSE_ABORT : CAUSE_BLOCK_LEVEL]};
     }
     block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
     // p = 2 and p = 5 follow from no peak exponent
