@@ -973,6 +973,16 @@
           u_spi.write(reg_addr_t'(address), '{reg_data_t'(expected[address])});
         end
       end
+      // The short-fault limits and the growth floor reach the units
+      expect_true(core_cfg.gap_run == expected[REG_GAP_RUN] &&
+                  core_cfg.dc_limit == expected[REG_DC_LIMIT] &&
+                  core_cfg.crest_min == expected[REG_CREST_MIN] &&
+                  core_cfg.level_tol == expected[REG_LEVEL_TOL] &&
+                  core_cfg.wd_floor_f == expected[REG_WD_FLOOR_F], $sformatf(
+                  "configuration %0h %0h %0h %0h %0h after writes of %0h %0h %0h %0h %0h",
+                  core_cfg.gap_run, core_cfg.dc_limit, core_cfg.crest_min, core_cfg.level_tol,
+                  core_cfg.wd_floor_f, expected[REG_GAP_RUN], expected[REG_DC_LIMIT],
+                  expected[REG_CREST_MIN], expected[REG_LEVEL_TOL], expected[REG_WD_FLOOR_F]));
       foreach (expected[address]) begin
         read_word(reg_addr_t'(address), value);
         expect_true(value == expected[address], $sformatf(
