@@ -1399,7 +1399,9 @@ level range.
 The tests of dv/tests/reject4.list use the twin checker of section 17 and
 add four kinds to it: receiver pulses that start and end inside a window,
 raised x, a weak tone and a lasting offset, which joins the twin once the
-window and its look-ahead have closed, as a lasting receiver step does. A
+window and its look-ahead have closed, as a lasting receiver step does. The
+target draws every fault from the size of Table 21 up, so a fault that the
+rule calls harmful and that no test refuses is judged against its twin. A
 window below a stated size is reported against its twin without failing the
 test. Table 22 lists the tests.
 
@@ -1411,12 +1413,17 @@ test. Table 22 lists the tests.
      - Stimulus and expected outcome
      - Cycles
    * - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4
-     - Once every element adapts, each of 19 fault variants at its smallest
-       refused size (Table 21), then one size below it, with two clean
-       windows between faults. Every window at the stated size is refused
-       by the qualifier or the solver, and every window below it is
-       printed with its outcome and its code against its twin's
-     - 0.3 M (DPD-1), 0.6 M (DPD-4), estimates
+     - Once every element adapts, each fault of the short-fault tests at
+       the size that the Qualifier Specification states as refused at the
+       reset values, then one size below it, with two clean windows
+       between faults: an x gap, x at 0.1, a tone anywhere and over a
+       whole segment, x raised over a whole block and over 16 pairs, an
+       offset over a whole segment, a lasting offset from the window's
+       second pair and a 10-pair receiver dip. Every window at the stated
+       size carries the cause of its test in the cause mask, or for the
+       dip is solved as a block step, and every window below it is printed
+       with its outcome and its code against its twin's
+     - 0.13 M (DPD-1), 0.23 M (DPD-4)
    * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
      - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
        other faulty window takes the next kind of section 17, and the rest

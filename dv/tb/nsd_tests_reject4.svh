@@ -6,10 +6,10 @@
   // ---------------------------------------------------------------------------
   // Fault variants and their sizes at N = 1,024
   // ---------------------------------------------------------------------------
-  // stated is the smallest refused size of the Qualifier Specification, set by
-  // the rule that a fault of that size moves one window's r3 by half of its
-  // noise (dv/tests/cases/fault_sizes.tsv). below is the size one step under
-  // it, and top the largest size that the target draws.
+  // rule is the size at which the fault moves one window's r3 by half of its
+  // noise (Verification Plan, section 19, and dv/tests/cases/fault_sizes.tsv),
+  // below the size one step under it, and top the largest size that the
+  // target draws.
   typedef enum int {
     REJECT4_STEP_LAST1,
     REJECT4_STEP_LAST20,
@@ -38,7 +38,7 @@
     string name;
     int    kind;
     string unit;
-    real   stated;
+    real   rule;
     real   below;
     real   top;
     int    pairs;
@@ -82,11 +82,11 @@
     return real'(nsd_random_range(1_000_000, 0)) / 1_000_000.0;
   endfunction
 
-  // Size from stated up to top, even in the logarithm
+  // Size from the rule's size up to top, even in the logarithm
   function automatic real reject4_draw_size(input int variant);
     real low;
     real high;
-    low  = REJECT4_SIZES[variant].stated;
+    low  = REJECT4_SIZES[variant].rule;
     high = REJECT4_SIZES[variant].top;
     return low * $pow(high / low, reject4_uniform());
   endfunction
@@ -98,8 +98,8 @@
   // ---------------------------------------------------------------------------
   // One fault of a variant and size in the open window
   // ---------------------------------------------------------------------------
-  // judged clear marks a size below the stated one, whose window is reported
-  // against its twin without failing the test.
+  // judged clear marks a window that is reported against its twin without
+  // failing the test.
   task automatic reject4_inject(input int variant, input real size, input bit judged,
                                 output longint first);
     reject4_size_t entry;
@@ -240,7 +240,7 @@
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Rejection target over every kind, sizes from the stated ones up
+  // Rejection target over every kind, sizes from the rule's sizes up
   // ---------------------------------------------------------------------------
   // The kinds of the earlier target keep their own draws, and the variants of
   // this file take every other turn, so that every kind and every variant get
@@ -306,17 +306,138 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Each variant at its stated size, then one size below
+  // Smallest refused sizes of the short-fault tests
   // ---------------------------------------------------------------------------
-  // A window at the stated size must be refused, by the qualifier or by the
-  // solver. The window one size below is reported against its twin. Clean
-  // windows lie between them, so that no twin holds the fault before it.
+  // The sizes refused at the reset values (Qualifier Specification, fault
+  // sizes at N = 1,024), each with the test that refuses it and a size one
+  // step below. A cause of CAUSE_NONE stands for the solver's block step.
+  typedef enum int {
+    STATED_GAP,
+    STATED_IDLE,
+    STATED_TONE,
+    STATED_TONE_SEGMENT,
+    STATED_RAISE_BLOCK,
+    STATED_RAISE16,
+    STATED_DC_SEGMENT,
+    STATED_DC_LASTING,
+    STATED_DIP10
+  } reject4_stated_e;
+
+  localparam int REJECT4_STATED_COUNT = 9;
+
+  typedef struct {
+    string  name;
+    int     kind;
+    string  unit;
+    real    stated;
+    real    below;
+    cause_e cause;
+  } reject4_stated_t;
+
+  localparam reject4_stated_t REJECT4_STATED[REJECT4_STATED_COUNT] = '{
+      '{"x gap anywhere",                        nsd_twin_pkg::TWIN_GAP,        "pairs",  16.0,  15.0, CAUSE_GAP_RUN},
+      '{"x at 0.1 anywhere",                     nsd_twin_pkg::TWIN_IDLE,       "pairs",  127.0, 63.0, CAUSE_BLOCK_LEVEL},
+      '{"tone of 0.25 anywhere",                 nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  255.0, 127.0, CAUSE_CREST},
+      '{"tone of 0.25 over a whole segment",     nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  128.0, 64.0, CAUSE_CREST},
+      '{"x raised over a whole block",           nsd_twin_pkg::TWIN_X_RAISE,    "dB",     3.8,   2.0, CAUSE_BLOCK_LEVEL},
+      '{"x raised over 16 pairs inside a block", nsd_twin_pkg::TWIN_X_RAISE,    "dB",     8.1,   4.0, CAUSE_BLOCK_LEVEL},
+      '{"offset over a whole segment",           nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 45.0,  22.0, CAUSE_DC},
+      '{"lasting offset from pair 1",            nsd_twin_pkg::TWIN_DC_OFFSET,  "counts", 16.0,  8.0, CAUSE_DC},
+      '{"receiver dip of 10 pairs after the first block", nsd_twin_pkg::TWIN_GAIN_PULSE, "dB", 1.5, 1.0, CAUSE_NONE}
+  };
+
+  localparam int REJECT4_BLOCK   = 64;
+  localparam int REJECT4_SEGMENT = 128;
+
+  // One fault at a stated size in the open window, or, for the lasting
+  // offset, from pair 1 of the window after it, which sets next.
+  task automatic reject4_inject_stated(input int entry, input real size, input bit judged,
+                                       output bit next);
+    reject4_stated_t stated;
+    longint          n;
+    longint          first;
+    int              now;
+    int              pairs;
+    int              pair;
+    int              rail;
+    string           note;
+
+    stated = REJECT4_STATED[entry];
+    n      = window_cycles();
+    now    = nsd_defence_pkg::defence_open_count + 24;
+    next   = 1'b0;
+    note   = $sformatf("%s, %.3g %s", stated.name, size, stated.unit);
+    case (entry)
+      STATED_GAP, STATED_IDLE, STATED_TONE: begin
+        pairs = int'(size);
+        pair  = nsd_random_range(int'(n) - pairs - 8, now);
+        reject3_fault_x(entry == STATED_GAP ? "gap" : (entry == STATED_IDLE ? "idle" : "const_env"),
+                        pair, pairs, entry == STATED_GAP ? 0.0 :
+                        (entry == STATED_IDLE ? REJECT4_IDLE : REJECT4_TONE_RMS), stated.kind,
+                        $sformatf("%s from pair %0d", note, pair), first);
+      end
+
+      // Aligned with a segment or a block after the first
+      STATED_TONE_SEGMENT: begin
+        pairs = int'(size);
+        pair  = REJECT4_SEGMENT * int'(nsd_random_range(7, 1));
+        reject3_fault_x("const_env", pair, pairs, REJECT4_TONE_RMS, stated.kind,
+                        $sformatf("%s from pair %0d", note, pair), first);
+      end
+      STATED_RAISE_BLOCK: begin
+        pair = REJECT4_BLOCK * int'(nsd_random_range(int'(n) / REJECT4_BLOCK - 1, 1));
+        reject3_fault_x("x_gain", pair, REJECT4_BLOCK, $pow(10.0, size / 20.0), stated.kind,
+                        $sformatf("%s from pair %0d", note, pair), first);
+      end
+      STATED_RAISE16: begin
+        pair = REJECT4_BLOCK * int'(nsd_random_range(int'(n) / REJECT4_BLOCK - 1, 1)) +
+               int'(nsd_random_range(REJECT4_BLOCK - 16, 0));
+        reject3_fault_x("x_gain", pair, 16, $pow(10.0, size / 20.0), stated.kind,
+                        $sformatf("%s from pair %0d", note, pair), first);
+      end
+      STATED_DC_SEGMENT: begin
+        pair = REJECT4_SEGMENT * int'(nsd_random_range(7, 1));
+        rail = nsd_random_range(RAILS - 1, 0);
+        reject3_fault_y("dc_jump", rail, pair, REJECT4_SEGMENT, reject4_sign(size), stated.kind,
+                        $sformatf("%s on rail %0d from pair %0d", note, rail, pair), first);
+      end
+
+      // The offset starts at pair 1 of the next window, so that its window
+      // holds it from its start, and lasts past that window's look-ahead
+      STATED_DC_LASTING: begin
+        real value;
+        rail  = nsd_random_range(RAILS - 1, 0);
+        value = reject4_sign(size);
+        first = defence_sample(int'(n) + 1);
+        void'(nsd_plant_fault("dc_jump", rail, first, n + REJECT3_KEEP_MARGIN, value));
+        nsd_twin_pkg::twin_add_span(first, REJECT3_FOREVER, stated.kind, int'(n) - 1, 1'b1,
+                                    $sformatf("%s, %.3g counts on rail %0d", stated.name, value,
+                                              rail), judged);
+        next = 1'b1;
+      end
+
+      default: begin
+        pair = nsd_random_range(int'(n) - 18, REJECT4_BLOCK + 8);
+        reject3_fault_y("gain_step", 0, pair, 10, -size, stated.kind,
+                        $sformatf("%s from pair %0d", note, pair), first);
+      end
+    endcase
+    if (!next) nsd_twin_pkg::twin_spans[$].judged = judged;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Each short-fault test at its stated size, then one size below
+  // ---------------------------------------------------------------------------
+  // A window at the stated size must be refused with the cause of its test in
+  // the cause mask, or, for the dip, solved as a block step. The window one
+  // size below is reported against its twin. Clean windows lie between the
+  // faults, so that no twin holds the fault before it.
   task automatic test_reject4_sizes(input int log2n);
-    int     last_seq;
-    int     refused;
-    int     attempts;
-    bit     found;
-    string  outcome;
+    int    last_seq;
+    int    refused;
+    int    attempts;
+    bit    found;
+    string outcome;
 
     reject4_clear();
     reject3_start(log2n);
@@ -325,16 +446,17 @@
     last_seq = -1;
     refused  = 0;
     attempts = 0;
-    for (int index = 0; index < 2 * REJECT4_VARIANTS; index++) begin
-      int  variant;
-      bit  below;
-      bit  cut;
-      int  seq;
-      real size;
+    for (int index = 0; index < 2 * REJECT4_STATED_COUNT; index++) begin
+      reject4_stated_t stated;
+      bit              below;
+      bit              next;
+      bit              hit;
+      int              seq;
+      real             size;
 
-      variant = index / 2;
-      below   = index % 2;
-      size    = below ? REJECT4_SIZES[variant].below : REJECT4_SIZES[variant].stated;
+      stated = REJECT4_STATED[index / 2];
+      below  = index % 2;
+      size   = below ? stated.below : stated.stated;
       for (int clean = 0; clean <= REJECT3_CLEAN_AFTER; clean++) begin
         defence_next_window(last_seq, 2, 4 * window_cycles(), found);
         if (!found) break;
@@ -345,10 +467,22 @@
         break;
       end
 
-      // A size of zero pairs has no fault below it
-      if (below && size <= 0.0) continue;
-      reject4_faulty_window(variant, size, !below, cut, seq);
-      if (cut) begin
+      seq = nsd_defence_pkg::defence_open_seq;
+      reject4_inject_stated(index / 2, size, !below, next);
+      if (next) begin
+        while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
+          @(posedge clk);
+        defence_next_window(seq, 2, 4 * window_cycles(), found);
+        seq = nsd_defence_pkg::defence_open_seq;
+        last_seq = seq;
+      end
+      while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
+        @(posedge clk);
+      #1;
+      if (nsd_defence_pkg::defence_pairs[seq] < int'(window_cycles()) ||
+          nsd_twin_pkg::twin_span_of(nsd_defence_pkg::defence_first[seq],
+                                     nsd_defence_pkg::defence_first[seq] + window_cycles() - 1) < 0) begin
+        nsd_twin_pkg::twin_cut(longint'(nsd_plant_get(0, "cycle")));
         attempts++;
         if (attempts > 16) fail("faults cut short 16 times");
         else index--;
@@ -358,24 +492,30 @@
       reject4_wait_twin(seq);
       outcome = defence_outcome(seq);
       if (below) begin
-        $display("%s: %s at %.3g %s (one size below): %s, %s", test_name,
-                 REJECT4_SIZES[variant].name, size, REJECT4_SIZES[variant].unit, outcome,
+        $display("%s: %s at %.3g %s (one size below): %s, %s", test_name, stated.name, size,
+                 stated.unit, outcome,
                  nsd_twin_pkg::twin_seq_differ[seq] < 0 ? "no code against the twin" :
                  nsd_twin_pkg::twin_seq_differ[seq] != 0 ? "code differs from the twin's" :
                  "twin's code");
-      end else begin
-        $display("%s: %s at %.3g %s (stated size): %s", test_name, REJECT4_SIZES[variant].name,
-                 size, REJECT4_SIZES[variant].unit, outcome);
-        if (defence_rejected(seq)) refused++;
-        else fail($sformatf("%s at its stated size %.3g %s was not refused (%s)",
-                            REJECT4_SIZES[variant].name, size, REJECT4_SIZES[variant].unit,
-                            outcome));
+        continue;
       end
+      if (stated.cause == CAUSE_NONE)
+        hit = nsd_defence_pkg::defence_cause[seq] == int'(CAUSE_NONE) &&
+              nsd_defence_pkg::defence_status[seq] == int'(RES_BLOCK_STEP);
+      else
+        hit = nsd_twin_pkg::twin_seq_mask[seq][int'(stated.cause)];
+      $display("%s: %s at %.3g %s (stated size): %s, cause mask 0x%05x", test_name, stated.name,
+               size, stated.unit, outcome, nsd_twin_pkg::twin_seq_mask[seq]);
+      if (hit) refused++;
+      else fail($sformatf("%s at its stated size %.3g %s not refused by %s (%s)", stated.name,
+                          size, stated.unit,
+                          stated.cause == CAUSE_NONE ? "a block step" : stated.cause.name(),
+                          outcome));
     end
     loop_strobe_on = 1'b0;
     cycles(4000);
-    $display("%s: %0d of %0d variants refused at their stated size, %0d below-size windows lead to another code than their twins",
-             test_name, refused, REJECT4_VARIANTS, nsd_twin_pkg::twin_reported);
+    $display("%s: %0d of %0d faults refused by their test at the stated size, %0d windows below it lead to another code than their twins",
+             test_name, refused, REJECT4_STATED_COUNT, nsd_twin_pkg::twin_reported);
     reject3_counts(nsd_twin_pkg::TWIN_KINDS);
     reject3_final_error(1'b0);
   endtask

@@ -167,6 +167,7 @@ package nsd_twin_pkg;
   string twin_seq_note  [256];
   bit    twin_seq_judged[256];
   int    twin_seq_cause [256];
+  int    twin_seq_mask  [256];
   int    twin_seq_status[256];
   int    twin_seq_differ[256];
 
@@ -207,6 +208,7 @@ package nsd_twin_pkg;
       twin_seq_marked[seq] = TWIN_NONE;
       twin_seq_judged[seq] = 1'b1;
       twin_seq_cause[seq]  = -1;
+      twin_seq_mask[seq]   = 0;
       twin_seq_status[seq] = -1;
       twin_seq_differ[seq] = -1;
     end
@@ -506,6 +508,7 @@ module nsd_twin_checker
         twin_seq_note[seq]   = "";
         twin_seq_judged[seq] = 1'b1;
         twin_seq_cause[seq]  = int'(qual_verdict.cause);
+        twin_seq_mask[seq]   = int'(qual_verdict.cause_mask);
         twin_seq_status[seq] = -1;
         twin_seq_differ[seq] = -1;
         if (span >= 0 && kind == TWIN_NONE) begin
