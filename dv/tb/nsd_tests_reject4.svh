@@ -44,27 +44,29 @@
     int    pairs;
   } reject4_size_t;
 
-  localparam reject4_size_t REJECT4_SIZES[REJECT4_VARIANTS] = '{
-      '{"receiver step, last pair",          nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     3.0,  2.0, 6.0,   1},
-      '{"receiver step, last 20 pairs",      nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.5,  0.3, 6.0,   20},
-      '{"receiver step, last 100 pairs",     nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.2,  0.1, 6.0,   100},
-      '{"receiver step, last 1,000 pairs",   nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.2,  0.1, 6.0,   1000},
-      '{"receiver step from mid-window",     nsd_twin_pkg::TWIN_GAIN_MID,   "dB",     0.1,  0.05, 6.0,  512},
-      '{"receiver pulse, 10 pairs",          nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.5,  0.3, 6.0,   10},
-      '{"receiver pulse, 64 pairs",          nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.2,  0.1, 6.0,   64},
-      '{"receiver pulse, 256 pairs",         nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.1,  0.05, 6.0,  256},
-      '{"x raised 3 times, both ADCs clip",  nsd_twin_pkg::TWIN_CLIP_BOTH,  "pairs",  1.0,  0.0, 32.0,  0},
-      '{"receiver gain +12 dB, one ADC clips", nsd_twin_pkg::TWIN_CLIP_ONE, "pairs",  1.0,  0.0, 32.0,  0},
-      '{"x gap",                             nsd_twin_pkg::TWIN_GAP,        "pairs",  128.0, 64.0, 300.0, 0},
-      '{"x at 0.1",                          nsd_twin_pkg::TWIN_IDLE,       "pairs",  128.0, 64.0, 300.0, 0},
-      '{"tone of 0.25, last pairs",          nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  256.0, 128.0, 999.0, 0},
-      '{"tone of 0.088, last pairs",         nsd_twin_pkg::TWIN_TONE,       "pairs",  256.0, 128.0, 999.0, 0},
-      '{"x raised over 16 pairs",            nsd_twin_pkg::TWIN_X_RAISE,    "dB",     4.0,  3.0, 9.54,  16},
-      '{"x raised over 64 pairs",            nsd_twin_pkg::TWIN_X_RAISE,    "dB",     2.0,  1.0, 9.54,  64},
-      '{"offset step for 64 pairs",          nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 4.0,  2.0, 100.0, 64},
-      '{"offset step for 256 pairs",         nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 2.0,  1.0, 100.0, 256},
-      '{"lasting offset",                    nsd_twin_pkg::TWIN_DC_OFFSET,  "counts", 1.0,  0.5, 32.0,  0}
-  };
+  function automatic reject4_size_t reject4_size(input int index);
+    case (index)
+      0: return '{"receiver step, last pair",          nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     3.0,  2.0, 6.0,   1};
+      1: return '{"receiver step, last 20 pairs",      nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.5,  0.3, 6.0,   20};
+      2: return '{"receiver step, last 100 pairs",     nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.2,  0.1, 6.0,   100};
+      3: return '{"receiver step, last 1,000 pairs",   nsd_twin_pkg::TWIN_GAIN_CLOSE, "dB",     0.2,  0.1, 6.0,   1000};
+      4: return '{"receiver step from mid-window",     nsd_twin_pkg::TWIN_GAIN_MID,   "dB",     0.1,  0.05, 6.0,  512};
+      5: return '{"receiver pulse, 10 pairs",          nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.5,  0.3, 6.0,   10};
+      6: return '{"receiver pulse, 64 pairs",          nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.2,  0.1, 6.0,   64};
+      7: return '{"receiver pulse, 256 pairs",         nsd_twin_pkg::TWIN_GAIN_PULSE, "dB",     0.1,  0.05, 6.0,  256};
+      8: return '{"x raised 3 times, both ADCs clip",  nsd_twin_pkg::TWIN_CLIP_BOTH,  "pairs",  1.0,  0.0, 32.0,  0};
+      9: return '{"receiver gain +12 dB, one ADC clips", nsd_twin_pkg::TWIN_CLIP_ONE, "pairs",  1.0,  0.0, 32.0,  0};
+      10: return '{"x gap",                             nsd_twin_pkg::TWIN_GAP,        "pairs",  128.0, 64.0, 300.0, 0};
+      11: return '{"x at 0.1",                          nsd_twin_pkg::TWIN_IDLE,       "pairs",  128.0, 64.0, 300.0, 0};
+      12: return '{"tone of 0.25, last pairs",          nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  256.0, 128.0, 999.0, 0};
+      13: return '{"tone of 0.088, last pairs",         nsd_twin_pkg::TWIN_TONE,       "pairs",  256.0, 128.0, 999.0, 0};
+      14: return '{"x raised over 16 pairs",            nsd_twin_pkg::TWIN_X_RAISE,    "dB",     4.0,  3.0, 9.54,  16};
+      15: return '{"x raised over 64 pairs",            nsd_twin_pkg::TWIN_X_RAISE,    "dB",     2.0,  1.0, 9.54,  64};
+      16: return '{"offset step for 64 pairs",          nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 4.0,  2.0, 100.0, 64};
+      17: return '{"offset step for 256 pairs",         nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 2.0,  1.0, 100.0, 256};
+      default: return '{"lasting offset",                    nsd_twin_pkg::TWIN_DC_OFFSET,  "counts", 1.0,  0.5, 32.0,  0};
+    endcase
+  endfunction
 
   localparam real REJECT4_TONE_WEAK = 0.088;
   localparam real REJECT4_TONE_RMS  = 0.25;
@@ -86,8 +88,8 @@
   function automatic real reject4_draw_size(input int variant);
     real low;
     real high;
-    low  = REJECT4_SIZES[variant].rule;
-    high = REJECT4_SIZES[variant].top;
+    low  = reject4_size(variant).rule;
+    high = reject4_size(variant).top;
     return low * $pow(high / low, reject4_uniform());
   endfunction
 
@@ -111,7 +113,7 @@
     real           value;
     string         note;
 
-    entry = REJECT4_SIZES[variant];
+    entry = reject4_size(variant);
     n     = window_cycles();
     now   = nsd_defence_pkg::defence_open_count + 24;
     first = REJECT3_FOREVER;
@@ -334,17 +336,19 @@
     cause_e cause;
   } reject4_stated_t;
 
-  localparam reject4_stated_t REJECT4_STATED[REJECT4_STATED_COUNT] = '{
-      '{"x gap anywhere",                        nsd_twin_pkg::TWIN_GAP,        "pairs",  16.0,  15.0, CAUSE_GAP_RUN},
-      '{"x at 0.1 anywhere",                     nsd_twin_pkg::TWIN_IDLE,       "pairs",  127.0, 63.0, CAUSE_BLOCK_LEVEL},
-      '{"tone of 0.25 anywhere",                 nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  255.0, 127.0, CAUSE_CREST},
-      '{"tone of 0.25 over a whole segment",     nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  128.0, 64.0, CAUSE_CREST},
-      '{"x raised over a whole block",           nsd_twin_pkg::TWIN_X_RAISE,    "dB",     3.8,   2.0, CAUSE_BLOCK_LEVEL},
-      '{"x raised over 16 pairs inside a block", nsd_twin_pkg::TWIN_X_RAISE,    "dB",     8.1,   4.0, CAUSE_BLOCK_LEVEL},
-      '{"offset over a whole segment",           nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 45.0,  22.0, CAUSE_DC},
-      '{"lasting offset from pair 1",            nsd_twin_pkg::TWIN_DC_OFFSET,  "counts", 16.0,  8.0, CAUSE_DC},
-      '{"receiver dip of 10 pairs after the first block", nsd_twin_pkg::TWIN_GAIN_PULSE, "dB", 1.5, 1.0, CAUSE_NONE}
-  };
+  function automatic reject4_stated_t reject4_stated(input int index);
+    case (index)
+      0: return '{"x gap anywhere",                        nsd_twin_pkg::TWIN_GAP,        "pairs",  16.0,  15.0, CAUSE_GAP_RUN};
+      1: return '{"x at 0.1 anywhere",                     nsd_twin_pkg::TWIN_IDLE,       "pairs",  127.0, 63.0, CAUSE_BLOCK_LEVEL};
+      2: return '{"tone of 0.25 anywhere",                 nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  255.0, 127.0, CAUSE_CREST};
+      3: return '{"tone of 0.25 over a whole segment",     nsd_twin_pkg::TWIN_CONST_ENV,  "pairs",  128.0, 64.0, CAUSE_CREST};
+      4: return '{"x raised over a whole block",           nsd_twin_pkg::TWIN_X_RAISE,    "dB",     3.8,   2.0, CAUSE_BLOCK_LEVEL};
+      5: return '{"x raised over 16 pairs inside a block", nsd_twin_pkg::TWIN_X_RAISE,    "dB",     8.1,   4.0, CAUSE_BLOCK_LEVEL};
+      6: return '{"offset over a whole segment",           nsd_twin_pkg::TWIN_DC_JUMP,    "counts", 45.0,  22.0, CAUSE_DC};
+      7: return '{"lasting offset from pair 1",            nsd_twin_pkg::TWIN_DC_OFFSET,  "counts", 16.0,  8.0, CAUSE_DC};
+      default: return '{"receiver dip of 10 pairs after the first block", nsd_twin_pkg::TWIN_GAIN_PULSE, "dB", 1.5, 1.0, CAUSE_NONE};
+    endcase
+  endfunction
 
   localparam int REJECT4_BLOCK   = 64;
   localparam int REJECT4_SEGMENT = 128;
@@ -362,7 +366,7 @@
     int              rail;
     string           note;
 
-    stated = REJECT4_STATED[entry];
+    stated = reject4_stated(entry);
     n      = window_cycles();
     now    = nsd_defence_pkg::defence_open_count + 24;
     next   = 1'b0;
@@ -454,7 +458,7 @@
       int              seq;
       real             size;
 
-      stated = REJECT4_STATED[index / 2];
+      stated = reject4_stated(index / 2);
       below  = index % 2;
       size   = below ? stated.below : stated.stated;
       for (int clean = 0; clean <= REJECT3_CLEAN_AFTER; clean++) begin
