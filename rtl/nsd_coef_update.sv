@@ -1,6 +1,6 @@
 // =============================================================================
 // nsd_coef_update.sv
-// Code-domain error, accumulator step and metric
+// Code-domain error, filtered error, accumulator step and metrics
 // =============================================================================
 
 module nsd_coef_update
@@ -20,6 +20,9 @@ module nsd_coef_update
     input logic signed [ERR_W-1:0] ctrl_upd_filt_q,
     input logic                    ctrl_upd_filt_load,
     input logic        [      2:0] ctrl_upd_keff,
+    input logic                    ctrl_upd_track,
+    input logic        [     15:0] ctrl_upd_floor_f,
+    input logic        [      2:0] ctrl_upd_floor_shift,
 
     output logic                         upd_ctrl_done,
     output logic signed [     ERR_W-1:0] upd_ctrl_err_i,
@@ -28,31 +31,41 @@ module nsd_coef_update
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_q,
     output logic signed [     ERR_W-1:0] upd_ctrl_filt_i,
     output logic signed [     ERR_W-1:0] upd_ctrl_filt_q,
-    output logic        [  METRIC_W-1:0] upd_ctrl_metric
+    output logic        [  METRIC_W-1:0] upd_ctrl_metric,
+    output logic        [  METRIC_W-1:0] upd_ctrl_fmetric,
+    output logic        [  METRIC_W-1:0] upd_ctrl_floor
 );
 
   // ---------------------------------------------------------------------------
   // Widths and product order
   // ---------------------------------------------------------------------------
-  localparam int OPER_W = R3_W;
-  localparam int LOW_W = 12;
-  localparam int HIGH_W = OPER_W - LOW_W;
-  localparam int PP_LOW_W = OPER_W + LOW_W + 1;
-  localparam int PP_HIGH_W = OPER_W + HIGH_W;
-  localparam int PROD_W = 2 * OPER_W;
-  localparam int SUM_W = PROD_W + 1;
-  localparam int SUM_LOW_W = PROD_W / 2;
+  localparam int OPER_W     = R3_W;
+  localparam int LOW_W      = 12;
+  localparam int HIGH_W     = OPER_W - LOW_W;
+  localparam int PP_LOW_W   = OPER_W + LOW_W + 1;
+  localparam int PP_HIGH_W  = OPER_W + HIGH_W;
+  localparam int PROD_W     = 2 * OPER_W;
+  localparam int SUM_W      = PROD_W + 1;
+  localparam int SUM_LOW_W  = PROD_W / 2;
   localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
-  localparam int GUARD_W = ERR_W + 2;
-  localparam int SHIFT_W = K_EXP_W + 1;
-  localparam int DIFF_W = ERR_W + 1;
-  localparam int METRIC_SH = 12;
+  localparam int GUARD_W    = ERR_W + 2;
+  localparam int SHIFT_W    = K_EXP_W + 1;
+  localparam int DIFF_W     = ERR_W + 1;
+  localparam int METRIC_SH  = 12;
+  localparam int FLOOR_W    = 32;
 
-  localparam int PRODUCTS = 6;
-  localparam int INDEX_W = 3;
+  // Products 0 to 6 issue back to back from the start. The squares of fm
+  // issue later, as soon as fm of their axis is known.
+  localparam int INDEX_W                     = 4;
+  localparam logic [INDEX_W-1:0] LAST_EARLY  = 4'd6;
+  localparam logic [INDEX_W-1:0] INDEX_FLOOR = 4'd6;
+  localparam logic [INDEX_W-1:0] INDEX_FM_I  = 4'd7;
+  localparam logic [INDEX_W-1:0] INDEX_FM_Q  = 4'd8;
 
-  localparam logic [1:0] AXIS_Q = 2'd1;
-  localparam logic [1:0] AXIS_METRIC = 2'd2;
+  localparam logic [1:0] AXIS_I       = 2'd0;
+  localparam logic [1:0] AXIS_Q       = 2'd1;
+  localparam logic [1:0] AXIS_METRIC  = 2'd2;
+  localparam logic [1:0] AXIS_FMETRIC = 2'd3;
 
   // Signed shift of the error, kexp - 5, ranges over -37 to 26
   localparam int E_SHIFT_OFFSET = 5;
@@ -70,38 +83,50 @@ module nsd_coef_update
   logic signed [ERR_W-1:0] filt_q_q;
   logic                    filt_load_q;
   logic        [      2:0] keff_q;
+  logic                    track_q;
+  logic        [     15:0] floor_f_q;
+  logic        [      2:0] floor_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r3_re_q     <= '0;
-      r3_im_q     <= '0;
-      kinv_q      <= '0;
-      res_i_q     <= '0;
-      res_q_q     <= '0;
-      mu_log2_q   <= '0;
-      filt_i_q    <= '0;
-      filt_q_q    <= '0;
-      filt_load_q <= 1'b0;
-      keff_q      <= '0;
+      r3_re_q       <= '0;
+      r3_im_q       <= '0;
+      kinv_q        <= '0;
+      res_i_q       <= '0;
+      res_q_q       <= '0;
+      mu_log2_q     <= '0;
+      filt_i_q      <= '0;
+      filt_q_q      <= '0;
+      filt_load_q   <= 1'b0;
+      keff_q        <= '0;
+      track_q       <= 1'b0;
+      floor_f_q     <= '0;
+      floor_shift_q <= '0;
     end else if (ctrl_upd_start) begin
-      r3_re_q     <= ctrl_upd_r3_re;
-      r3_im_q     <= ctrl_upd_r3_im;
-      kinv_q      <= ctrl_upd_kinv;
-      res_i_q     <= ctrl_upd_res_i;
-      res_q_q     <= ctrl_upd_res_q;
-      mu_log2_q   <= ctrl_upd_mu_log2;
-      filt_i_q    <= ctrl_upd_filt_i;
-      filt_q_q    <= ctrl_upd_filt_q;
-      filt_load_q <= ctrl_upd_filt_load;
-      keff_q      <= ctrl_upd_keff;
+      r3_re_q       <= ctrl_upd_r3_re;
+      r3_im_q       <= ctrl_upd_r3_im;
+      kinv_q        <= ctrl_upd_kinv;
+      res_i_q       <= ctrl_upd_res_i;
+      res_q_q       <= ctrl_upd_res_q;
+      mu_log2_q     <= ctrl_upd_mu_log2;
+      filt_i_q      <= ctrl_upd_filt_i;
+      filt_q_q      <= ctrl_upd_filt_q;
+      filt_load_q   <= ctrl_upd_filt_load;
+      keff_q        <= ctrl_upd_keff;
+      track_q       <= ctrl_upd_track;
+      floor_f_q     <= ctrl_upd_floor_f;
+      floor_shift_q <= ctrl_upd_floor_shift;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Product issue, one per cycle
   // ---------------------------------------------------------------------------
-  logic               issue_active;
-  logic [INDEX_W-1:0] issue_index;
+  logic                      issue_active;
+  logic        [INDEX_W-1:0] issue_index;
+  logic                      fm_valid_s9;
+  logic                      axis_q_s9;
+  logic signed [  ERR_W-1:0] fm_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,26 +136,38 @@ module nsd_coef_update
       issue_active <= 1'b1;
       issue_index  <= '0;
     end else if (issue_active) begin
-      issue_active <= (issue_index != INDEX_W'(unsigned'(PRODUCTS - 1)));
+      issue_active <= (issue_index != LAST_EARLY);
       issue_index  <= issue_index + 1'b1;
     end
   end
 
-  logic signed [OPER_W-1:0] oper_a;
-  logic signed [OPER_W-1:0] oper_b;
+  logic                      mul_valid;
+  logic        [INDEX_W-1:0] mul_index;
+  logic signed [ OPER_W-1:0] oper_a;
+  logic signed [ OPER_W-1:0] oper_b;
 
-  // K enters negated, so the pair sums are already -K r3 and the stage that
-  // used to negate them finishes the split pair sum instead.
+  // K enters negated, so the pair sums are already -K r3. The late squares
+  // of fm come more than three cycles after the last early product.
   always_comb begin
-    oper_a = issue_index[0] ? r3_im_q : r3_re_q;
+    mul_valid = issue_active || fm_valid_s9;
+    mul_index = fm_valid_s9 ? (axis_q_s9 ? INDEX_FM_Q : INDEX_FM_I) : issue_index;
+    oper_a    = issue_index[0] ? r3_im_q : r3_re_q;
     case (issue_index)
-      3'd0:    oper_b = -OPER_W'(kinv_q.k00);
-      3'd1:    oper_b = -OPER_W'(kinv_q.k01);
-      3'd2:    oper_b = -OPER_W'(kinv_q.k10);
-      3'd3:    oper_b = -OPER_W'(kinv_q.k11);
-      3'd4:    oper_b = r3_re_q;
-      default: oper_b = r3_im_q;
+      4'd0:    oper_b = -OPER_W'(kinv_q.k00);
+      4'd1:    oper_b = -OPER_W'(kinv_q.k01);
+      4'd2:    oper_b = -OPER_W'(kinv_q.k10);
+      4'd3:    oper_b = -OPER_W'(kinv_q.k11);
+      4'd4:    oper_b = r3_re_q;
+      4'd5:    oper_b = r3_im_q;
+      default: oper_b = $signed(OPER_W'(floor_f_q));
     endcase
+    if (issue_index == INDEX_FLOOR) begin
+      oper_a = $signed(OPER_W'(floor_f_q));
+    end
+    if (fm_valid_s9) begin
+      oper_a = OPER_W'(fm_s9);
+      oper_b = OPER_W'(fm_s9);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -145,7 +182,7 @@ module nsd_coef_update
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= issue_active;
+      valid_s1 <= mul_valid;
     end
   end
 
@@ -154,8 +191,8 @@ module nsd_coef_update
       index_s1  <= '0;
       oper_a_s1 <= '0;
       oper_b_s1 <= '0;
-    end else if (issue_active) begin
-      index_s1  <= issue_index;
+    end else if (mul_valid) begin
+      index_s1  <= mul_index;
       oper_a_s1 <= oper_a;
       oper_b_s1 <= oper_b;
     end
@@ -209,8 +246,30 @@ module nsd_coef_update
   end
 
   // ---------------------------------------------------------------------------
-  // Pair sums: I error, Q error, metric
+  // Growth floor
   // ---------------------------------------------------------------------------
+  // The square of a 16-bit floor fits in the low 32 bits of the product
+  logic [FLOOR_W-1:0] floor_square;
+
+  assign floor_square = prod_s3[FLOOR_W-1:0] >> (METRIC_SH + int'(floor_shift_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_floor <= '0;
+    end else if (valid_s3 && index_s3 == INDEX_FLOOR) begin
+      upd_ctrl_floor <= floor_square;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair sums: I error, Q error, metric, fmetric
+  // ---------------------------------------------------------------------------
+  logic pair_first_s3;
+  logic pair_second_s3;
+
+  assign pair_first_s3  = valid_s3 && index_s3 inside {4'd0, 4'd2, 4'd4, INDEX_FM_I};
+  assign pair_second_s3 = valid_s3 && index_s3 inside {4'd1, 4'd3, 4'd5, INDEX_FM_Q};
+
   // The 49-bit sum is split over two stages with the low-half carry
   // registered between them, because one 49-bit carry chain misses the clock.
   logic signed [    PROD_W-1:0] prod_first_s4;
@@ -224,14 +283,14 @@ module nsd_coef_update
     if (!rst_n) begin
       valid_s4 <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3 && index_s3[0];
+      valid_s4 <= pair_second_s3;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prod_first_s4 <= '0;
-    end else if (valid_s3 && !index_s3[0]) begin
+    end else if (pair_first_s3) begin
       prod_first_s4 <= prod_s3;
     end
   end
@@ -242,8 +301,8 @@ module nsd_coef_update
       low_s4    <= '0;
       high_a_s4 <= '0;
       high_b_s4 <= '0;
-    end else if (valid_s3 && index_s3[0]) begin
-      axis_s4   <= index_s3[2:1];
+    end else if (pair_second_s3) begin
+      axis_s4 <= (index_s3 == INDEX_FM_Q) ? AXIS_FMETRIC : index_s3[2:1];
       low_s4    <= (SUM_LOW_W + 1)'(prod_first_s4[SUM_LOW_W-1:0]) +
                    (SUM_LOW_W + 1)'(prod_s3[SUM_LOW_W-1:0]);
       high_a_s4 <= SUM_HIGH_W'($signed(prod_first_s4[PROD_W-1:SUM_LOW_W]));
@@ -277,18 +336,35 @@ module nsd_coef_update
   end
 
   // ---------------------------------------------------------------------------
-  // Metric
+  // Metric and fmetric
   // ---------------------------------------------------------------------------
   logic [SUM_W-METRIC_SH-1:0] metric_wide;
+  logic [       METRIC_W-1:0] metric_sat;
 
   assign metric_wide = sum_s5[SUM_W-1:METRIC_SH];
+  assign metric_sat  = (|metric_wide[SUM_W-METRIC_SH-1:METRIC_W]) ? '1 : metric_wide[METRIC_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_ctrl_metric <= '0;
     end else if (valid_s5 && axis_s5 == AXIS_METRIC) begin
-      upd_ctrl_metric <= (|metric_wide[SUM_W-METRIC_SH-1:METRIC_W]) ? '1 :
-                         metric_wide[METRIC_W-1:0];
+      upd_ctrl_metric <= metric_sat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_fmetric <= '0;
+    end else if (valid_s5 && axis_s5 == AXIS_FMETRIC) begin
+      upd_ctrl_fmetric <= metric_sat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ctrl_done <= 1'b0;
+    end else begin
+      upd_ctrl_done <= valid_s5 && axis_s5 == AXIS_FMETRIC;
     end
   end
 
@@ -298,7 +374,7 @@ module nsd_coef_update
   logic error_s5;
   logic axis_q_s5;
 
-  assign error_s5  = valid_s5 && axis_s5 != AXIS_METRIC;
+  assign error_s5  = valid_s5 && (axis_s5 == AXIS_I || axis_s5 == AXIS_Q);
   assign axis_q_s5 = axis_s5 == AXIS_Q;
 
   // The value is kept with one guard bit, so that a right shift by r becomes
@@ -387,28 +463,6 @@ module nsd_coef_update
   end
 
   // ---------------------------------------------------------------------------
-  // Accumulator step toward the error
-  // ---------------------------------------------------------------------------
-  logic signed [ RES_W-1:0] res_s7;
-  logic signed [DIFF_W-1:0] diff;
-  logic signed [  DIFF_W:0] diff_half;
-  logic signed [DIFF_W-1:0] step;
-
-  assign res_s7 = axis_q_s7 ? res_q_q : res_i_q;
-
-  always_comb begin
-    diff = DIFF_W'(err_s7) - DIFF_W'(res_s7);
-
-    if (mu_log2_q == '0) begin
-      diff_half = (DIFF_W + 1)'(diff);
-    end else begin
-      diff_half = (DIFF_W + 1)'(diff) + ((DIFF_W + 1)'(1) <<< (mu_log2_q - 1'b1));
-    end
-
-    step = DIFF_W'(diff_half >>> mu_log2_q);
-  end
-
-  // ---------------------------------------------------------------------------
   // Filtered error step
   // ---------------------------------------------------------------------------
   logic signed [ ERR_W-1:0] filt_s7;
@@ -430,11 +484,10 @@ module nsd_coef_update
     filt_step = ERR_W'(filt_half >>> keff_q);
   end
 
-  logic                     valid_s8;
-  logic                     axis_q_s8;
-  logic signed [ ERR_W-1:0] err_s8;
-  logic signed [DIFF_W-1:0] step_s8;
-  logic signed [ ERR_W-1:0] filt_step_s8;
+  logic                    valid_s8;
+  logic                    axis_q_s8;
+  logic signed [ERR_W-1:0] err_s8;
+  logic signed [ERR_W-1:0] filt_step_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,25 +501,99 @@ module nsd_coef_update
     if (!rst_n) begin
       axis_q_s8    <= 1'b0;
       err_s8       <= '0;
-      step_s8      <= '0;
       filt_step_s8 <= '0;
     end else if (valid_s7) begin
       axis_q_s8    <= axis_q_s7;
       err_s8       <= err_s7;
-      step_s8      <= step;
       filt_step_s8 <= filt_step;
     end
   end
 
-  logic signed [CODE_ACC_W-1:0] acc;
-  logic signed [     ERR_W-1:0] filt_sum;
-  logic signed [     ERR_W-1:0] filt_new;
+  // ---------------------------------------------------------------------------
+  // Filtered error fm
+  // ---------------------------------------------------------------------------
+  // fm lies between the old value and e, so it fits in the error format and
+  // the sum may drop the carry.
+  logic signed [ERR_W-1:0] fm;
+  logic signed [ERR_W-1:0] err_s9;
 
-  // The filtered value lies between the old value and e, so it fits in the
-  // error format, and the sum may drop the carry of the wider step.
-  assign acc      = CODE_ACC_W'(axis_q_s8 ? res_q_q : res_i_q) + CODE_ACC_W'(step_s8);
-  assign filt_sum = (axis_q_s8 ? filt_q_q : filt_i_q) + filt_step_s8;
-  assign filt_new = filt_load_q ? err_s8 : filt_sum;
+  assign fm = filt_load_q ? err_s8 : (axis_q_s8 ? filt_q_q : filt_i_q) + filt_step_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fm_valid_s9 <= 1'b0;
+    end else begin
+      fm_valid_s9 <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s9 <= 1'b0;
+      err_s9    <= '0;
+      fm_s9     <= '0;
+    end else if (valid_s8) begin
+      axis_q_s9 <= axis_q_s8;
+      err_s9    <= err_s8;
+      fm_s9     <= fm;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator step toward the drive, e in ADAPT and fm in TRACK
+  // ---------------------------------------------------------------------------
+  logic signed [ RES_W-1:0] res_s9;
+  logic signed [ ERR_W-1:0] drive;
+  logic signed [DIFF_W-1:0] diff;
+  logic signed [  DIFF_W:0] diff_half;
+  logic signed [DIFF_W-1:0] step;
+
+  assign res_s9 = axis_q_s9 ? res_q_q : res_i_q;
+  assign drive  = track_q ? fm_s9 : err_s9;
+
+  always_comb begin
+    diff = DIFF_W'(drive) - DIFF_W'(res_s9);
+
+    if (mu_log2_q == '0) begin
+      diff_half = (DIFF_W + 1)'(diff);
+    end else begin
+      diff_half = (DIFF_W + 1)'(diff) + ((DIFF_W + 1)'(1) <<< (mu_log2_q - 1'b1));
+    end
+
+    step = DIFF_W'(diff_half >>> mu_log2_q);
+  end
+
+  logic                     valid_s10;
+  logic                     axis_q_s10;
+  logic signed [ ERR_W-1:0] err_s10;
+  logic signed [ ERR_W-1:0] fm_s10;
+  logic signed [DIFF_W-1:0] step_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= fm_valid_s9;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_q_s10 <= 1'b0;
+      err_s10    <= '0;
+      fm_s10     <= '0;
+      step_s10   <= '0;
+    end else if (fm_valid_s9) begin
+      axis_q_s10 <= axis_q_s9;
+      err_s10    <= err_s9;
+      fm_s10     <= fm_s9;
+      step_s10   <= step;
+    end
+  end
+
+  logic signed [CODE_ACC_W-1:0] acc;
+
+  assign acc = CODE_ACC_W'(axis_q_s10 ? res_q_q : res_i_q) + CODE_ACC_W'(step_s10);
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -476,10 +603,10 @@ module nsd_coef_update
       upd_ctrl_err_i  <= '0;
       upd_ctrl_acc_i  <= '0;
       upd_ctrl_filt_i <= '0;
-    end else if (valid_s8 && !axis_q_s8) begin
-      upd_ctrl_err_i  <= err_s8;
+    end else if (valid_s10 && !axis_q_s10) begin
+      upd_ctrl_err_i  <= err_s10;
       upd_ctrl_acc_i  <= acc;
-      upd_ctrl_filt_i <= filt_new;
+      upd_ctrl_filt_i <= fm_s10;
     end
   end
 
@@ -488,18 +615,10 @@ module nsd_coef_update
       upd_ctrl_err_q  <= '0;
       upd_ctrl_acc_q  <= '0;
       upd_ctrl_filt_q <= '0;
-    end else if (valid_s8 && axis_q_s8) begin
-      upd_ctrl_err_q  <= err_s8;
+    end else if (valid_s10 && axis_q_s10) begin
+      upd_ctrl_err_q  <= err_s10;
       upd_ctrl_acc_q  <= acc;
-      upd_ctrl_filt_q <= filt_new;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_ctrl_done <= 1'b0;
-    end else begin
-      upd_ctrl_done <= valid_s8 && axis_q_s8;
+      upd_ctrl_filt_q <= fm_s10;
     end
   end
 

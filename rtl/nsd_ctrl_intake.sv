@@ -9,13 +9,13 @@ module nsd_ctrl_intake
 #(
     parameter int NUM_ELEMENTS = 1
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // Every unit takes the whole configuration and the whole result, and reads
     // only the fields it needs.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t    cfg,
-    input result_t solver_result,
+    input cfg_t                       cfg,
+    input result_t                    solver_result,
     input bank_t   [NUM_ELEMENTS-1:0] bank_intake_q,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -38,6 +38,7 @@ module nsd_ctrl_intake
     output logic        [ELEM_W-1:0] in_elem_a,
     output logic                     in_track_a,
     output logic        [KEFF_W-1:0] in_keff_a,
+    output logic        [KEFF_W-1:0] in_floor_shift_a,
     output logic signed [  R3_W-1:0] in_r3_re_a,
     output logic signed [  R3_W-1:0] in_r3_im_a,
 
@@ -49,12 +50,14 @@ module nsd_ctrl_intake
     output logic                    in_filt_load_a,
     output logic        [      2:0] in_mu_log2_a,
 
-    output logic                    ident_minus,
-    output logic                    ident_point_done,
-    output logic signed [SUM_W-1:0] ident_sum_re,
-    output logic signed [SUM_W-1:0] ident_sum_im,
-    output logic signed [JAC_W-1:0] ident_col_re,
-    output logic signed [JAC_W-1:0] ident_col_im
+    output logic                     ident_minus,
+    output logic                     ident_point_done,
+    output logic signed [ SUM_W-1:0] ident_sum_re,
+    output logic signed [ SUM_W-1:0] ident_sum_im,
+    output logic signed [CSUM_W-1:0] centre_sum_re,
+    output logic signed [CSUM_W-1:0] centre_sum_im,
+    output logic signed [ JAC_W-1:0] ident_col_re,
+    output logic signed [ JAC_W-1:0] ident_col_im
 );
 
   function automatic logic signed [JAC_W-1:0] jac_column(input logic signed [SUM_W-1:0] sum,
@@ -94,7 +97,7 @@ module nsd_ctrl_intake
       logic measuring;
       logic adapting;
 
-      hit = window_result && bank_rule && solver_result.tag.elem == ELEM_W'(unsigned'(e));
+      hit    = window_result && bank_rule && solver_result.tag.elem == ELEM_W'(unsigned'(e));
       solved = hit && solver_result.status == RES_OK;
       measuring = seq_ctrl_mode[e] == MODE_IDENTIFY
                && bank_intake_q[e].ident_step inside {IDENT_PLUS_I, IDENT_MINUS_I,
@@ -129,17 +132,19 @@ module nsd_ctrl_intake
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_elem_a  <= '0;
-      in_track_a <= 1'b0;
-      in_keff_a  <= '0;
-      in_r3_re_a <= '0;
-      in_r3_im_a <= '0;
+      in_elem_a        <= '0;
+      in_track_a       <= 1'b0;
+      in_keff_a        <= '0;
+      in_floor_shift_a <= '0;
+      in_r3_re_a       <= '0;
+      in_r3_im_a       <= '0;
     end else if (window_result) begin
-      in_elem_a  <= solver_result.tag.elem;
-      in_track_a <= |intake_track;
-      in_keff_a  <= filter_exponent(cfg.conv_filt_log2, solver_result.tag.log2n);
-      in_r3_re_a <= solver_result.r3_re;
-      in_r3_im_a <= solver_result.r3_im;
+      in_elem_a        <= solver_result.tag.elem;
+      in_track_a       <= |intake_track;
+      in_keff_a        <= filter_exponent(cfg.conv_filt_log2, solver_result.tag.log2n);
+      in_floor_shift_a <= floor_shift(cfg.conv_filt_log2, solver_result.tag.log2n);
+      in_r3_re_a       <= solver_result.r3_re;
+      in_r3_im_a       <= solver_result.r3_im;
     end
   end
 
@@ -150,12 +155,16 @@ module nsd_ctrl_intake
   logic        [COUNTER_W-1:0] in_count_a;
   logic signed [    SUM_W-1:0] in_sum_re_a;
   logic signed [    SUM_W-1:0] in_sum_im_a;
+  logic signed [   CSUM_W-1:0] in_csum_re_a;
+  logic signed [   CSUM_W-1:0] in_csum_im_a;
 
   always_comb begin
     in_step_a      = bank_intake_q[0].ident_step;
     in_count_a     = bank_intake_q[0].ident_count;
     in_sum_re_a    = bank_intake_q[0].ident_sum_re;
     in_sum_im_a    = bank_intake_q[0].ident_sum_im;
+    in_csum_re_a   = bank_intake_q[0].centre_sum_re;
+    in_csum_im_a   = bank_intake_q[0].centre_sum_im;
     in_kinv_a      = bank_intake_q[0].kinv;
     in_res_i_a     = bank_intake_q[0].res_i;
     in_res_q_a     = bank_intake_q[0].res_q;
@@ -169,6 +178,8 @@ module nsd_ctrl_intake
         in_count_a     = bank_intake_q[e].ident_count;
         in_sum_re_a    = bank_intake_q[e].ident_sum_re;
         in_sum_im_a    = bank_intake_q[e].ident_sum_im;
+        in_csum_re_a   = bank_intake_q[e].centre_sum_re;
+        in_csum_im_a   = bank_intake_q[e].centre_sum_im;
         in_kinv_a      = bank_intake_q[e].kinv;
         in_res_i_a     = bank_intake_q[e].res_i;
         in_res_q_a     = bank_intake_q[e].res_q;
@@ -194,6 +205,10 @@ module nsd_ctrl_intake
       ident_sum_re = in_sum_re_a + SUM_W'(in_r3_re_a);
       ident_sum_im = in_sum_im_a + SUM_W'(in_r3_im_a);
     end
+
+    // Every point adds to the centre sums, plus and minus alike
+    centre_sum_re = in_csum_re_a + CSUM_W'(in_r3_re_a);
+    centre_sum_im = in_csum_im_a + CSUM_W'(in_r3_im_a);
 
     ident_col_re = jac_column(ident_sum_re, ctrl_intake_jac_shift);
     ident_col_im = jac_column(ident_sum_im, ctrl_intake_jac_shift);

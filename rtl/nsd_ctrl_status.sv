@@ -131,11 +131,9 @@ module nsd_ctrl_status
       ctrl_bank_status[e].good_i       = bank_status_q[e].good_i;
       ctrl_bank_status[e].good_q       = bank_status_q[e].good_q;
       ctrl_bank_status[e].good_metric  = bank_status_q[e].good_metric;
-
-      // Not kept by the banks yet, so the registers read zero
-      ctrl_bank_status[e].centre_err_i = '0;
-      ctrl_bank_status[e].centre_err_q = '0;
-      ctrl_bank_status[e].trip_cause   = TRIP_NONE;
+      ctrl_bank_status[e].centre_err_i = bank_status_q[e].centre_err_i;
+      ctrl_bank_status[e].centre_err_q = bank_status_q[e].centre_err_q;
+      ctrl_bank_status[e].trip_cause   = bank_status_q[e].trip_cause;
     end
   end
 

@@ -42,11 +42,18 @@ module nsd_coef_ctrl_sva
     input logic [NUM_ELEMENTS-1:0] bank_update,
     input logic [NUM_ELEMENTS-1:0] wd_trip,
     input logic                    upd_busy_q,
-    input logic                    upd_track_q
+    input logic                    upd_track_q,
+    input logic                    upd_centre_q,
+    input logic [             2:0] upd_keff_q,
+    input logic                    move_write,
+    input logic                    good_m1,
+    input logic [             7:0] settle_i_m1,
+    input logic [             7:0] settle_q_m1,
+    input logic [NUM_ELEMENTS-1:0] centre_wait
 );
 
   localparam int HALF_CODE = 2 ** (CODE_FRAC - 1);
-  localparam int BUSY_LIMIT = 15;
+  localparam int BUSY_LIMIT = 21;
 
   // ---------------------------------------------------------------------------
   // Elements with settled configuration
@@ -95,6 +102,15 @@ module nsd_coef_ctrl_sva
       ctrl_seq_busy
   ) |-> ##[1:BUSY_LIMIT] !ctrl_seq_busy)
   else $error("ctrl_seq_busy stayed high past its bound");
+
+  // ---------------------------------------------------------------------------
+  // Settle count
+  // ---------------------------------------------------------------------------
+  a_good_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move_write && !upd_centre_q && good_m1 |->
+      int'(settle_i_m1) >= (1 << upd_keff_q) && int'(settle_q_m1) >= (1 << upd_keff_q))
+  else $error("an axis counted as good before its settle count reached 2^keff");
 
   // ---------------------------------------------------------------------------
   // Jacobian request handshake
@@ -205,6 +221,11 @@ module nsd_coef_ctrl_sva
         ctrl_seq_rollback[e] || ctrl_seq_park[e] |-> ctrl_solver_ref_clear[e])
     else $error("element %0d trip without a reference clear", e);
 
+    a_trip_has_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wd_trip[e] |=> ctrl_bank_status[e].trip_cause != TRIP_NONE)
+    else $error("element %0d tripped without a cause", e);
+
     a_trip_one_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) !(ctrl_seq_rollback[e] && ctrl_seq_park[e]))
     else $error("element %0d rollback and park in one cycle", e);
@@ -254,7 +275,7 @@ module nsd_coef_ctrl_sva
 
     a_centre_wait_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctrl_bank_status[e].ident_step == IDENT_CENTRE |-> ctrl_seq_load_pending[e])
+        centre_wait[e] |-> ctrl_seq_load_pending[e])
     else $error("element %0d waits in CENTRE with nothing to load", e);
   end
 
@@ -290,5 +311,12 @@ bind nsd_coef_ctrl nsd_coef_ctrl_sva #(
     .bank_update             (bank_update),
     .wd_trip                 (wd_trip),
     .upd_busy_q              (upd_busy_q),
-    .upd_track_q             (upd_track_q)
+    .upd_track_q             (upd_track_q),
+    .upd_centre_q            (upd_centre_q),
+    .upd_keff_q              (upd_keff_q),
+    .move_write              (move_write),
+    .good_m1                 (good_m1),
+    .settle_i_m1             (settle_i_m1),
+    .settle_q_m1             (settle_q_m1),
+    .centre_wait             (centre_wait)
 );

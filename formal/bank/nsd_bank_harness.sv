@@ -33,6 +33,7 @@ module nsd_bank_harness
   logic                        update_busy;
   logic     [ELEM_W-1:0]       update_elem;
   logic                        update_running;
+  logic     [NUM_ELEMENTS-1:0] bank_centre;
 
   nsd_ctrl_formal #(
       .NUM_ELEMENTS(NUM_ELEMENTS),
@@ -51,6 +52,7 @@ module nsd_bank_harness
       .ctrl_seq_busy        (ctrl_seq_busy),
       .ctrl_seq_jac_pending (ctrl_seq_jac_pending),
       .bank_write           (bank_write),
+      .bank_centre          (bank_centre),
       .update_take          (update_take),
       .update_busy          (update_busy),
       .update_elem          (update_elem),
@@ -146,6 +148,15 @@ module nsd_bank_harness
 
     always_comb begin
       if (rst_n && bank_write[e] && !host_write) begin
+        assert (observed);
+      end
+    end
+
+    // A bank waiting for its centre error belongs to the observed element,
+    // because the K write passed the bank-write rule and the pending job
+    // holds the switch. This helper makes it inductive.
+    always_comb begin
+      if (rst_n && bank_centre[e]) begin
         assert (observed);
       end
     end

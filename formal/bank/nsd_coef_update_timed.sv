@@ -21,6 +21,9 @@ module nsd_coef_update
     input logic signed [ERR_W-1:0] ctrl_upd_filt_q,
     input logic                    ctrl_upd_filt_load,
     input logic        [      2:0] ctrl_upd_keff,
+    input logic                    ctrl_upd_track,
+    input logic        [     15:0] ctrl_upd_floor_f,
+    input logic        [      2:0] ctrl_upd_floor_shift,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                         upd_ctrl_done,
@@ -30,7 +33,9 @@ module nsd_coef_update
     output logic signed [CODE_ACC_W-1:0] upd_ctrl_acc_q,
     output logic signed [     ERR_W-1:0] upd_ctrl_filt_i,
     output logic signed [     ERR_W-1:0] upd_ctrl_filt_q,
-    output logic        [  METRIC_W-1:0] upd_ctrl_metric
+    output logic        [  METRIC_W-1:0] upd_ctrl_metric,
+    output logic        [  METRIC_W-1:0] upd_ctrl_fmetric,
+    output logic        [  METRIC_W-1:0] upd_ctrl_floor
 );
 
   // Undriven values become free values in every cycle in the proof script.
@@ -44,6 +49,8 @@ module nsd_coef_update
   logic signed [     ERR_W-1:0] free_filt_i;
   logic signed [     ERR_W-1:0] free_filt_q;
   logic        [  METRIC_W-1:0] free_metric;
+  logic        [  METRIC_W-1:0] free_fmetric;
+  logic        [  METRIC_W-1:0] free_floor;
 
   logic                         running_q;
 
@@ -65,5 +72,7 @@ module nsd_coef_update
   assign upd_ctrl_filt_i = free_filt_i;
   assign upd_ctrl_filt_q = free_filt_q;
   assign upd_ctrl_metric = free_metric;
+  assign upd_ctrl_fmetric = free_fmetric;
+  assign upd_ctrl_floor = free_floor;
 
 endmodule

@@ -55,6 +55,7 @@ module nsd_ctrl_formal
     output logic                    update_busy,
     output logic [      ELEM_W-1:0] update_elem,
     output logic                    update_running,
+    output logic                    update_centre,
     output logic                    update_write
 );
 
@@ -119,6 +120,7 @@ module nsd_ctrl_formal
   assign take_elem      = u_coef_ctrl.in_elem_a;
   assign update_busy    = u_coef_ctrl.upd_busy_q;
   assign update_elem    = u_coef_ctrl.upd_elem_q;
+  assign update_centre  = u_coef_ctrl.upd_centre_q;
 
   // Only the timed stand-in of the update arithmetic has a running flag
   if (TIMED_UPDATE) begin : g_timed

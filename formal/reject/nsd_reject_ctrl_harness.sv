@@ -30,6 +30,7 @@ module nsd_reject_ctrl_harness
   logic                       update_busy;
   logic    [ELEM_W-1:0]       update_elem;
   logic                       update_running;
+  logic                       update_centre;
   logic                       update_write;
 
   nsd_ctrl_formal #(
@@ -53,6 +54,7 @@ module nsd_reject_ctrl_harness
       .update_busy          (update_busy),
       .update_elem          (update_elem),
       .update_running       (update_running),
+      .update_centre        (update_centre),
       .update_write         (update_write)
   );
 
@@ -83,8 +85,9 @@ module nsd_reject_ctrl_harness
       if (ident_take || update_take) begin
         assert (solved_prev);
       end
+      // A centre error run follows an accepted Jacobian, not a window
       if (update_busy && !update_take) begin
-        assert (update_solved);
+        assert (update_solved || update_centre);
       end
 
       // Helper, the stand-in and the move stage run only inside an update

@@ -72,7 +72,7 @@ module nsd_coef_ctrl_tb;
   // ---------------------------------------------------------------------------
   localparam int      ELEMENTS       = 4;
   localparam realtime CLK_PERIOD     = 12.5ns;
-  localparam int      UPDATE_LATENCY = 16;
+  localparam int      UPDATE_LATENCY = 22;
   localparam int      RESULT_SPACING = 40;
   localparam int      JOB_CYCLES     = 43;
   localparam int      WATCHDOG       = 2_000_000;
@@ -258,6 +258,7 @@ module nsd_coef_ctrl_tb;
     nsd_loop_cfg_set("track_count", longint'(cfg.track_count));
     nsd_loop_cfg_set("ident_holdoff", longint'(cfg.ident_holdoff));
     nsd_loop_cfg_set("wd_floor", longint'(cfg.wd_floor));
+    nsd_loop_cfg_set("wd_floor_f", longint'(cfg.wd_floor_f));
     nsd_loop_cfg_set("wd_gain_log2", longint'(cfg.wd_gain_log2));
     nsd_loop_cfg_set("wd_count", longint'(cfg.wd_count));
     nsd_loop_cfg_set("save_count", longint'(cfg.save_count));
@@ -287,6 +288,7 @@ module nsd_coef_ctrl_tb;
     cfg.track_count      = 8'd3;
     cfg.ident_holdoff    = 8'd2;
     cfg.wd_floor         = 32'd1000;
+    cfg.wd_floor_f       = 16'h2000;
     cfg.wd_gain_log2     = 4'd2;
     cfg.jac_tau          = 16'd655;
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
@@ -336,6 +338,9 @@ module nsd_coef_ctrl_tb;
         if (ctrl_seq_park[e]) dut_events[e][event_index(EV_PARK)]++;
         if (ctrl_seq_rollback[e] && ctrl_seq_park[e])
           fail($sformatf("element %0d rollback and park together", e));
+        if (ctrl_seq_rollback[e] || ctrl_seq_park[e])
+          $display("%s: element %0d trip by %s in %s at cycle %0d", test_name, e,
+                   ctrl_bank_status[e].trip_cause.name(), seq_ctrl_mode[e].name(), cycle);
 
         // residual invariant and bounds of the committed code
         hyst = int'(cfg.track_hyst);
@@ -876,6 +881,9 @@ module nsd_coef_ctrl_tb;
         else if (!ctrl_seq_jac_pending) send_window(0);
         else repeat (10) @(negedge clk);
       end
+      // The model writes K and the centre error at once, so the abandon
+      // waits for the centre error computation to end.
+      while (ctrl_seq_busy) @(negedge clk);
       pulse_command(2, 0);
       repeat (60) @(negedge clk);
       compare_all($sformatf("abandon at step %0d", step));
@@ -1263,6 +1271,7 @@ module nsd_coef_ctrl_tb;
     cfg.save_count       = 8'(nsd_reg_pkg::RESET_SAVE_COUNT);
     cfg.ident_holdoff    = 8'(nsd_reg_pkg::RESET_IDENT_HOLDOFF);
     cfg.wd_floor         = METRIC_W'(nsd_reg_pkg::RESET_WD_FLOOR);
+    cfg.wd_floor_f       = 16'(nsd_reg_pkg::RESET_WD_FLOOR_F);
     cfg.wd_gain_log2     = 4'(nsd_reg_pkg::RESET_WD_GAIN_LOG2);
     cfg.wd_count         = 8'(nsd_reg_pkg::RESET_WD_COUNT);
     cfg.adapt_limit      = 8'(nsd_reg_pkg::RESET_ADAPT_LIMIT);
