@@ -245,6 +245,10 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - NONE
      - Direction of the axis's last move since the identification start
        (NONE 0, UP 1, DOWN 2)
+   * - still_i, still_q
+     - 8 each
+     - 0
+     - Updates since the axis's last move (section 5.6)
    * - alarm
      - 1
      - 0
@@ -634,29 +638,37 @@ move that could have biased it.
 At an update with the move m = c' - c on the axis (section 5.2, before a trip
 replaces the codes), the settle count
 
-- returns to zero when ``|m| >= 2``, or when ``|m| = 1`` and last_move of
-  the axis has the same direction as m, or when the axis is at its bound
-  (c = code_max and fm < -wd_floor_f, or c = code_min and
-  fm > wd_floor_f) with fm pointing inward by more than the growth floor,
+- returns to zero when ``|m| >= 2``,
+- returns to zero when ``|m| = 1`` and last_move of the axis has the same
+  direction as m, or the axis has not moved in the 2^keff updates before this
+  one (still >= 2^keff),
+- returns to zero when the axis is at its bound with fm pointing inward by
+  more than the growth floor (c = code_max and fm < -wd_floor_f, or
+  c = code_min and fm > wd_floor_f),
 - otherwise increments, saturating at 255.
 
-When m is not zero, last_move takes its direction. The identification start,
-a trip and an enable zero both fields.
+When m is not zero, last_move takes its direction and still returns to zero.
+Otherwise still increments, saturating at 255. The identification start, a
+trip and an enable zero the three fields.
 
-A walk that ends at a bound leaves f inward by about twice the walked
-distance, and f then rises through zero toward the outward error with the
-filter's time constant. That takes longer than 2^keff updates when the walk
-was long, so the count restarts for as long as f stays inward by more than
-the growth floor, where a correct Jacobian would already have moved the code
-off the bound.
+The first move of a walk comes after a rest, and under a wrong-sign column it
+leaves f near zero while the true error has grown by two codes, so it clears
+the count. So does every later step of the walk, which goes in the same
+direction. A walk that ends at a bound leaves f inward by about twice the
+walked distance, and f then rises through zero toward the outward error with
+the filter's time constant. That takes longer than 2^keff updates when the
+walk was long, so the count restarts for as long as f stays inward by more
+than the growth floor, where a correct Jacobian would already have moved the
+code off the bound.
 
-A move back in the other direction does not clear the count. A code near a
-half code dithers between two neighbours in ADAPT, whose hysteresis is zero,
-and every such pair of moves leaves f unbiased under a correct Jacobian, so
-the count does not hold an element at -15 dBFS in ADAPT until its ADAPT limit.
-A one-code move after a long rest in the same direction, such as a TRACK step
-that follows drift, clears the count and defers the next save by 2^keff
-updates.
+A move back in the other direction soon after a move does not clear the
+count. A code near a half code dithers between two neighbours in ADAPT, whose
+hysteresis is zero, at -15 dBFS and N = 1,024 about once in 20 updates, and
+every such pair of moves leaves f unbiased under a correct Jacobian. Only the
+first move after a rest of 2^keff updates, about once in 200 updates there,
+clears the count, so the count does not hold such an element in ADAPT until
+its ADAPT limit. A TRACK move that follows drift also clears it and defers
+the next save by 2^keff updates.
 
 6. Identification
 =================
@@ -1037,8 +1049,8 @@ A tripping update is applied as in section 5, except for the fields below.
      - 0
    * - good_run, wd_run, growth_run, bound_run_i, bound_run_q, adapt_count
      - 0
-   * - settle_i, settle_q, last_move_i, last_move_q
-     - 0 and NONE
+   * - settle_i, settle_q, still_i, still_q, last_move_i, last_move_q
+     - 0, 0 and NONE
    * - wd_armed
      - 0
    * - trip_cause

@@ -429,6 +429,8 @@ module nsd_coef_ctrl
   logic        [COUNTER_W-1:0] settle_q_m1;
   logic        [          1:0] last_i_m1;
   logic        [          1:0] last_q_m1;
+  logic        [COUNTER_W-1:0] still_i_m1;
+  logic        [COUNTER_W-1:0] still_q_m1;
   logic                        good_m1;
   logic                        above_m1;
   logic                        growth_m1;
@@ -465,6 +467,8 @@ module nsd_coef_ctrl
       .bank_move_settle_q      (upd_bank.settle_q),
       .bank_move_last_i        (upd_bank.last_move_i),
       .bank_move_last_q        (upd_bank.last_move_q),
+      .bank_move_still_i       (upd_bank.still_i),
+      .bank_move_still_q       (upd_bank.still_q),
       .move_bank_valid         (move_valid_m1),
       .move_bank_code_i        (move_code_i),
       .move_bank_code_q        (move_code_q),
@@ -484,6 +488,8 @@ module nsd_coef_ctrl
       .move_bank_settle_q      (settle_q_m1),
       .move_bank_last_i        (last_i_m1),
       .move_bank_last_q        (last_q_m1),
+      .move_bank_still_i       (still_i_m1),
+      .move_bank_still_q       (still_q_m1),
       .move_bank_good          (good_m1),
       .move_bank_above         (above_m1),
       .move_bank_growth        (growth_m1),
@@ -647,6 +653,8 @@ module nsd_coef_ctrl
       .settle_q_m1         (settle_q_m1),
       .last_i_m1           (move_dir_e'(last_i_m1)),
       .last_q_m1           (move_dir_e'(last_q_m1)),
+      .still_i_m1          (still_i_m1),
+      .still_q_m1          (still_q_m1),
       .wd_good_run         (wd_good_run),
       .wd_run              (wd_run),
       .wd_growth_run       (wd_growth_run),

@@ -69,6 +69,8 @@ module nsd_ctrl_bank
     input logic        [COUNTER_W-1:0] settle_q_m1,
     input move_dir_e                   last_i_m1,
     input move_dir_e                   last_q_m1,
+    input logic        [COUNTER_W-1:0] still_i_m1,
+    input logic        [COUNTER_W-1:0] still_q_m1,
 
     input logic        [COUNTER_W-1:0] wd_good_run,
     input logic        [COUNTER_W-1:0] wd_run,
@@ -179,6 +181,8 @@ module nsd_ctrl_bank
         bank.settle_q         = '0;
         bank.last_move_i      = MOVE_NONE;
         bank.last_move_q      = MOVE_NONE;
+        bank.still_i          = '0;
+        bank.still_q          = '0;
         bank.alarm            = 1'b0;
         bank.good_i           = cfg.start_i[e];
         bank.good_q           = cfg.start_q[e];
@@ -328,6 +332,8 @@ module nsd_ctrl_bank
         bank.settle_q    = settle_q_m1;
         bank.last_move_i = last_i_m1;
         bank.last_move_q = last_q_m1;
+        bank.still_i     = still_i_m1;
+        bank.still_q     = still_q_m1;
         bank.good_run    = wd_good_run;
         bank.wd_run      = wd_run;
         bank.growth_run  = wd_growth_run;
@@ -379,6 +385,8 @@ module nsd_ctrl_bank
           bank.settle_q       = '0;
           bank.last_move_i    = MOVE_NONE;
           bank.last_move_q    = MOVE_NONE;
+          bank.still_i        = '0;
+          bank.still_q        = '0;
           bank.trip_cause     = wd_cause;
           bank.wd_armed       = 1'b0;
           bank.alarm          = 1'b1;
@@ -416,6 +424,8 @@ module nsd_ctrl_bank
         bank.settle_q = '0;
         bank.last_move_i = MOVE_NONE;
         bank.last_move_q = MOVE_NONE;
+        bank.still_i = '0;
+        bank.still_q = '0;
         bank.wd_armed = 1'b0;
         bank.wd_run = '0;
         bank.growth_run = '0;

@@ -40,6 +40,8 @@ module nsd_ctrl_move
     input logic        [         7:0] bank_move_settle_q,
     input logic        [         1:0] bank_move_last_i,
     input logic        [         1:0] bank_move_last_q,
+    input logic        [         7:0] bank_move_still_i,
+    input logic        [         7:0] bank_move_still_q,
 
     output logic                       move_bank_valid,
     output logic        [  CODE_W-1:0] move_bank_code_i,
@@ -60,6 +62,8 @@ module nsd_ctrl_move
     output logic        [         7:0] move_bank_settle_q,
     output logic        [         1:0] move_bank_last_i,
     output logic        [         1:0] move_bank_last_q,
+    output logic        [         7:0] move_bank_still_i,
+    output logic        [         7:0] move_bank_still_q,
     output logic                       move_bank_good,
     output logic                       move_bank_above,
     output logic                       move_bank_growth,
@@ -341,19 +345,29 @@ module nsd_ctrl_move
     return RES_W'(value);
   endfunction
 
-  // A move of two codes or more, or a second move in one direction, may have
-  // biased f, and so may the walk that left f far inward at a bound.
+  // A move of two codes or more, a second move in one direction or the first
+  // move after a rest may have biased f, and so may the walk that left f far
+  // inward at a bound.
   function automatic logic [7:0] next_settle(input logic [7:0] settle, input logic [1:0] last,
+                                             input logic rested,
                                              input logic signed [CODE_X_W-1:0] moved,
                                              input logic inward);
     logic walking;
     walking = moved > CODE_X_W'(1) || moved < -CODE_X_W'(1)
-           || (moved == CODE_X_W'(1) && last == MOVE_UP)
-           || (moved == -CODE_X_W'(1) && last == MOVE_DOWN);
+           || (moved == CODE_X_W'(1) && (last == MOVE_UP || rested))
+           || (moved == -CODE_X_W'(1) && (last == MOVE_DOWN || rested));
     if (walking || inward) begin
       return '0;
     end
     return (settle == '1) ? settle : settle + 1'b1;
+  endfunction
+
+  function automatic logic [7:0] next_still(input logic [7:0] still,
+                                            input logic signed [CODE_X_W-1:0] moved);
+    if (moved != '0) begin
+      return '0;
+    end
+    return (still == '1) ? still : still + 1'b1;
   endfunction
 
   function automatic logic [1:0] next_last(input logic [1:0] last,
@@ -405,8 +419,12 @@ module nsd_ctrl_move
     move_filt_i = shift_filt(filt_i_m1, moved_i);
     move_filt_q = shift_filt(filt_q_m1, moved_q);
 
-    settle_i         = next_settle(bank_move_settle_i, bank_move_last_i, moved_i, inward_i_m1);
-    settle_q         = next_settle(bank_move_settle_q, bank_move_last_q, moved_q, inward_q_m1);
+    settle_i          = next_settle(bank_move_settle_i, bank_move_last_i,
+                                    bank_move_still_i >= settle_limit_m1, moved_i, inward_i_m1);
+    settle_q          = next_settle(bank_move_settle_q, bank_move_last_q,
+                                    bank_move_still_q >= settle_limit_m1, moved_q, inward_q_m1);
+    move_bank_still_i = next_still(bank_move_still_i, moved_i);
+    move_bank_still_q = next_still(bank_move_still_q, moved_q);
     move_bank_last_i = next_last(bank_move_last_i, moved_i);
     move_bank_last_q = next_last(bank_move_last_q, moved_q);
 

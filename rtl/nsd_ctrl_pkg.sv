@@ -66,6 +66,8 @@ package nsd_ctrl_pkg;
     logic [COUNTER_W-1:0]     settle_q;
     move_dir_e                last_move_i;
     move_dir_e                last_move_q;
+    logic [COUNTER_W-1:0]     still_i;
+    logic [COUNTER_W-1:0]     still_q;
     logic                     alarm;
     logic [CODE_W-1:0]        good_i;
     logic [CODE_W-1:0]        good_q;
