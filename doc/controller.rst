@@ -588,13 +588,14 @@ N = 1,024, so the filtered noise there is near 0.45 LSB.
 
 An axis is at its bound, pointing outward, when c = code_max and fm > 0, or
 c = code_min and fm < 0, where c is the code before the update. Such an axis
-is held when its own error has shrunk since the identification by more than
-a quarter of delta and, in TRACK, when the element's error has not grown
-since the last save:
+is held when the identification's error pointed the same way, its own error
+has shrunk since then by more than a quarter of delta and, in TRACK, the
+element's error has not grown since the last save:
 
 ::
 
-    held = outward and |fm| < |centre_err| - 1024 * 2^d
+    held = outward and sign(centre_err) = sign(fm)
+                   and |fm| < |centre_err| - 1024 * 2^d
                    and not (TRACK and growth_above)
 
 centre_err is the axis's e_c (section 6.3), 1024 * 2^d is delta / 4 in the
@@ -602,10 +603,13 @@ format of fm (d as in section 6.1), and growth_above is the TRACK growth
 test of section 11.2 at the same update. A correct Jacobian reaches a bound
 beyond which its optimum lies with an error at least delta smaller than at
 the centre, because the centre lies at least delta inside the bounds, and
-the noise of e_c is below delta / 4 (Table 10, ident_avg_log2). A wrong-sign
-column arrives there with a larger error, or with a smaller one only where
-e_c itself was measured across a plant change, and the margin of delta / 4
-keeps such an axis from counting as held while f settles outward. An axis at its bound,
+the noise of e_c is below delta / 4 (Table 10, ident_avg_log2), and it
+reaches the bound that e_c points to. A wrong-sign column arrives there with
+a larger error, or at the other bound where e_c itself was measured across a
+plant change (the mean r3 then mixes windows before and after the change),
+and neither counts as held. A correct column whose e_c on this axis was
+turned inward by a large error on the other axis also fails the held test at
+the bound, trips and identifies again from there. An axis at its bound,
 outward and not held counts toward the bound test of section 11.2. held_i
 and held_q report the held test of the last update.
 

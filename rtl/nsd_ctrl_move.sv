@@ -215,10 +215,12 @@ module nsd_ctrl_move
     outward_q = (bank_move_code_q == cfg.code_max_q && upd_move_filt_q > 0)
              || (bank_move_code_q == cfg.code_min_q && upd_move_filt_q < 0);
     held_margin = ERR_W'(unsigned'(DELTA_QUARTER)) << delta_log2;
-    held_i = outward_i && held_below(upd_move_filt_i, bank_move_centre_err_i, held_margin) &&
-        !(bank_move_track && growth);
-    held_q = outward_q && held_below(upd_move_filt_q, bank_move_centre_err_q, held_margin) &&
-        !(bank_move_track && growth);
+    held_i = outward_i && upd_move_filt_i[ERR_W-1] == bank_move_centre_err_i[ERR_W-1]
+          && held_below(upd_move_filt_i, bank_move_centre_err_i, held_margin)
+          && !(bank_move_track && growth);
+    held_q = outward_q && upd_move_filt_q[ERR_W-1] == bank_move_centre_err_q[ERR_W-1]
+          && held_below(upd_move_filt_q, bank_move_centre_err_q, held_margin)
+          && !(bank_move_track && growth);
 
     // Far inward at a bound
     inward_i = (bank_move_code_i == cfg.code_max_i && upd_move_filt_i < -floor_code)
