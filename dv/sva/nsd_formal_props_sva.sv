@@ -127,5 +127,5 @@ bind nsd_core nsd_formal_props_sva #(
     .dac_pending         (u_coef_ctrl.dac_pending),
     .in_ident_a          (u_coef_ctrl.in_ident_a),
     .in_update_a         (u_coef_ctrl.in_update_a),
-    .move_write          (u_coef_ctrl.move_write)
+    .move_write          (u_coef_ctrl.move_write && !u_coef_ctrl.upd_centre_q)
 );

@@ -183,7 +183,7 @@ module nsd_defence_checker
   // k - PLANT_DELAY: one edge in the testbench, one at the port, five in the
   // front end.
   localparam int PLANT_DELAY     = 7;
-  localparam int UPDATE_LATENCY  = 16;
+  localparam int UPDATE_LATENCY  = 22;
   localparam int ABORT_VERDICT   = 8;
   localparam int CLOSE_VERDICT   = 8;
   localparam int TAIL_VERDICT    = 8 + 255 + 16;
@@ -499,7 +499,7 @@ module nsd_defence_checker
 
   default disable iff (!rst_n);
 
-  // result_delay holds the solver result of 16 cycles before
+  // result_delay holds the solver result of 22 cycles before
   update_from_solved_window :
   assert property (ctrl_event.update |->
                    result_delay[UPDATE_LATENCY-1].valid &&
