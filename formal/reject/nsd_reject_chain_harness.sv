@@ -6,7 +6,8 @@
 module nsd_reject_chain_harness
   import nsd_pkg::*;
 #(
-    parameter int LOG2N_LOW = LOG2N_MIN_SMALL
+    parameter int LOG2N_LOW  = LOG2N_MIN_SMALL,
+    parameter bit DOWNSTREAM = 1'b0
 ) (
     input logic clk,
 
@@ -14,8 +15,7 @@ module nsd_reject_chain_harness
     input sample_bus_t                  fe_bus,
     input tail_event_t                  fe_tail,
     input logic        [HIST_BIN_W-1:0] regs_qual_hist_addr,
-    input jac_req_t                     ctrl_jac_req,
-    input logic        [     SEQ_W-1:0] watch_seq
+    input jac_req_t                     ctrl_jac_req
 );
 
   // ---------------------------------------------------------------------------
@@ -134,16 +134,19 @@ module nsd_reject_chain_harness
       assume (fe_bus == '0);
       assume (fe_tail == '0);
     end else begin
-      // One entry kind per cycle
+      // One entry kind per cycle. In-service pairs outside a window feed the
+      // look-ahead block.
       if (!fe_bus.pair && !fe_bus.abort) begin
-        assume (fe_bus == '0);
+        assume (!fe_bus.first && !fe_bus.last && !fe_bus.clip && fe_bus.rail_hit == '0);
+        assume (fe_bus.abort_cause == CAUSE_NONE && fe_bus.tag == '0);
       end
       if (fe_bus.pair) begin
-        assume (!fe_bus.abort && fe_bus.abort_cause == CAUSE_NONE);
+        assume (fe_bus.service && !fe_bus.abort && fe_bus.abort_cause == CAUSE_NONE);
       end
       if (fe_bus.abort) begin
         assume (!fe_bus.first && !fe_bus.last);
-        assume (fe_bus.abort_cause == CAUSE_ABORT || fe_bus.abort_cause == CAUSE_HALT);
+        assume ((fe_bus.abort_cause == CAUSE_ABORT && !fe_bus.service)
+                || (fe_bus.abort_cause == CAUSE_HALT && fe_bus.service));
       end
       assume (fe_bus.clip == |fe_bus.rail_hit);
 
@@ -173,7 +176,12 @@ module nsd_reject_chain_harness
       end else begin
         assume (fe_tail == '0);
       end
-      if (tail_run_q && fe_bus.pair && fe_bus.last) begin
+      // A guard ends on an out-of-service slot or a halt, so it ends no
+      // later than the next close or abort
+      if (fe_tail.valid && !fe_tail.halt) begin
+        assume (fe_tail.ok == fe_bus.service);
+      end
+      if (tail_run_q && (!fe_bus.service || fe_bus.abort || (fe_bus.pair && fe_bus.last))) begin
         assume (fe_tail.valid);
       end
     end
@@ -199,26 +207,87 @@ module nsd_reject_chain_harness
   end
 
   // ---------------------------------------------------------------------------
-  // Verdict of the watched sequence number
+  // Hand-off contract
   // ---------------------------------------------------------------------------
-  logic [SEQ_W-1:0] watch_prev;
-  logic             watch_seen;
-  logic             watch_accept;
+  // The verdicts come in window order, a snapshot is captured before its own
+  // verdict, and a held snapshot stays until the solver releases it. The
+  // upstream task checks these on the qualifier and the engine with the
+  // solver free, and the downstream task assumes them with the qualifier and
+  // the engine free.
+  localparam logic [SEQ_W-1:0] AHEAD_MAX = SEQ_W'(1) << (SEQ_W - 1);
+
+  logic [SEQ_W-1:0] verdict_seq_q;
+  logic             snap_valid_q;
+  logic             release_q;
+  win_tag_t         snap_tag_q;
+  logic             capture;
+  logic             verdict_in_order;
+  logic             capture_ahead;
+  logic             snap_held;
 
   always @(posedge clk) begin
-    watch_prev <= watch_seq;
     if (!rst_n) begin
-      watch_seen   <= 1'b0;
-      watch_accept <= 1'b0;
-    end else if (qual_verdict.valid && qual_verdict.tag.seq == watch_seq) begin
-      watch_seen   <= 1'b1;
-      watch_accept <= qual_verdict.accept;
+      verdict_seq_q <= '0;
+      snap_valid_q  <= 1'b0;
+      release_q     <= 1'b0;
+      snap_tag_q    <= '0;
+    end else begin
+      if (qual_verdict.valid) begin
+        verdict_seq_q <= verdict_seq_q + 1'b1;
+      end
+      snap_valid_q <= corr_snap_valid;
+      release_q    <= solver_corr_release;
+      snap_tag_q   <= corr_snap.tag;
     end
   end
 
+  assign capture          = corr_snap_valid && (!snap_valid_q || release_q);
+  assign verdict_in_order = !qual_verdict.valid || qual_verdict.tag.seq == verdict_seq_q;
+  assign capture_ahead    = !capture || SEQ_W'(corr_snap.tag.seq - verdict_seq_q) < AHEAD_MAX;
+  assign snap_held        = !(snap_valid_q && !release_q) || (corr_snap_valid && corr_snap.tag == snap_tag_q);
+
   always_comb begin
     if (rst_n) begin
-      assume (watch_seq == watch_prev);
+      if (DOWNSTREAM) begin
+        assume (verdict_in_order);
+        assume (capture_ahead);
+        assume (snap_held);
+      end else begin
+        assert (verdict_in_order);
+        assert (capture_ahead);
+        assert (snap_held);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Own verdict of the held snapshot
+  // ---------------------------------------------------------------------------
+  // The first verdict that carries the snapshot's sequence number after its
+  // capture is its own, because the contract leaves fewer than 256 verdicts
+  // of older windows between the capture and it.
+  logic own_verdict;
+  logic own_seen_q;
+  logic own_accept_q;
+  logic own_seen;
+  logic own_accept;
+  logic own_before;
+  logic solve_ok_q;
+
+  assign own_verdict = qual_verdict.valid && qual_verdict.tag.seq == corr_snap.tag.seq;
+  assign own_seen    = capture ? own_verdict : (own_seen_q || own_verdict);
+  assign own_accept  = (capture || !own_seen_q) ? qual_verdict.accept : own_accept_q;
+
+  // A verdict reaches the solver's join one cycle after it is issued
+  assign own_before  = !capture && own_seen_q && own_accept_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_seen_q   <= 1'b0;
+      own_accept_q <= 1'b0;
+    end else begin
+      own_seen_q   <= own_seen;
+      own_accept_q <= own_accept;
     end
   end
 
@@ -227,14 +296,67 @@ module nsd_reject_chain_harness
   // ---------------------------------------------------------------------------
   logic window_result;
 
-  assign window_result = solver_result.valid && !solver_result.jacobian
-                      && solver_result.tag.seq == watch_seq;
+  assign window_result = solver_result.valid && !solver_result.jacobian;
 
-  always_comb begin
-    if (rst_n && window_result) begin
-      // Any window result, solved or not, comes from an accepted window
-      assert (watch_seen && watch_accept);
+  if (DOWNSTREAM) begin : g_downstream
+    // A window solve starts only on a held snapshot whose own verdict was an
+    // accept, and every window result comes from such a start.
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        solve_ok_q <= 1'b1;
+      end else if (u_solver.start_window) begin
+        solve_ok_q <= corr_snap_valid && own_before;
+      end
     end
+
+    always_comb begin
+      if (rst_n) begin
+        if (u_solver.start_window) begin
+          assert (corr_snap_valid && own_before);
+        end
+        if (window_result) begin
+          assert (solve_ok_q);
+        end
+      end
+    end
+
+    // Invariants for the induction. While the join sees the held snapshot,
+    // its pending verdict is the snapshot's own verdict once that has come.
+    // A pending verdict older than the latest is an accept that waits for
+    // the solver on its own snapshot while later verdicts are discarded.
+    logic             pending_valid;
+    logic             pending_accept;
+    logic [SEQ_W-1:0] pending_seq;
+    logic             pending_latest;
+    logic             snap_seen;
+    logic             pending_match;
+
+    assign pending_valid  = u_solver.u_join.pending_valid_q;
+    assign pending_accept = u_solver.u_join.pending_accept_q;
+    assign pending_seq    = u_solver.u_join.pending_seq_q;
+    assign pending_latest = pending_seq == SEQ_W'(verdict_seq_q - 1'b1);
+    assign snap_seen      = corr_snap_valid && !capture && !u_solver.u_join.release_q && !u_solver.snap_in_use;
+    assign pending_match  = pending_valid && pending_seq == corr_snap.tag.seq;
+
+    always_comb begin
+      if (rst_n) begin
+        assert (u_solver.jacobian_q || solve_ok_q);
+        if (snap_seen && pending_match) begin
+          assert (own_seen_q && own_accept_q == pending_accept);
+        end
+        if (snap_seen && own_seen_q) begin
+          assert (pending_match);
+        end
+        if (own_seen_q && !own_accept_q && corr_snap_valid && !capture) begin
+          assert (u_solver.u_join.release_q || (pending_match && !pending_accept));
+        end
+        if (pending_valid && !pending_latest) begin
+          assert (pending_accept && snap_seen && pending_match && snap_valid_q && !release_q);
+        end
+      end
+    end
+  end else begin : g_upstream
+    assign solve_ok_q = 1'b1;
   end
 
   // Overrun and result reachability
@@ -242,6 +364,7 @@ module nsd_reject_chain_harness
     if (rst_n) begin
       cover (corr_close.valid && corr_close.overrun);
       cover (window_result);
+      cover (capture && release_q);
     end
   end
 
