@@ -23,11 +23,10 @@ SLANG     ?= slang
 
 all: ci
 
-# The per-landing run. The proofs come first, because one of them takes most
-# of the run on a single core. The Verilator run of every list and the
-# coverage gate (make test, make coverage) stay outside it, because under
-# Verilator with coverage the lists take several times the run's half hour.
-ci: formal lint docs elab test-sim mutants
+# The per-landing run. Two targets run at once (.ci/run), each spreading its
+# own jobs over every core, so the proofs and mutants fill the cores beside
+# the test runs. The nightly tests stay outside it.
+ci: test formal coverage mutants lint docs elab
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -86,57 +85,79 @@ elab: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# Every list runs under the simulator and under Verilator, from the same
-# sources and seeds, and a test must end the same way in both. The Verilator
-# run also writes the coverage data that make coverage reads.
+# Every per-landing list runs under the simulator and under Verilator, from
+# the same sources and seeds, and a test must end the same way in both.
+# Verilator builds one optimized model per hardware build for this run, and a
+# separate model with coverage for make coverage. Verilator's time-outs are
+# stretched because its models run slower than the simulator's.
+VSIM_PLAIN         := VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim VSIM_BUILD_JOBS=$(JOBS)
+VSIM_COVER         := VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim_cov VSIM_BUILD_JOBS=$(JOBS)
+VSIM_TIMEOUT_SCALE ?= 4
+SIM_ALL             = $(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)
+
 test: test-sim test-verilator
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/test/results.tsv $(BUILD)/vtest/results.tsv
 
 test-sim: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) \
-	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)" --out $(BUILD)/test
+	  --sim "$(SIM_ALL)" --out $(BUILD)/test
 
 test-verilator: | $(BUILD)
-	VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild \
+	$(VSIM_PLAIN) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vtest
 
-# Tests marked nightly in the lists run here, outside the half-hour CI, under
-# both simulators
+# Tests marked nightly in the lists run here, outside the per-landing run,
+# under both simulators
 nightly: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) \
-	  --sim "$(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)" --out $(BUILD)/nightly
-	VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild \
+	  --sim "$(SIM_ALL)" --out $(BUILD)/nightly
+	$(VSIM_PLAIN) $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vnightly
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/nightly/results.tsv $(BUILD)/vnightly/results.tsv
 
 # -----------------------------------------------------------------------------
-# Line, branch and cover-point coverage of the Verilator run
+# Line, branch and cover-point coverage
 # -----------------------------------------------------------------------------
+# The coverage model runs the tests named in COVER_TESTS, chosen from the
+# per-landing lists for breadth, and the figures are read from their data.
+COVER_TESTS   := dv/tests/coverage_tests.list
 COVER_EXCLUDE := dv/tests/coverage_exclusions.list
 COVER_MIN     := 90
 
-coverage: test-verilator
-	$(PYTHON) dv/tests/coverage.py --runs $(BUILD)/vtest --exclude $(COVER_EXCLUDE) --min $(COVER_MIN) \
+coverage: | $(BUILD)
+	rm -rf $(BUILD)/vcov
+	$(VSIM_COVER) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
+	  --names $(COVER_TESTS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vcov
+	$(PYTHON) dv/tests/coverage.py --runs $(BUILD)/vcov --exclude $(COVER_EXCLUDE) --min $(COVER_MIN) \
 	  --out $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-# Each proof file runs with all its tasks, several files at once. sby ends
-# with a non-zero status for a failed, undecided, timed-out or broken proof,
-# and every one of those fails the target.
-SBY_FILES   := $(wildcard formal/*/*.sby)
-FORMAL_JOBS ?= 4
+# Every task of every proof file is one job, and the jobs share the cores.
+# sby ends with a non-zero status for a failed, undecided or broken proof,
+# and a task that passes FORMAL_TIMEOUT is stopped. Each of those fails the
+# target, after every task has run.
+SBY_FILES      := $(wildcard formal/*/*.sby)
+FORMAL_JOBS    ?= $(JOBS)
+FORMAL_TIMEOUT ?= 1800
 
 formal: | $(BUILD)
-	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
 	@test -n "$(SBY_FILES)" || { echo "no proofs found"; exit 1; }
-	@printf '%s\n' $(SBY_FILES) | xargs -P $(FORMAL_JOBS) -I{} sh -c ' \
-	  name=$$(basename {} .sby); log=$(CURDIR)/$(BUILD)/formal_$$name.log; \
-	  start=$$(date +%s); \
-	  if ( cd $$(dirname {}) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename {}) ) > $$log 2>&1; \
-	  then echo "PASS   {} $$(( $$(date +%s) - start )) s"; \
-	  else tail -20 $$log; echo "FAILED {}"; exit 1; fi'
+	@for f in $(SBY_FILES); do \
+	  tasks=$$(sby --dumptasks $$f) || { echo "cannot read $$f"; exit 1; }; \
+	  if [ -z "$$tasks" ]; then echo "$$f -"; else for t in $$tasks; do echo "$$f $$t"; done; fi; \
+	done > $(BUILD)/formal/tasks.txt
+	@xargs -P $(FORMAL_JOBS) -L 1 sh -c ' \
+	  file=$$0; task=$$1; name=$$(basename $$file .sby); [ "$$task" = - ] && task=""; \
+	  label="$$file$${task:+ $$task}"; log=$(CURDIR)/$(BUILD)/formal/$$name$${task:+_$$task}.log; \
+	  if ( cd $$(dirname $$file) && /usr/bin/time -f "%e s, %U s processor" -o $$log.time \
+	       timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$file) $$task ) \
+	       > $$log 2>&1; \
+	  then echo "PASS   $$label $$(tail -1 $$log.time)"; \
+	  else tail -20 $$log; echo "FAILED $$label $$(tail -1 $$log.time)"; exit 1; fi' \
+	  < $(BUILD)/formal/tasks.txt
 
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
@@ -144,7 +165,7 @@ formal: | $(BUILD)
 MUTANT_UNITS ?= frontend,qualifier,correlation,solver,controller,sequencer,registers,skew_search
 
 mutants: | $(BUILD)
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)" --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS) $(addprefix --list ,$(TEST_LISTS)) --sim "$(SIM_ALL)" --out $(BUILD)/mutants
 
 # Equivalence proofs of the mutants that no test can kill, outside the
 # per-landing run because each takes minutes. Every listed proof runs before

@@ -12,16 +12,21 @@ A test passes only when its simulator exits 0 and its log holds exactly one
 Tests named in the known-failures list are run and reported, but their result
 does not fail the run. Anything that cannot run counts as a failure. A test
 marked nightly is left to the nightly run (--nightly), which runs only such
-tests.
+tests. --names takes a file that names the tests to run, one a line, and
+fails when a name is in none of the lists.
 
 With --prebuild, every distinct build of the selected tests (file list, top,
 defines and parameters) is made first by the simulator command with
 --build-only, so a test's time-out covers its run alone. A simulator command
 that answers --build-key with one word names the model that it would build,
 and option sets with the same model are built once. The simulator command
-may hold {seed}, which becomes the test's seed. Each run writes results.tsv
-into its output folder, and --compare takes two of these files and fails when
-a test ended differently in the two runs.
+may hold {seed}, which becomes the test's seed. Tests start longest time-out
+first, so the long runs do not end the list alone on a few cores, and
+--timeout-scale stretches every time-out for a slower simulator. Each run
+writes results.tsv (name, result, wall-clock and processor seconds) into
+its output folder, and
+--compare takes two of these files and fails when a test ended differently in
+the two runs.
 """
 
 import argparse
@@ -29,12 +34,15 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+BUILD_TIMEOUT = 3600
 BAD_LINE = re.compile(r"(TEST FAILED|%Error|Error:|\$error|Assertion failed|assertion .* failed|FATAL)",
                       re.IGNORECASE)
 
@@ -112,23 +120,50 @@ def prebuild(tests, args):
         models.setdefault(model(key), []).append(key)
 
     def build(model_key):
-        proc = subprocess.run(command(models[model_key][0], "--build-only"), cwd=ROOT, capture_output=True,
-                              text=True)
-        return model_key, proc.returncode, proc.stdout + proc.stderr
+        begin = time.time()
+        try:
+            rc, log, cpu = run_timed(command(models[model_key][0], "--build-only"), ROOT, BUILD_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            rc, log, cpu = 1, f"build time-out after {BUILD_TIMEOUT} s", 0.0
+        return model_key, rc, log, time.time() - begin, cpu
 
     failed = []
     start = time.time()
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for model_key, rc, log in pool.map(build, models):
+        for model_key, rc, log, secs, cpu in pool.map(build, models):
+            total_cpu += cpu
             for filelist, top, options in models[model_key]:
                 name = " ".join((top,) + options)
-                print(f"{'BUILT' if rc == 0 else 'NO BUILD':12s} {name}", flush=True)
+                print(f"{'BUILT' if rc == 0 else 'NO BUILD':12s} {name:36s} {secs:7.1f} s {cpu:7.1f} s cpu", flush=True)
                 if rc != 0:
                     failed.append(name)
             if rc != 0:
                 print(log[-2000:])
-    print(f"{len(models)} builds for {len(builds)} option sets in {time.time() - start:.0f} s", flush=True)
+    print(f"{len(models)} builds for {len(builds)} option sets in {time.time() - start:.0f} s, "
+          f"{total_cpu / 60:.1f} processor minutes", flush=True)
     return failed
+
+
+def run_timed(cmd, cwd, timeout):
+    """Runs cmd and returns its exit code, its output and the processor
+    seconds of it and its children. On a time-out the whole process group is
+    stopped and subprocess.TimeoutExpired is raised."""
+    with tempfile.TemporaryFile() as output:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                os.killpg(proc.pid, signal.SIGKILL)
+                os.wait4(proc.pid, 0)
+                raise subprocess.TimeoutExpired(cmd, timeout)
+            time.sleep(0.2)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        return proc.returncode, output.read().decode(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
 def run_one(test, args, root=ROOT):
@@ -136,26 +171,27 @@ def run_one(test, args, root=ROOT):
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "sim.log"
     start = time.time()
+    cpu = 0.0
     try:
         if test["stim"] is not None:
             stim_cmd = [args.python, str(root / "dv/stim/gen_stim.py"), "--seed", str(test["seed"]),
                         "--out", str(work)] + shlex.split(test["stim"])
-            stim = subprocess.run(stim_cmd, cwd=root, capture_output=True, text=True, timeout=600)
-            if stim.returncode != 0:
-                log_path.write_text(stim.stdout + stim.stderr)
-                return test["name"], False, "stimulus generation failed", time.time() - start
+            rc, log, cpu = run_timed(stim_cmd, root, 600)
+            if rc != 0:
+                log_path.write_text(log)
+                return test["name"], False, "stimulus generation failed", time.time() - start, cpu
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
-        cmd = shlex.split(args.sim.replace("{seed}", str(test["seed"]))) + ["-F", str(root / test["filelist"]), "--top", test["top"],
-                                       "--seed", str(test["seed"])] + plusargs
-        proc = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=test["timeout"])
-        log = proc.stdout + proc.stderr
+        cmd = (shlex.split(args.sim.replace("{seed}", str(test["seed"])))
+               + ["-F", str(root / test["filelist"]), "--top", test["top"], "--seed", str(test["seed"])] + plusargs)
+        rc, log, sim_cpu = run_timed(cmd, work, test["timeout"] * args.timeout_scale)
+        cpu += sim_cpu
         log_path.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + log)
-        ok, why = judge(test["name"], proc.returncode, log)
+        ok, why = judge(test["name"], rc, log)
     except subprocess.TimeoutExpired:
-        ok, why = False, f"wall-clock time-out after {test['timeout']} s"
+        ok, why = False, f"wall-clock time-out after {test['timeout'] * args.timeout_scale:.0f} s"
     except OSError as err:
         ok, why = False, f"cannot run: {err}"
-    return test["name"], ok, why, time.time() - start
+    return test["name"], ok, why, time.time() - start, cpu
 
 
 def compare(first, second):
@@ -189,8 +225,10 @@ def main():
     parser.add_argument("--sim")
     parser.add_argument("--out")
     parser.add_argument("--compare", nargs=2, metavar="RESULTS", help="two results.tsv files to compare")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout-scale", type=float, default=1.0, help="factor on every time-out")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--names", help="file naming the tests to run, one a line")
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
     parser.add_argument("--prebuild", action="store_true", help="build every model before the runs")
     parser.add_argument("--nightly", action="store_true", help="run only the tests marked nightly")
@@ -200,10 +238,18 @@ def main():
     if not (args.list and args.sim and args.out):
         parser.error("--list, --sim and --out are needed to run tests")
 
-    tests = [t for path in args.list for t in read_list(path)
-             if re.search(args.only, t["name"]) and t["nightly"] == args.nightly]
+    tests = [t for path in args.list for t in read_list(path)]
     if len({t["name"] for t in tests}) != len(tests):
         sys.exit("a test name appears in two lists")
+    if args.names:
+        if not Path(args.names).is_file():
+            sys.exit(f"no file {args.names}")
+        wanted = read_known(args.names)
+        unknown = wanted - {t["name"] for t in tests if t["nightly"] == args.nightly}
+        if unknown:
+            sys.exit(f"{args.names}: not in the lists: {' '.join(sorted(unknown))}")
+        tests = [t for t in tests if t["name"] in wanted]
+    tests = [t for t in tests if re.search(args.only, t["name"]) and t["nightly"] == args.nightly]
     known = read_known(args.known)
     if not tests:
         sys.exit("no tests selected")
@@ -211,22 +257,30 @@ def main():
     if args.prebuild and prebuild(tests, args):
         sys.exit("a build failed")
 
+    # Longest time-out first
+    order = sorted(tests, key=lambda t: -t["timeout"])
+
     results = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, why, secs in pool.map(lambda t: run_one(t, args), tests):
+        futures = [pool.submit(run_one, t, args) for t in order]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, why, secs, cpu = future.result()
             tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
             if ok and name in known:
                 tag = "PASS (listed as known failure)"
-            print(f"{tag:12s} {name:36s} {secs:7.1f} s  {why}", flush=True)
-            results.append((name, ok))
+            print(f"{tag:12s} {name:36s} {secs:7.1f} s {cpu:7.1f} s cpu  {why}", flush=True)
+            results.append((name, ok, secs, cpu))
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if ok else 'fail'}\n" for name, ok in results))
+    (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if ok else 'fail'}\t{secs:.1f}\t{cpu:.1f}\n"
+                                             for name, ok, secs, cpu in sorted(results)))
 
-    failed = [n for n, ok in results if not ok and n not in known]
-    print(f"{len(results)} tests, {sum(ok for _, ok in results)} passed, "
-          f"{sum(1 for n, ok in results if not ok and n in known)} known failures, {len(failed)} failed")
+    failed = [n for n, ok, _, _ in results if not ok and n not in known]
+    print(f"{len(results)} tests, {sum(ok for _, ok, _, _ in results)} passed, "
+          f"{sum(1 for n, ok, _, _ in results if not ok and n in known)} known failures, {len(failed)} failed, "
+          f"{time.time() - start:.0f} s on {args.jobs} jobs, {sum(r[3] for r in results) / 60:.1f} processor minutes")
     sys.exit(1 if failed else 0)
 
 

@@ -20,7 +20,7 @@ PLAN = ROOT / "doc/verification.rst"
 RECORD = ROOT / "doc/design_review.rst"
 
 # Lists in dv/tests that hold no tests
-OTHER_LISTS = {"known_failures.list", "coverage_exclusions.list"}
+OTHER_LISTS = {"known_failures.list", "coverage_exclusions.list", "coverage_tests.list"}
 
 NAME = re.compile(r"(?:[a-z0-9_./]|\{[a-z0-9_./]+(?:,[a-z0-9_./]+)+\})+")
 BUILD_SUFFIX = re.compile(r"_dpd\d+r?$")

@@ -99,7 +99,7 @@ def main():
     def baseline(name):
         clean = out / ("baseline_" + name)
         export(archive.stdout, clean)
-        clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python)
+        clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python, timeout_scale=1.0)
         return name, run_tests.run_one(dict(tests[name]), clean_args, root=clean)[1]
 
     needed = sorted({r["test"] for r in rows if not r.get("proof")})
@@ -115,8 +115,8 @@ def main():
         export(archive.stdout, copy)
         if not apply(row, copy):
             return row, "LINE GONE", f"{row['file']}:{row['line']}"
-        run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python)
-        _, ok, why, _ = run_tests.run_one(dict(tests[row["test"]]), run_args, root=copy)
+        run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python, timeout_scale=1.0)
+        _, ok, why, _, _ = run_tests.run_one(dict(tests[row["test"]]), run_args, root=copy)
         log = (copy / "run" / row["test"] / "sim.log").read_text(errors="replace")
         ran = "TEST PASSED" in log or "TEST FAILED" in log or "Assertion" in log or "assertion" in log
         if (not ok) and ran and "time-out" not in why:
