@@ -30,6 +30,12 @@ the look-ahead, which ends within one block. A block-test failure does not
 reject the window. It marks an accepted window with block_step, and the
 solver then solves the window without letting it update a code.
 
+Four short-fault tests look for faults that cover only part of a window: a
+run of pairs without signal, a DC offset on any rail, a segment without the
+peaks of a modulated signal, and a block of raised or lowered x power. They
+are running sums and comparisons, and they reject the window with a cause of
+their own.
+
 The verdict carries accept, block_step, one primary cause, the mask of every
 failed test and the window tag. The solver starts only on an accept, and the
 registers count each verdict under its primary cause.
@@ -141,6 +147,20 @@ minimum.
    * - block_tol
      - 8
      - Block gain-step tolerance, in units of 1/64 octave of power ratio
+   * - gap_run
+     - 10
+     - Shortest refused run of pairs below the gap floor (section 9.1)
+   * - dc_limit
+     - 16
+     - DC limit of the rail sums, in counts times the square root of the
+       pair count (section 9.2)
+   * - crest_min
+     - 8
+     - Minimum segment peak-to-mean ratio, unsigned with 3 fraction bits
+       (section 9.3)
+   * - level_tol
+     - 8
+     - Block level tolerance, in units of 1/64 octave of power (section 9.4)
 
 cfg.tlm_hold is not sampled per window. It acts on the histogram copy in the
 cycle described in section 5.
@@ -273,6 +293,17 @@ without division.
        any block k of the window (section 8.1)
    * - CAUSE_GAIN_STEP
      - abs(d[s]) > gain_tol for any segment s from 1 to 7 (section 7)
+   * - CAUSE_GAP_RUN
+     - A run of pairs below the gap floor reaches its limit (section 9.1)
+   * - CAUSE_DC
+     - A rail sum of the window or of a segment exceeds its limit
+       (section 9.2)
+   * - CAUSE_CREST
+     - A segment peak lies below crest_min times the segment mean
+       (section 9.3)
+   * - CAUSE_BLOCK_LEVEL
+     - The x power of a block differs from the block before by more than
+       the tolerance (section 9.4)
 
 The occupancy test needs occ_min unclipped pairs on each side of the edge of
 bin occ_bin, so it refuses a window whose envelope stays on one side of the
@@ -408,15 +439,18 @@ logarithm takes three cycles and the comparison one more. A look-ahead that
 collected fewer than M pairs does not use the logarithm, and its result is
 delayed to the same cycle. The look-ahead result of window n is therefore
 ready in cycle a + 6, and the result of its last block no later than t + 7.
-The segment test keeps its own logarithm pair, so its timing is unchanged.
+The segment test and the spans of section 8.5 keep logarithm pairs of their
+own, so their timing is unchanged.
 
 8.4 Window result
 -----------------
 
 The block test of window n fails when any of its comparisons fails,
-including the look-ahead comparison. Its deviation block_dev is the d of
-largest magnitude over the comparisons in order of the blocks, with d_a
-last, taking the first on a tie, and 0 when no comparison was made.
+including the look-ahead comparison and the span comparisons of section 8.5.
+Its deviation block_dev is the d of largest magnitude over the block
+comparisons in order of the blocks, with d_a last, taking the first on a
+tie, and 0 when no comparison was made. The span deviations do not enter
+block_dev.
 qual_stats.block_dev_max reports block_dev saturated to -128 to 127.
 
 The test is not a cause of rejection. verdict.block_step is set when the
@@ -479,11 +513,249 @@ which covers a step that falls on the weaker samples of the two blocks it
 straddles and changes their power ratios by less than its share of the
 pairs.
 
-9. Verdict
-==========
+8.5 Spans
+---------
 
-9.1 Inputs of the verdict
--------------------------
+A short receiver dip changes the power ratio of its 64-pair block too little
+to pass block_tol when it falls on weak pairs or straddles two blocks. The
+block test therefore also compares spans of 16 pairs, one ending every 8
+pairs, with the blocks. Spans exist only when B = 64 (L >= 9).
+
+Span m (m >= 1) holds the pairs with index i from 8 (m - 1) to 8 m + 7, so
+it ends at pair e = 8 m + 7 and two consecutive spans share 8 pairs. For
+every span the qualifier forms sx[m] and sy[m], the sums of x_pow and y_pow
+over its unclipped pairs. Span m is compared when all of the following
+hold:
+
+* its last pair e lies outside the first block of the window (e >= 64),
+* sx[m] >= gap_floor * 16,
+* the window has an unskipped block whose last pair comes before e, and j is
+  the latest such block.
+
+The comparison is ds = lg(sy[m]) - lg(sx[m]) - r[j], and it fails when
+abs(ds) > 2 block_tol. The block j is the one before the block that holds
+e, or an earlier one when that block is skipped, so a span that ends with a
+block is compared with the block before it and not with its own. A failed
+span comparison fails the window's block test like any other comparison
+(section 8.4). Spans take no part in the look-ahead, the level test of
+section 9.4 or CAUSE_GAP.
+
+At least 9 pairs of any run of 10 pairs lie in one span, so a 10-pair dip of
+6 dB lowers the ratio of that span by about 64 log2(1 - 0.75 * 9 / 16) = 51
+units for pairs of average power, wherever the dip falls after the first
+block. A dip inside the first block of a window is judged by the block
+comparisons alone, because no earlier block exists to compare a span with.
+
+The clean spread of ds at 35 dB SNR is about 1.2 units rms, from the four
+table roundings and the noise over 16 pairs, and the tolerance of
+2 block_tol (16 at reset) keeps the spans from marking clean windows.
+
+The spans have a logarithm pair of their own. The result of a span that
+ends with the last pair of a window, in cycle t, is ready in cycle t + 5,
+no later than the block result of section 8.3, so the verdict timing is
+unchanged.
+
+9. Short-fault tests
+====================
+
+The four tests of this section are made on every closed window. Each has its
+own limit field, sampled with the first pair of the window (section 3), and a
+limit of 0 turns the test off. A failed test sets its own bit in the cause
+mask, so it rejects the window. An aborted window carries its abort cause
+alone (section 10.1), and none of the four tests applies to it. The tests
+are running sums and comparisons that finish within the existing verdict
+path, so the verdict timing of section 10.3 holds with every limit set.
+
+9.1 Gap run
+-----------
+
+A pair of the window is low when it is not clipped and x_pow < gap_floor.
+The run length is counted over the pairs of the window in order. It is 0
+before the first pair, rises by one at every low pair and returns to 0 at
+every other pair, clipped pairs included. The run limit is
+
+    R = gap_run * 2^w, with w = floor(max(0, L - 10) / 2),
+
+so R is gap_run for L up to 11 and 8 gap_run at L = 16. The window fails
+with CAUSE_GAP_RUN when gap_run is not 0 and the run length reaches R at any
+pair. A run does not carry over from one window to the next, and a run that
+ends with the window counts.
+
+The limit widens with L because a fault of a fixed number of pairs moves r3
+as 1 / sqrt(N), and R doubles for every factor of four in N. Unlike the
+segment and block forms of CAUSE_GAP (section 6), the run finds a gap
+wherever it lies.
+
+9.2 DC
+------
+
+For each rail (x.re, x.im, y.re and y.im of fe_bus, the DC-corrected words
+of the front end) the qualifier forms the sum of the word over the unclipped
+pairs of the window, S[r], and over the unclipped pairs of each segment s,
+S[r][s]. The sums are signed and exact, 26 bits for the window and 23 bits
+for a segment. A sum over 2^l pairs, with l = L for the window and l = L - 3
+for a segment, has the limit
+
+    D(l) = floor(dc_limit * K * 2^floor(l / 2) / 128),
+
+with K = 128 for even l and K = 181 for odd l, so D(l) equals
+dc_limit * sqrt(2^l) within 0.01 %. The window fails with CAUSE_DC when
+dc_limit is not 0 and abs(S[r]) > D(L) for any rail, or abs(S[r][s]) >
+D(L - 3) for any rail and segment.
+
+dc_limit bounds a rail mean over n pairs by dc_limit / sqrt(n) counts. An
+offset of a counts over the last m pairs of a window adds a * m to the
+window sums and up to a * 2^(L-3) to a segment sum. The window sum is the
+more sensitive form for an offset that covers more than about a third of the
+window, and the segment sums for a shorter one. The reference stimulus
+carries no energy at DC, so the clean sums grow more slowly than sqrt(n),
+and the limit is set by the shortest window.
+
+9.3 Segment crest
+-----------------
+
+For each segment s the qualifier keeps peak_seg[s], the largest x_pow over
+the unclipped pairs of the segment, and 0 if every pair is clipped. The
+window fails with CAUSE_CREST when crest_min is not 0, L >= 10, and
+
+    peak_seg[s] * 2^L < crest_min * seg_x[s]
+
+for any segment s. This is the peak-to-mean ratio of the segment,
+peak_seg[s] * 2^(L-3) / seg_x[s], below crest_min / 8. A segment whose every
+pair is clipped has peak_seg[s] = seg_x[s] = 0 and does not fail. A tone or
+a constant envelope has a peak-to-mean ratio near 1, while a modulated
+signal has a segment peak several times its mean, so a segment covered by a
+tone fails. A tone that covers 2^(L-2) pairs or more covers a whole segment
+wherever it lies.
+
+The test is not made for L below 10, because the segments of the reduced
+build hold too few pairs for a peak-to-mean ratio.
+
+9.4 Block level
+---------------
+
+The block level test uses the blocks of section 8.1 and the logarithms
+lg(bx[k]) that the shared logarithm of section 8.3 already forms for the
+block gain test, so it needs no logarithm of its own and adds none to the
+logarithm's load. Every unskipped block k is compared with the latest
+unskipped block j before it in the same window, when there is one:
+
+* e = lg(bx[k]) - lg(bx[j]),
+* the comparison fails when abs(e) > V, with
+  V = level_tol + floor(level_tol * max(0, L - 10) / 16).
+
+The window fails with CAUSE_BLOCK_LEVEL when level_tol is not 0 and any
+comparison fails. Skipped blocks take no part, as in the block gain test,
+and the first unskipped block of a window is compared with nothing. The
+look-ahead block of section 8.2 takes no part either, so the level test
+judges only the pairs of the window and never waits for the look-ahead.
+
+One unit of e is 3.01/64 dB of x power. V widens by one sixteenth of
+level_tol for every step of L above 10 (37.5 % at L = 16), because a window
+makes 2^(L-6) - 1 comparisons and a fault of fixed size moves r3 as
+1 / sqrt(N). A burst that triples the amplitude of D pairs inside one block
+raises the block's power by the factor 1 + D / 8 for pairs of average
+power, which is 64 log2(1 + D / 8) units.
+
+9.5 Reset values and fault sizes
+--------------------------------
+
+Each fault kind has a smallest size that must be refused. It is the size at
+which the fault moves one window's r3 by half of one window's r3 noise at
+N = 1,024 and -12 dBFS, against the same window without the fault. The
+sizes and the clean statistics of the four tests were measured from the
+models as described in the Verification Plan, section 19, and the reset
+values of Table 7 follow from them. Every limit was chosen so that no clean
+window at -15, -12 or -9 dBFS was refused, in 2,000 windows per level at
+N = 1,024 and 400 at N = 16,384 and 65,536.
+
+.. list-table:: Table 7. Reset values of the short-fault limits
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Reset
+     - Reason
+   * - gap_run
+     - 16
+     - Clean runs below the gap floor last at most 2 pairs at every level
+       and N. A 16-pair gap moves r3 by 0.19 of the noise on average and
+       by up to 0.7, so the limit lies well below the rule's 128 pairs.
+   * - dc_limit
+     - 512
+     - The largest clean value needed is 475, at -9 dBFS and N = 1,024,
+       because the lowest subcarriers of the reference make the segment
+       sums large. This refuses a lasting offset of 16 counts on any rail
+       at N = 1,024, and 45 counts over a whole segment.
+   * - crest_min
+     - 16
+     - A peak-to-mean ratio of 2. Clean segments reach 22.2/8 at the lowest
+       at N = 1,024 and 44.8/8 from N = 16,384 up, while a tone gives
+       about 8/8.
+   * - level_tol
+     - 80
+     - The largest clean abs(e) is 77 at N = 1,024, 85 at 16,384 and 97
+       at 65,536, against V = 80, 100 and 110.
+
+Table 8 gives, for the fault kinds that these tests address, the size by
+the rule with its mean effect and the smallest size that is refused at the
+reset values at N = 1,024.
+
+.. list-table:: Table 8. Fault sizes at N = 1,024
+   :header-rows: 1
+   :widths: 24 24 30 22
+
+   * - Fault
+     - Size by the rule (mean effect)
+     - Refused at reset from
+     - Test
+   * - x = 0 with tx_en high
+     - 128 pairs (0.53)
+     - 16 pairs anywhere
+     - Gap run
+   * - x at 0.1 of its level
+     - 128 pairs (0.50)
+     - 127 pairs anywhere, 64 over a whole block
+     - Block level
+   * - Tone of 0.25 or 0.088 of full scale replacing x
+     - 256 pairs (0.76, 0.84)
+     - 255 pairs anywhere, 128 over a whole segment
+     - Segment crest
+   * - x raised over 64 pairs
+     - 2 dB (0.54)
+     - 3.8 dB over a whole block
+     - Block level
+   * - x raised over 16 pairs
+     - 4 dB (0.92)
+     - 8.1 dB inside one block
+     - Block level
+   * - Offset step on one rail for 64 or 256 pairs
+     - 4 to 8 counts (0.56 to 0.98)
+     - 45 counts over a whole segment
+     - DC
+   * - Lasting offset on one rail
+     - 1 count (0.50 to 0.59)
+     - 16 counts
+     - DC
+   * - Receiver dip of 10 pairs
+     - 1 dB (1.16)
+     - 1.3 to 1.5 dB after the first block, for pairs of average power
+     - Spans (block step)
+
+The gap-run and crest limits meet the rule, and the spans refuse a 10-pair
+dip from slightly above the rule's size. The block level and DC tests do not meet the
+rule, because a clean window of this stimulus already varies by
+more than the rule's sizes. A block's x power moves by up to 3.6 dB between
+neighbouring blocks, and the segment sums carry the lowest subcarriers of
+the reference, so these two tests refuse only the coarse faults of their
+kinds. The smaller raised-x faults and offsets are left to the solver's
+poor-fit test.
+
+10. Verdict
+===========
+
+10.1 Inputs of the verdict
+--------------------------
 
 A window ends either with its last pair (fe_bus.pair and fe_bus.last) or with
 an abort (fe_bus.abort, in a cycle without a pair). The verdict of an aborted
@@ -494,31 +766,34 @@ A closed window needs four inputs: the statistics above, the tail event
 (fe_tail), the close report (corr_close) and the result of its look-ahead
 block (section 8). The tail event fails the window with CAUSE_HALT if
 fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is clear and halt is not
-set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set
-and with CAUSE_PHI_SAT if corr_close.phi_sat is set. These bits join the limit
-tests of section 6 in the mask. The block test adds nothing to the mask.
+set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set,
+with CAUSE_PHI_SAT if corr_close.phi_sat is set, and with CAUSE_PHI_SCALE if
+corr_close.phi_low is set. These bits join the limit tests of section 6 and
+the short-fault tests of section 9 in the mask. The block gain test adds
+nothing to the mask.
 
 The inputs are matched to windows by order, because the front end and the
 correlation engine report windows in sequence order. The tags of fe_tail and
 corr_close are checked against the window by the qualifier's assertions, not
 used by the logic.
 
-9.2 Mask, cause and accept
---------------------------
+10.2 Mask, cause and accept
+---------------------------
 
 cause_mask bit k is set when the test of cause value k failed, so bit 0
 (CAUSE_NONE) is never set. The primary cause is the failed cause with the
 lowest value, which is the order of cause_e in nsd_pkg:
 
 ABORT, HALT, TAIL, OVERRUN, GAP, GAIN_STEP, CLIP, POWER_LOW, POWER_HIGH,
-PAPR_LOW, PAPR_HIGH, OCCUPANCY, PHI_SAT.
+PAPR_LOW, PAPR_HIGH, OCCUPANCY, PHI_SAT, PHI_SCALE, GAP_RUN, DC, CREST,
+BLOCK_LEVEL.
 
 accept is set when the mask is zero, and the cause is then CAUSE_NONE.
 block_step is set when accept is set and the window's block test failed
 (section 8.4). An aborted window has block_step = 0.
 
-9.3 Timing
-----------
+10.3 Timing
+-----------
 
 Let t be the cycle in which a window's last pair or its abort is on fe_bus.
 The verdict of an aborted window is output in cycle t + 8. The verdict of a
@@ -566,7 +841,28 @@ this block, and an assertion checks the second.
 qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
 
-10. Reset
+With the short-fault tests the budgets of the verdict path are those of the
+block gain test. Table 9 restates them in cycles at B = 64.
+
+.. list-table:: Table 9. Verdict path budgets
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Cycles
+   * - Verdict after the last pair, no look-ahead wait
+     - 8
+   * - Verdict after the last pair, longest look-ahead
+     - 71 (64 pairs and 7 cycles)
+   * - Verdict after an abort
+     - 8
+   * - Window turnaround
+     - The longer of guard_off (at most 255) and 71, plus the solver,
+       update and Jacobian job latencies of their specifications
+   * - Added to the hold bound by the qualifier
+     - 8 after the entry that ends service
+
+11. Reset
 =========
 
 rst_n clears the verdict, qual_stats, qual_seq_busy, the readable histogram

@@ -435,6 +435,10 @@ module nsd_tb;
     cfg.gain_tol      = 8'(RESET_GAIN_TOL);
     cfg.block_tol     = 8'(RESET_BLOCK_TOL);
     cfg.gap_floor     = POW_W'(RESET_GAP_FLOOR);
+    cfg.gap_run       = 10'(RESET_GAP_RUN);
+    cfg.dc_limit      = 16'(RESET_DC_LIMIT);
+    cfg.crest_min     = 8'(RESET_CREST_MIN);
+    cfg.level_tol     = 8'(RESET_LEVEL_TOL);
     cfg.det_tau       = 16'(RESET_DET_TAU);
     cfg.resid_max     = 16'(RESET_RESID_MAX);
     cfg.jac_tau       = 16'(RESET_JAC_TAU);
@@ -463,6 +467,7 @@ module nsd_tb;
     cfg.save_count       = 8'(RESET_SAVE_COUNT);
     cfg.ident_holdoff    = 8'(RESET_IDENT_HOLDOFF);
     cfg.wd_floor         = METRIC_W'(RESET_WD_FLOOR);
+    cfg.wd_floor_f       = 16'(RESET_WD_FLOOR_F);
     cfg.wd_gain_log2     = 4'(RESET_WD_GAIN_LOG2);
     cfg.wd_count         = 8'(RESET_WD_COUNT);
     cfg.adapt_limit      = 8'(RESET_ADAPT_LIMIT);
@@ -520,6 +525,10 @@ module nsd_tb;
     config_put(REG_PWR_MAX, cfg.pwr_max);
     config_put(REG_OCC_MIN, cfg.occ_min);
     config_put(REG_GAP_FLOOR, cfg.gap_floor);
+    config_put(REG_GAP_RUN, cfg.gap_run);
+    config_put(REG_DC_LIMIT, cfg.dc_limit);
+    config_put(REG_CREST_MIN, cfg.crest_min);
+    config_put(REG_LEVEL_TOL, cfg.level_tol);
     config_put(REG_DET_TAU, cfg.det_tau);
     config_put(REG_RESID_MAX, cfg.resid_max);
     config_put(REG_JAC_TAU, cfg.jac_tau);
@@ -547,6 +556,7 @@ module nsd_tb;
     config_put(REG_ADAPT_LIMIT, cfg.adapt_limit);
     config_put(REG_TRIP_LIMIT, cfg.trip_limit);
     config_put(REG_WD_FLOOR, cfg.wd_floor);
+    config_put(REG_WD_FLOOR_F, cfg.wd_floor_f);
     for (int element = 0; element < ELEMENTS; element++) begin
       config_put(REG_START_BASE + reg_addr_t'(element) * REG_START_STRIDE + START_I_OFFSET,
                  cfg.start_i[element]);
@@ -617,6 +627,7 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_REJECT3_TESTS
   `include "nsd_tests_reject3.svh"
+  `include "nsd_tests_reject4.svh"
 `endif
 `ifdef NSD_TB_COVER_TESTS
   `include "nsd_tests_cover.svh"
