@@ -531,7 +531,8 @@ static cfg_entry_t cfg_table[] = {
   {"freeze", 0},           {"load_guard", 0},      {"boundary_load_en", 0},
   {"tx_delay", 0},         {"skew_cmd", 0},        {"conv_filt_log2", 0},
   {"det_tau", 0},          {"resid_max", 0},       {"resid_ref_log2", 0},
-  {"resid_ref_gain_log2", 0}, {"poor_fit_reseed", 0}, {NULL, 0}
+  {"resid_ref_gain_log2", 0}, {"poor_fit_reseed", 0}, {"wd_floor_f", 0},
+  {NULL, 0}
 };
 
 static cfg_entry_t *cfg_find(const char *name)
@@ -757,7 +758,29 @@ typedef struct {
   int wd_run;
   int adapt_count;
   int trip_count;
+  long long centre_sum[2];
+  int centre_err[2];
+  long long centre_fmetric;
+  long long good_fmetric;
+  long long run_metric;
+  long long run_fmetric;
+  int settle[2];
+  int last_move[2];
+  int growth_run;
+  int bound_run[2];
+  int trip_cause;
+  int excluded;
 } bank_t;
+
+enum { MOVE_NONE = 0, MOVE_UP = 1, MOVE_DOWN = 2 };
+
+/* trip_cause_e */
+enum {
+  TRIP_CAUSE_METRIC = 1,
+  TRIP_CAUSE_LIMIT  = 2,
+  TRIP_CAUSE_GROWTH = 3,
+  TRIP_CAUSE_BOUND  = 4
+};
 
 static bank_t bank[MAX_ELEMENTS];
 static int bank_count = 1;
@@ -853,6 +876,18 @@ void nsd_loop_ctrl_enable(int elem)
   b->wd_run = 0;
   b->adapt_count = 0;
   b->trip_count = 0;
+  b->centre_sum[0] = b->centre_sum[1] = 0;
+  b->centre_err[0] = b->centre_err[1] = 0;
+  b->centre_fmetric = 0;
+  b->good_fmetric = 0;
+  b->run_metric = 0;
+  b->run_fmetric = 0;
+  b->settle[0] = b->settle[1] = 0;
+  b->last_move[0] = b->last_move[1] = MOVE_NONE;
+  b->growth_run = 0;
+  b->bound_run[0] = b->bound_run[1] = 0;
+  b->trip_cause = 0;
+  b->excluded = 0;
   b->force_load = 1;
   b->done_next = 0;
   clear_reference(b);
@@ -888,11 +923,16 @@ static void restart_ident(bank_t *b)
 {
   b->res[0] = b->res[1] = 0;
   b->sum[0] = b->sum[1] = 0;
+  b->centre_sum[0] = b->centre_sum[1] = 0;
   b->adapt_ref_valid = 0;
   clear_reference(b);
   b->wd_armed = 0;
   b->wd_run = 0;
+  b->growth_run = 0;
+  b->bound_run[0] = b->bound_run[1] = 0;
   b->adapt_count = 0;
+  b->settle[0] = b->settle[1] = 0;
+  b->last_move[0] = b->last_move[1] = MOVE_NONE;
   start_point(b, NSD_STEP_PLUS_I);
 }
 
@@ -931,6 +971,7 @@ static void ident_finish(bank_t *b)
   b->step = NSD_STEP_IDLE;
   b->mu_log2 = cfg_mu("mu_adapt_log2");
   b->halve_count = 0;
+  b->good_run = 0;
   b->alarm = 0;
 }
 
@@ -973,7 +1014,7 @@ static long long saturate_metric(long long value, int shift)
 
 static long long max_metric(long long a, long long b) { return a > b ? a : b; }
 
-static void trip(bank_t *b)
+static void trip(bank_t *b, int cause)
 {
   b->code[0] = b->good[0];
   b->code[1] = b->good[1];
@@ -981,6 +1022,11 @@ static void trip(bank_t *b)
   b->filt[0] = b->filt[1] = 0;
   b->good_run = 0;
   b->wd_run = 0;
+  b->growth_run = 0;
+  b->bound_run[0] = b->bound_run[1] = 0;
+  b->settle[0] = b->settle[1] = 0;
+  b->last_move[0] = b->last_move[1] = MOVE_NONE;
+  b->trip_cause = cause;
   b->adapt_count = 0;
   b->wd_armed = 0;
   b->trip_count = min_int(b->trip_count + 1, 15);
@@ -996,59 +1042,114 @@ static int filter_shift(int log2n)
   return max_int(0, (int)cfg("conv_filt_log2") - excess);
 }
 
-/* Filtered distance from the code the window was measured at */
-static void filter_error(const bank_t *b, int shift, long long *measured)
+/* e = -K r3 in codes with 12 fraction bits, rounded and saturated */
+static void code_error(const bank_t *b, int r3_re, int r3_im, int err[2])
 {
-  for (int axis = 0; axis < 2; axis++) {
-    long long e = b->err[axis];
-    long long f = b->filt[axis];
-
-    if (!b->adapt_ref_valid)
-      measured[axis] = e;
-    else if (shift == 0)
-      measured[axis] = e;
-    else
-      measured[axis] = f + floor_div(e - f + (1LL << (shift - 1)), shift);
-  }
-}
-
-static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
-{
-  int events = NSD_EV_UPDATE;
   int shift = b->k_exp - 5;
-  int hyst = mode == NSD_MODE_TRACK ? (int)cfg("track_hyst") : 0;
-  int threshold_t = 2048 + hyst;
-  int gain = (int)cfg("wd_gain_log2");
-  int mu;
-  int good_both = 1;
-  int before[2] = {b->code[0], b->code[1]};
-  int above, entry, metric_fail, limit_fail;
-  int keff = filter_shift(log2n);
-  long long filtered[2];
-  long long metric = metric_of(r3_re, r3_im);
-  long long limit, track_limit;
 
-  /* error */
   for (int axis = 0; axis < 2; axis++) {
     wide_t x = -((wide_t)b->kinv[2 * axis] * r3_re + (wide_t)b->kinv[2 * axis + 1] * r3_im);
     if (shift >= 0)
       x = x * ((wide_t)1 << min_int(shift, 60));
     else
       x = (x + ((wide_t)1 << (-shift - 1))) >> -shift;
-    b->err[axis] = (int)sat_signed(x, 21);
+    err[axis] = (int)sat_signed(x, 21);
   }
-  filter_error(b, keff, filtered);
+}
 
-  /* watchdog references and thresholds */
-  if (mode == NSD_MODE_ADAPT && !b->adapt_ref_valid) {
+static long long fmetric_of(long long f_i, long long f_q)
+{
+  return (f_i * f_i + f_q * f_q) >> 12;
+}
+
+/* Growth floor, constant in codes while keff > 0 */
+static long long growth_floor(int log2n)
+{
+  long long floor_f = cfg("wd_floor_f");
+  int x = max_int(0, max_int(0, log2n - 10) - (int)cfg("conv_filt_log2"));
+
+  return (floor_f * floor_f) >> (12 + x);
+}
+
+static long long threshold(long long reference, long long floor_value)
+{
+  return max_metric(floor_value, saturate_metric(reference, (int)cfg("wd_gain_log2")));
+}
+
+static long long magnitude_of(long long value) { return value < 0 ? -value : value; }
+
+/* Error at the identification centre, written once K is known */
+static void centre_write(bank_t *b)
+{
+  int a = (int)cfg("ident_avg_log2");
+  int r3[2];
+
+  for (int axis = 0; axis < 2; axis++)
+    r3[axis] = (int)sat_signed(((wide_t)b->centre_sum[axis] + ((wide_t)1 << (a + 1))) >> (a + 2),
+                               24);
+  code_error(b, r3[0], r3[1], b->centre_err);
+  b->filt[0] = b->centre_err[0];
+  b->filt[1] = b->centre_err[1];
+  b->adapt_ref = metric_of(r3[0], r3[1]);
+  b->adapt_ref_valid = 1;
+  b->centre_fmetric = fmetric_of(b->centre_err[0], b->centre_err[1]);
+}
+
+static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
+{
+  int events = NSD_EV_UPDATE;
+  int track = mode == NSD_MODE_TRACK;
+  int hyst = track ? (int)cfg("track_hyst") : 0;
+  int threshold_t = 2048 + hyst;
+  int mu;
+  int good_both = 1;
+  int magnitude_both = 1;
+  int settle_block = 0;
+  int before[2] = {b->code[0], b->code[1]};
+  int above, growth_above, entry, metric_fail, limit_fail, growth_fail, bound_fail, cause;
+  int keff = filter_shift(log2n);
+  int wd_count = (int)cfg("wd_count");
+  int run_before = b->good_run;
+  long long margin = 1024LL << min_int((int)cfg("delta_log2"), 4);
+  long long floor_code = cfg("wd_floor_f");
+  int bound_cond[2];
+  long long fm[2];
+  long long metric = metric_of(r3_re, r3_im);
+  long long fmetric, floor_f;
+
+  /* error and filtered error */
+  code_error(b, r3_re, r3_im, b->err);
+  for (int axis = 0; axis < 2; axis++) {
+    long long e = b->err[axis];
+    long long f = b->filt[axis];
+
+    if (!b->adapt_ref_valid || keff == 0)
+      fm[axis] = e;
+    else
+      fm[axis] = f + floor_div(e - f + (1LL << (keff - 1)), keff);
+  }
+  fmetric = fmetric_of(fm[0], fm[1]);
+  floor_f = growth_floor(log2n);
+  if (!b->adapt_ref_valid) {
     b->adapt_ref = metric;
+    b->centre_fmetric = fmetric;
     b->adapt_ref_valid = 1;
   }
-  limit = max_metric(cfg("wd_floor"), saturate_metric(b->adapt_ref, gain));
-  track_limit = max_metric(cfg("wd_floor"), saturate_metric(b->good_metric, gain));
+
+  /* one-window and growth tests */
+  if (mode == NSD_MODE_ADAPT) {
+    above = metric > threshold(b->adapt_ref, cfg("wd_floor"));
+    growth_above = fmetric > threshold(b->centre_fmetric, floor_f);
+  } else if (b->wd_armed) {
+    above = metric > threshold(b->good_metric, cfg("wd_floor"));
+    growth_above = fmetric > threshold(b->good_fmetric, floor_f);
+  } else {
+    above = 0;
+    growth_above = 0;
+  }
 
   /* step exponent */
-  if (mode == NSD_MODE_TRACK) {
+  if (track) {
     mu = cfg_mu("mu_track_log2");
     b->mu_log2 = mu;
   } else {
@@ -1061,52 +1162,88 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
     }
   }
 
-  /* accumulator and code */
+  /* accumulator, code, filtered error, held and settle count */
   for (int axis = 0; axis < 2; axis++) {
-    long long e = b->err[axis];
-    long long diff = e - b->res[axis];
+    long long drive = track ? fm[axis] : b->err[axis];
+    long long diff = drive - b->res[axis];
     long long step = mu == 0 ? diff : floor_div(diff + (1LL << (mu - 1)), mu);
     long long acc = b->res[axis] + step;
     int code = b->code[axis];
     int low = code_bound(axis, 0);
     int high = code_bound(axis, 1);
-    int held = ((code == high && e > 0) || (code == low && e < 0)) && metric <= limit;
-    long long magnitude = filtered[axis] < 0 ? -filtered[axis] : filtered[axis];
+    int outward = (code == high && fm[axis] > 0) || (code == low && fm[axis] < 0);
+    int inward = (code == high && fm[axis] < -floor_code) || (code == low && fm[axis] > floor_code);
+    int held = outward && magnitude_of(fm[axis]) < magnitude_of(b->centre_err[axis]) - margin &&
+               !(track && growth_above);
+    int move;
+    int small;
 
     b->held[axis] = held;
-    if (!(magnitude <= cfg("good_thresh") || held))
-      good_both = 0;
+    bound_cond[axis] = outward && !held;
 
     if ((acc < 0 ? -acc : acc) <= threshold_t) {
       b->res[axis] = (int)acc;
-      b->filt[axis] = (int)filtered[axis];
+      move = 0;
     } else {
       long long quantum = floor_div(acc + 2048, 12);
       long long step_max = cfg("step_max");
-      long long move = quantum > step_max ? step_max : (quantum < -step_max ? -step_max : quantum);
-      long long next = code + move;
+      long long limited = quantum > step_max ? step_max : (quantum < -step_max ? -step_max : quantum);
+      long long next = code + limited;
       long long residue;
       next = next < low ? low : (next > high ? high : next);
       residue = acc - 4096 * (next - code);
       residue = residue > threshold_t ? threshold_t : (residue < -threshold_t ? -threshold_t : residue);
       if (next != code)
         b->restore = 0;
-      b->filt[axis] = (int)sat_signed(filtered[axis] - 4096 * (next - code), 21);
       b->code[axis] = (int)next;
       b->res[axis] = (int)residue;
+      move = (int)(next - code);
     }
+    b->filt[axis] = (int)sat_signed(fm[axis] - 4096LL * move, 21);
+
+    if (move >= 2 || move <= -2 || inward ||
+        (move == 1 && b->last_move[axis] == MOVE_UP) ||
+        (move == -1 && b->last_move[axis] == MOVE_DOWN))
+      b->settle[axis] = 0;
+    else
+      b->settle[axis] = min_int(b->settle[axis] + 1, 255);
+    if (move != 0)
+      b->last_move[axis] = move > 0 ? MOVE_UP : MOVE_DOWN;
+
+    small = magnitude_of(fm[axis]) <= cfg("good_thresh") || held;
+    if (!small)
+      magnitude_both = 0;
+    if (b->settle[axis] < (1 << keff))
+      settle_block = 1;
+    if (!(small && b->settle[axis] >= (1 << keff)))
+      good_both = 0;
+  }
+  b->excluded = magnitude_both && settle_block;
+
+  /* largest metrics of the good run */
+  if (good_both && run_before == 0) {
+    b->run_metric = metric;
+    b->run_fmetric = fmetric;
+  } else if (good_both) {
+    b->run_metric = max_metric(b->run_metric, metric);
+    b->run_fmetric = max_metric(b->run_fmetric, fmetric);
   }
 
-  /* metric test */
-  if (mode == NSD_MODE_ADAPT)
-    above = metric > limit;
-  else
-    above = b->wd_armed && metric > track_limit;
-  if (cfg("wd_count") == 0)
+  /* watchdog counters */
+  if (wd_count == 0) {
     b->wd_run = 0;
-  else
+    b->growth_run = 0;
+    b->bound_run[0] = b->bound_run[1] = 0;
+  } else {
     b->wd_run = above ? min_int(b->wd_run + 1, 255) : 0;
-  metric_fail = cfg("wd_count") != 0 && above && b->wd_run >= cfg("wd_count");
+    b->growth_run = growth_above ? min_int(b->growth_run + 1, 255) : 0;
+    for (int axis = 0; axis < 2; axis++)
+      b->bound_run[axis] = bound_cond[axis] ? min_int(b->bound_run[axis] + 1, 255) : 0;
+  }
+  metric_fail = wd_count != 0 && above && b->wd_run >= wd_count;
+  growth_fail = wd_count != 0 && growth_above && b->growth_run >= wd_count;
+  bound_fail = wd_count != 0 && ((bound_cond[0] && b->bound_run[0] >= wd_count) ||
+                                 (bound_cond[1] && b->bound_run[1] >= wd_count));
 
   /* TRACK entry, save and limit test */
   entry = 0;
@@ -1117,7 +1254,15 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
     b->adapt_count = min_int(b->adapt_count + 1, 255);
     entry = b->good_run >= needed && b->adapt_count >= (1 << keff);
     limit_fail = cfg("adapt_limit") != 0 && b->adapt_count >= cfg("adapt_limit") && !entry;
-    if (entry && !metric_fail) {
+  }
+  cause = metric_fail ? TRIP_CAUSE_METRIC
+        : limit_fail  ? TRIP_CAUSE_LIMIT
+        : growth_fail ? TRIP_CAUSE_GROWTH
+        : bound_fail  ? TRIP_CAUSE_BOUND
+                      : 0;
+
+  if (mode == NSD_MODE_ADAPT) {
+    if (entry && cause == 0) {
       b->good_run = 0;
       events |= NSD_EV_CONVERGE;
     }
@@ -1125,11 +1270,12 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
     b->good_run = 0;
   } else {
     b->good_run = good_both ? min_int(b->good_run + 1, 255) : 0;
-    if (b->good_run >= cfg("save_count") && !metric_fail) {
+    if (b->good_run >= cfg("save_count") && cause == 0) {
       b->good_run = 0;
       b->good[0] = before[0];
       b->good[1] = before[1];
-      b->good_metric = metric;
+      b->good_metric = b->run_metric;
+      b->good_fmetric = b->run_fmetric;
       b->wd_armed = 1;
       b->trip_count = 0;
       events |= NSD_EV_SAVE;
@@ -1137,8 +1283,8 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
   }
 
   /* trip */
-  if (metric_fail || limit_fail) {
-    trip(b);
+  if (cause != 0) {
+    trip(b, cause);
     events |= NSD_EV_ROLLBACK | NSD_EV_ALARM;
     if (cfg("trip_limit") != 0 && b->trip_count >= cfg("trip_limit"))
       events |= NSD_EV_PARK;
@@ -1153,6 +1299,8 @@ static int measure(bank_t *b, int r3_re, int r3_im)
 
   b->sum[0] += sign * r3_re;
   b->sum[1] += sign * r3_im;
+  b->centre_sum[0] += r3_re;
+  b->centre_sum[1] += r3_im;
   b->count++;
   if (b->count < needed)
     return NSD_EV_SUMS;
@@ -1211,6 +1359,7 @@ int nsd_loop_ctrl_take(int jacobian, int status, int seeding, int elem, int seq,
       b->kinv[3] = k11;
       b->k_exp = k_exp;
       ident_finish(b);
+      centre_write(b);
       if (load_pending(b)) {
         b->step = NSD_STEP_CENTRE;
         return 0;
@@ -1355,7 +1504,7 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     "good_metric", "dac_i", "dac_q", "load_count", "held_i", "held_q",
     "centre_i", "centre_q", "job_outstanding", "good_run", "count",
     "adapt_ref", "wd_armed", "wd_run", "adapt_count", "trip_count", "filt_i",
-    "filt_q", NULL
+    "filt_q", "centre_err_i", "centre_err_q", "trip_cause", "excluded", NULL
   };
   long long values[] = {
     b->code[0], b->code[1], b->res[0], b->res[1], b->err[0], b->err[1],
@@ -1365,7 +1514,7 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     b->good_metric, b->dac[0], b->dac[1], b->load_count, b->held[0],
     b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count,
     b->adapt_ref, b->wd_armed, b->wd_run, b->adapt_count, b->trip_count, b->filt[0],
-    b->filt[1]
+    b->filt[1], b->centre_err[0], b->centre_err[1], b->trip_cause, b->excluded
   };
 
   for (int i = 0; names[i]; i++)

@@ -180,6 +180,20 @@ package nsd_loop_pkg;
     int     code_q;
   } loop_result_t;
 
+  // One controller update as the model applied it
+  typedef struct {
+    longint cycle;
+    int     elem;
+    int     mode;
+    int     events;
+    int     code_before[2];
+    int     code_after[2];
+    int     err[2];
+    int     filt[2];
+    bit     held[2];
+    bit     excluded;
+  } loop_update_t;
+
   int unsigned  loop_mismatches;
   int unsigned  loop_window_results;
   int unsigned  loop_job_results;
@@ -194,6 +208,10 @@ package nsd_loop_pkg;
   int unsigned  loop_block_steps[4];
   int unsigned  loop_ref_clears[4];
   int unsigned  loop_ident_starts[4];
+  int unsigned  loop_trip_causes[4][8];
+  int           loop_last_trip_cause[4];
+  loop_update_t loop_update_log[$];
+  bit           loop_update_log_on;
   int unsigned  loop_hold_entries;
   int           loop_hold_worst;
   int           loop_hold_bound;
@@ -216,6 +234,10 @@ package nsd_loop_pkg;
     loop_hold_worst     = 0;
     loop_hold_bound     = 0;
     loop_results.delete();
+    loop_update_log.delete();
+    loop_update_log_on = 1'b0;
+    foreach (loop_trip_causes[e, cause]) loop_trip_causes[e][cause] = 0;
+    foreach (loop_last_trip_cause[e]) loop_last_trip_cause[e] = 0;
     foreach (loop_code_changes[e, axis]) loop_code_changes[e][axis] = 0;
     foreach (loop_rollbacks[e]) begin
       loop_rollbacks[e]    = 0;
@@ -293,7 +315,7 @@ module nsd_loop_checker
   // Constants
   // ---------------------------------------------------------------------------
   localparam int BANK_CHECK_DELAY = 4;
-  localparam int UPDATE_DELAY     = 16;
+  localparam int UPDATE_DELAY     = 22;
   localparam int HOLD_MARGIN      = 768;
   localparam int HALF_CODE        = 1 << (CODE_FRAC - 1);
   localparam int REF_SETTLE       = 1;
@@ -340,6 +362,7 @@ module nsd_loop_checker
     nsd_loop_cfg_set("track_count", longint'(cfg.track_count));
     nsd_loop_cfg_set("ident_holdoff", longint'(cfg.ident_holdoff));
     nsd_loop_cfg_set("wd_floor", longint'(cfg.wd_floor));
+    nsd_loop_cfg_set("wd_floor_f", longint'(cfg.wd_floor_f));
     nsd_loop_cfg_set("wd_gain_log2", longint'(cfg.wd_gain_log2));
     nsd_loop_cfg_set("wd_count", longint'(cfg.wd_count));
     nsd_loop_cfg_set("save_count", longint'(cfg.save_count));
@@ -512,11 +535,12 @@ module nsd_loop_checker
 
   function automatic void compare_bank(input int e);
     bank_status_t status;
-    longint expected[20];
-    longint seen[20];
-    string names[20] = '{"code_i", "code_q", "res_i", "res_q", "err_i", "err_q", "filt_i",
+    longint expected[23];
+    longint seen[23];
+    string names[23] = '{"code_i", "code_q", "res_i", "res_q", "err_i", "err_q", "filt_i",
                          "filt_q", "j00", "j01", "j10", "j11", "ident_step", "mu_log2", "alarm",
-                         "held_i", "held_q", "good_i", "good_q", "good_metric"};
+                         "held_i", "held_q", "good_i", "good_q", "good_metric", "centre_err_i",
+                         "centre_err_q", "trip_cause"};
 
     status = ctrl_bank_status[e];
     seen = '{longint'(status.code_i), longint'(status.code_q), longint'(status.res_i),
@@ -525,7 +549,9 @@ module nsd_loop_checker
              longint'(status.jac.j01), longint'(status.jac.j10), longint'(status.jac.j11),
              longint'(status.ident_step), longint'(status.mu_log2),
              longint'(status.alarm), longint'(status.held_i), longint'(status.held_q),
-             longint'(status.good_i), longint'(status.good_q), longint'(status.good_metric)};
+             longint'(status.good_i), longint'(status.good_q), longint'(status.good_metric),
+             longint'(status.centre_err_i), longint'(status.centre_err_q),
+             longint'(status.trip_cause)};
     foreach (names[i]) begin
       expected[i] = nsd_loop_ctrl_get(e, names[i]);
       if (seen[i] != expected[i])
@@ -565,12 +591,14 @@ module nsd_loop_checker
   function automatic void apply_result(input intake_t item);
     int events;
     int target;
+    int code_prior[2];
 
     target = int'(item.result.tag.elem);
 
     // An enable, identification start or abandon discards an update in flight,
     // and wins over an identification result of its own cycle
     if (!item.result.jacobian && item.epoch != epoch[target]) return;
+    code_prior = '{int'(nsd_loop_ctrl_get(target, "code_i")), int'(nsd_loop_ctrl_get(target, "code_q"))};
 
     events = nsd_loop_ctrl_take(int'(item.result.jacobian), int'(item.result.status),
                                 int'(item.result.seeding), target, int'(item.result.tag.seq),
@@ -585,6 +613,21 @@ module nsd_loop_checker
     if (events[10]) park_model[target]++;
     else if (events[9]) rollback_model[target]++;
     if (events[11]) loop_saves[target]++;
+    if (events[9] || events[10]) begin
+      loop_last_trip_cause[target] = int'(nsd_loop_ctrl_get(target, "trip_cause"));
+      loop_trip_causes[target][loop_last_trip_cause[target] & 7]++;
+    end
+    if (events[0] && loop_update_log_on)
+      loop_update_log.push_back('{
+          cycle: cycle, elem: target, mode: item.mode, events: events,
+          code_before: code_prior,
+          code_after: '{int'(nsd_loop_ctrl_get(target, "code_i")),
+                        int'(nsd_loop_ctrl_get(target, "code_q"))},
+          err: '{int'(nsd_loop_ctrl_get(target, "err_i")), int'(nsd_loop_ctrl_get(target, "err_q"))},
+          filt: '{int'(nsd_loop_ctrl_get(target, "filt_i")),
+                  int'(nsd_loop_ctrl_get(target, "filt_q"))},
+          held: '{nsd_loop_ctrl_get(target, "held_i") != 0, nsd_loop_ctrl_get(target, "held_q") != 0},
+          excluded: nsd_loop_ctrl_get(target, "excluded") != 0});
     if (events[12]) restart_pending[target] = RESTART_WINDOW;
     if (trace)
       $display("loop trace %0d: result elem %0d seq %0d jac %0d status %0d mode %0d r3 %0d %0d events %h code %0d %0d good %0d %0d step %0d",
@@ -759,7 +802,7 @@ module nsd_loop_checker
           item.settled  = int'(seq_ctrl_obs_settled);
           item.next_seq = int'(fe_status.next_seq);
           item.epoch    = epoch[solver_result.tag.elem];
-          item.due      = solver_result.jacobian || item.mode == int'(MODE_IDENTIFY) ?
+          item.due      = !solver_result.jacobian && item.mode == int'(MODE_IDENTIFY) ?
                           1 : UPDATE_DELAY;
           intake.push_back(item);
         end
