@@ -602,6 +602,8 @@
       "operating_accuracy_4k":       test_operating_accuracy(12, ELEMENTS == 1 ? 24 : 40);
       "operating_accuracy_64k":      test_operating_accuracy(16, ELEMENTS == 1 ? 6 : 20);
       "operating_track_band_1k":     test_operating_track_band();
-      default:                       known = 1'b0;
+      default:                       run_track_test(name, known);
     endcase
   endtask
+
+  `include "nsd_tests_track.svh"
