@@ -765,6 +765,7 @@ typedef struct {
   long long run_metric;
   long long run_fmetric;
   int settle[2];
+  int still[2];
   int last_move[2];
   int growth_run;
   int bound_run[2];
@@ -883,6 +884,7 @@ void nsd_loop_ctrl_enable(int elem)
   b->run_metric = 0;
   b->run_fmetric = 0;
   b->settle[0] = b->settle[1] = 0;
+  b->still[0] = b->still[1] = 0;
   b->last_move[0] = b->last_move[1] = MOVE_NONE;
   b->growth_run = 0;
   b->bound_run[0] = b->bound_run[1] = 0;
@@ -932,6 +934,7 @@ static void restart_ident(bank_t *b)
   b->bound_run[0] = b->bound_run[1] = 0;
   b->adapt_count = 0;
   b->settle[0] = b->settle[1] = 0;
+  b->still[0] = b->still[1] = 0;
   b->last_move[0] = b->last_move[1] = MOVE_NONE;
   start_point(b, NSD_STEP_PLUS_I);
 }
@@ -1025,6 +1028,7 @@ static void trip(bank_t *b, int cause)
   b->growth_run = 0;
   b->bound_run[0] = b->bound_run[1] = 0;
   b->settle[0] = b->settle[1] = 0;
+  b->still[0] = b->still[1] = 0;
   b->last_move[0] = b->last_move[1] = MOVE_NONE;
   b->trip_cause = cause;
   b->adapt_count = 0;
@@ -1173,7 +1177,9 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
     int high = code_bound(axis, 1);
     int outward = (code == high && fm[axis] > 0) || (code == low && fm[axis] < 0);
     int inward = (code == high && fm[axis] < -floor_code) || (code == low && fm[axis] > floor_code);
-    int held = outward && magnitude_of(fm[axis]) < magnitude_of(b->centre_err[axis]) - margin &&
+    int same = (b->centre_err[axis] > 0 && fm[axis] > 0) || (b->centre_err[axis] < 0 && fm[axis] < 0);
+    int held = outward && same &&
+               magnitude_of(fm[axis]) < magnitude_of(b->centre_err[axis]) - margin &&
                !(track && growth_above);
     int move;
     int small;
@@ -1202,13 +1208,17 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
     b->filt[axis] = (int)sat_signed(fm[axis] - 4096LL * move, 21);
 
     if (move >= 2 || move <= -2 || inward ||
-        (move == 1 && b->last_move[axis] == MOVE_UP) ||
-        (move == -1 && b->last_move[axis] == MOVE_DOWN))
+        (move == 1 && (b->last_move[axis] == MOVE_UP || b->still[axis] >= (1 << keff))) ||
+        (move == -1 && (b->last_move[axis] == MOVE_DOWN || b->still[axis] >= (1 << keff))))
       b->settle[axis] = 0;
     else
       b->settle[axis] = min_int(b->settle[axis] + 1, 255);
-    if (move != 0)
+    if (move != 0) {
       b->last_move[axis] = move > 0 ? MOVE_UP : MOVE_DOWN;
+      b->still[axis] = 0;
+    } else {
+      b->still[axis] = min_int(b->still[axis] + 1, 255);
+    }
 
     small = magnitude_of(fm[axis]) <= cfg("good_thresh") || held;
     if (!small)
