@@ -359,10 +359,10 @@ package nsd_reg_pkg;
   localparam int RESET_POOR_FIT_RESEED  = 16;
   localparam int RESET_CONV_FILT_LOG2   = 6;
   localparam int RESET_WD_FLOOR_F       = 'h2000;
-  localparam int RESET_GAP_RUN          = 0;
-  localparam int RESET_DC_LIMIT         = 0;
-  localparam int RESET_CREST_MIN        = 0;
-  localparam int RESET_LEVEL_TOL        = 0;
+  localparam int RESET_GAP_RUN          = 16;
+  localparam int RESET_DC_LIMIT         = 512;
+  localparam int RESET_CREST_MIN        = 16;
+  localparam int RESET_LEVEL_TOL        = 80;
 
   // verilog_format: on
 

@@ -426,9 +426,9 @@
 #define NSD_RESET_POOR_FIT_RESEED  16u
 #define NSD_RESET_CONV_FILT_LOG2   6u
 #define NSD_RESET_WD_FLOOR_F       0x2000u
-#define NSD_RESET_GAP_RUN          0u
-#define NSD_RESET_DC_LIMIT         0u
-#define NSD_RESET_CREST_MIN        0u
-#define NSD_RESET_LEVEL_TOL        0u
+#define NSD_RESET_GAP_RUN          16u
+#define NSD_RESET_DC_LIMIT         512u
+#define NSD_RESET_CREST_MIN        16u
+#define NSD_RESET_LEVEL_TOL        80u
 
 #endif
