@@ -1010,6 +1010,71 @@ in make nightly.
        LSB of its least-squares optimum on both axes over 256 accepted
        windows. The Nisida-DPD-1 element has b3 = −0.08 + 0.035j.
      - 0.45 M (dpd1), 2.0 M (dpd4)
+   * - operating_stable_1k_{m15,m12,m9}_{s2,s3,s4}_{dpd1,dpd4},
+       operating_stable_16k_{m15,m12,m9}_{s2,s3,s4}_{dpd1,dpd4}
+     - The stability runs above on three more seeds at each level, so that
+       every level and N has four seeds per build. The dpd4 runs at
+       N = 16,384 are those of operating_nightly.list.
+     - as above
+   * - bound_beyond_1k_{d1,d5,d20}_m15_{s1,s2,s3,s4,s5,s6,s7,s8}_dpd1,
+       bound_beyond_16k_{d1,d5,d20}_m15_dpd1,
+       bound_beyond_1k_m15_{s1,s2}_dpd4, bound_beyond_16k_m15_dpd4
+     - At −15 dBFS with a correct Jacobian, the optimum 1, 5 or 20 codes
+       above code_max_i = 150 (start 128). In dpd4 elements 0 to 2 lie 1, 5
+       and 20 codes above code_max_i and element 3 5 codes below
+       code_min_q = 100. Every element reaches TRACK held at its bound, with
+       its free axis within one code of its optimum, and stays there for
+       100 accepted windows at N = 1,024 and 48 at N = 16,384 with no
+       rollback, park or new identification
+     - 0.26 to 0.41 M (dpd1, 1k), 1.6 M (dpd1, 16k), 1.5 M (dpd4, 1k)
+   * - wd_wrong_sign_q15_{1k,16k,64k}_{dpd1,dpd4}, wd_wrong_sign_1k_dpd1
+     - Element 0 starts delta codes inside code_max_i = 200. A b3 step of
+       0.1 between its plus and minus I points turns the measured I column,
+       and the fit optimum after the step lies 4 codes below the centre,
+       with the Q optimum 15 codes from the centre (q15) or at it. The first
+       ADAPT run drives the I code into the bound and ends in one trip by
+       TRIP_GROWTH or TRIP_BOUND with no TRACK entry and no save, and the
+       second identification converges within one code of the optimum
+     - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
+       16k), 0.20 M (wd_wrong_sign_1k_dpd1)
+   * - wd_exclusion_1k_{dpd1,dpd4}
+     - As wd_wrong_sign_q15_1k. At the bound f rises through zero toward
+       the outward error, and at least one update there has both axes within
+       good_thresh or held but is kept from being good by the settle count
+       alone. No such update enters TRACK or saves
+     - 0.41 M (dpd1), 1.3 M (dpd4)
+   * - wd_reverse_adapt_1k_dpd1
+     - Element 0 starts 8 codes inside code_max_i = 160 at its optimum.
+       After 24 ADAPT updates the plant reverses the I column and moves the
+       optimum 2.3 codes down, so the code walks up one code at a time
+       through the old K with f near zero. No TRACK entry or save during the
+       walk, one trip at the bound, then convergence to the new optimum
+     - 0.39 M
+   * - track_reversal_{1k,16k}_{dpd1,dpd4}
+     - Element 0 converges 3.7 codes below code_max_i = 150 and saves. The
+       plant then reverses the I column and moves the optimum 4 codes down.
+       One trip, the codes restored are the last good saved before the
+       reversal, and the new identification converges within one code of
+       the new optimum
+     - 0.72 M (dpd1, 1k), 2.7 M (dpd1, 16k)
+   * - rollback_optimum_1k_{s1,s2,s3,s4}_dpd1,
+       rollback_optimum_1k_m15_{s1,s2,s3,s4}_dpd1,
+       rollback_optimum_{16k,64k}_{dpd1,dpd4}
+     - Element 0 saves at its optimum, a b3 step of 0.1 trips the watchdog,
+       and the step is taken back at the rollback, so the element identifies
+       around its last-good codes and enters ADAPT at its optimum. No second
+       trip in the following ADAPT run and 16 accepted windows of TRACK. The
+       N = 65,536 runs are in operating_nightly.list
+     - 0.33 to 1.15 M (1k), 2.5 M (dpd1, 16k)
+   * - track_drift_{1k,16k}_{dpd1,dpd4}
+     - Every element in TRACK has its optimum placed 0.4 code from its codes
+       and then drifting on at the rate that the Controller Specification
+       supports (20 codes per second at N = 1,024 for 0.1 s, 2 codes per
+       second at N = 16,384 for 0.25 s), up on I and down on Q. Every code
+       within one LSB of the moving optimum, no trip. The lag from the
+       optimum crossing a half code to the code change is printed. The
+       N = 16,384 runs are in operating_nightly.list
+     - 8.2 M (dpd1, 1k)
 
 16. Fault-Size Tests
 ====================

@@ -198,7 +198,8 @@
 
   function automatic void operating_expect_quiet(input int elem);
     expect_true(nsd_loop_pkg::loop_rollbacks[elem] == 0, $sformatf(
-                "element %0d rolled back %0d times", elem, nsd_loop_pkg::loop_rollbacks[elem]));
+                "element %0d rolled back %0d times, last by trip cause %0d", elem,
+                nsd_loop_pkg::loop_rollbacks[elem], nsd_loop_pkg::loop_last_trip_cause[elem]));
     expect_true(nsd_loop_pkg::loop_parks[elem] == 0, $sformatf("element %0d parked", elem));
     expect_true(operating_reidents[elem] == 0, $sformatf(
                 "element %0d identified again %0d times", elem, operating_reidents[elem]));
