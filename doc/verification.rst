@@ -939,6 +939,20 @@ reset values, and their list gives no cycle counts.
      - A fivefold level jump from 0.05 of full scale saturates phi in the
        next window, which is refused with PHI_SAT, and the window after it
        scales down again
+   * - gap_run_reject_dpd1, gap_run_reject_dpd4
+     - gap_run = 10 with the other short-fault limits off, and a 20-pair
+       gap in mid-window. The window is refused by GAP_RUN alone, its
+       neighbours are accepted and CNT_CAUSE counts it (23,300 and 24,600
+       cycles).
+   * - dc_reject_dpd1, dc_reject_dpd4
+     - dc_limit = 400 and an offset of 50 counts on the obs_q rail for 256
+       pairs. The window is refused by DC alone, as above.
+   * - crest_reject_dpd1, crest_reject_dpd4
+     - crest_min = 16 (a peak-to-mean ratio of 2) and a tone at 0.25 of full
+       scale over 256 pairs. The window is refused by CREST alone, as above.
+   * - level_reject_dpd1, level_reject_dpd4
+     - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
+       window is refused by BLOCK_LEVEL alone, as above.
    * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
        block_step_64k_dpd4
      - A 3 dB drop over one whole block in mid-window, at N = 1,024 and
