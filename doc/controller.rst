@@ -120,7 +120,8 @@ Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
    * - ctrl_seq_jac_pending
      - out
      - 1
-     - A Jacobian job is wanted or outstanding
+     - A Jacobian job is wanted or outstanding, or the centre error of its
+       result is being computed (section 6.3)
    * - dac_i, dac_q
      - out
      - E x 8 each
