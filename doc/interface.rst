@@ -466,7 +466,7 @@ Table 8 lists the registers of the first group.
    * - 0x0001
      - VERSION
      - RO
-     - 0x0100
+     - 0x0101
      - Register map version, major in bits 15:8, minor in bits 7:0
    * - 0x0002
      - BUILD

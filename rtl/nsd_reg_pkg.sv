@@ -29,7 +29,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_STARVE_LIMIT = 14'h0022;
 
   localparam reg_data_t ID_VALUE      = 16'h4E53;
-  localparam reg_data_t VERSION_VALUE = 16'h0100;
+  localparam reg_data_t VERSION_VALUE = 16'h0101;
 
   localparam int BUILD_ELEMENTS_LSB  = 0;
   localparam int BUILD_ELEMENTS_W    = 3;

@@ -205,7 +205,7 @@
 
     // Identification, global control and interrupt
     map_known('h0000, 16, 'h4E53);
-    map_known('h0001, 16, 'h0100);
+    map_known('h0001, 16, 'h0101);
     map_known('h0002, 13, ELEMENTS | (LOG2N_LOW << 8));
     map_rw('h0003, 16, 0);
     map_rw('h0010, 7, 0);
