@@ -724,7 +724,7 @@ task automatic test_reg_reset_values();
 
   documented = '{
       '{REG_ID, 16'h4E53},
-      '{REG_VERSION, 16'h0100},
+      '{REG_VERSION, 16'h0101},
       '{REG_SCRATCH, 0},
       '{REG_CTRL, 0},
       '{REG_LOAD_GUARD, 16},
