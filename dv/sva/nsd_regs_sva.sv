@@ -36,6 +36,8 @@ module nsd_regs_sva
 
     input logic [EVENT_COUNTERS-1:0]                  event_hit,
     input logic [EVENT_COUNTERS-1:0][EVENT_CNT_W-1:0] event_count,
+    input logic [        CAUSES-1:1]                  cause_hit,
+    input logic [        CAUSES-1:1][EVENT_CNT_W-1:0] cause_count,
     input logic [         IRQ_W-1:0]                  irq_set,
     input logic [         IRQ_W-1:0]                  irq_status,
     input logic [         IRQ_W-1:0]                  irq_enable,
@@ -142,6 +144,10 @@ module nsd_regs_sva
 
   assert property (solver_result.valid |-> int'(solver_result.status) < STATUS_COUNTERS);
 
+  assert property (qual_verdict.valid && !qual_verdict.accept |-> $onehot(cause_hit));
+
+  assert property (!(qual_verdict.valid && !qual_verdict.accept) |-> cause_hit == '0);
+
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
@@ -149,6 +155,12 @@ module nsd_regs_sva
     assert property (cnt_clear |=> event_count[i] == '0);
     assert property (!cnt_clear && event_hit[i] |=> event_count[i] == $past(event_count[i]) + 1'b1);
     assert property (!cnt_clear && !event_hit[i] |=> $stable(event_count[i]));
+  end
+
+  for (genvar c = 1; c < CAUSES; c++) begin : g_cause_counter
+    assert property (cnt_clear |=> cause_count[c] == '0);
+    assert property (!cnt_clear && cause_hit[c] |=> cause_count[c] == $past(cause_count[c]) + 1'b1);
+    assert property (!cnt_clear && !cause_hit[c] |=> $stable(cause_count[c]));
   end
 
   // ---------------------------------------------------------------------------
@@ -202,6 +214,8 @@ bind nsd_regs nsd_regs_sva #(
     .solver_result   (solver_result),
     .event_hit       (u_events.event_hit),
     .event_count     (u_events.event_count_q),
+    .cause_hit       (u_events.cause_hit),
+    .cause_count     (u_events.cause_count_q),
     .irq_set         (u_events.irq_set),
     .irq_status      (u_events.irq_status_q),
     .irq_enable      (u_events.irq_enable_q),
