@@ -466,12 +466,15 @@ In TRACK the code follows a drifting optimum with a lag of about
 2^keff + 2^m updates of the element, the filter's and the accumulator's time
 constants. A drift of v codes per second, with T seconds between updates of
 the element, adds about v T (2^keff + 2^m) codes to the distance that TRACK
-holds, which may reach 0.5 + h before a move. TRACK keeps every axis within
-1 LSB of a drifting optimum while that term stays below 0.25 code. At reset
-values the supported drift is 20 codes per second at N = 1,024 and 2 codes
-per second at N = 16,384, in both builds (about 0.03 and 0.13 code of lag at
-N = 1,024 in Nisida-DPD-1 and Nisida-DPD-4, whose element is observed one
-quarter of the time).
+holds. An axis in TRACK therefore stays within (0.5 + h) / g of the optimum,
+plus twice the noise of f (Table 4), plus that drift term. The drift term
+stays below 0.1 code up to 20 codes per second at N = 1,024 and 2 codes per
+second at N = 16,384 at reset values, in both builds (about 0.03 and 0.13
+code at N = 1,024 in Nisida-DPD-1 and Nisida-DPD-4, whose element is observed
+one quarter of the time), and these are the supported drift rates. The hold
+band (0.5 + h) / g is the same without drift, so a drifting axis stays within
+1 LSB only where g and the noise of f leave room for it, as in section 12 for
+track_hyst.
 
 The accumulator follows the mean of u, so an axis is held at the code nearest
 to the optimum as the windows measure it. That estimate carries the noise of
