@@ -29,7 +29,7 @@ package nsd_reg_pkg;
   localparam reg_addr_t REG_STARVE_LIMIT = 14'h0022;
 
   localparam reg_data_t ID_VALUE      = 16'h4E53;
-  localparam reg_data_t VERSION_VALUE = 16'h0100;
+  localparam reg_data_t VERSION_VALUE = 16'h0101;
 
   localparam int BUILD_ELEMENTS_LSB  = 0;
   localparam int BUILD_ELEMENTS_W    = 3;
@@ -359,10 +359,10 @@ package nsd_reg_pkg;
   localparam int RESET_POOR_FIT_RESEED  = 16;
   localparam int RESET_CONV_FILT_LOG2   = 6;
   localparam int RESET_WD_FLOOR_F       = 'h2000;
-  localparam int RESET_GAP_RUN          = 0;
-  localparam int RESET_DC_LIMIT         = 0;
-  localparam int RESET_CREST_MIN        = 0;
-  localparam int RESET_LEVEL_TOL        = 0;
+  localparam int RESET_GAP_RUN          = 16;
+  localparam int RESET_DC_LIMIT         = 512;
+  localparam int RESET_CREST_MIN        = 16;
+  localparam int RESET_LEVEL_TOL        = 80;
 
   // verilog_format: on
 
