@@ -732,28 +732,28 @@ Qualifier Specification. All are sampled when a window opens.
      - GAP_RUN
      - RW
      - 9:0
-     - 0
+     - 16
      - Shortest refused run of pairs below the gap floor, 0 turns the
        test off (Qualifier Specification)
    * - 0x0208
      - DC_LIMIT
      - RW
      - 15:0
-     - 0
+     - 512
      - DC limit of the rail sums, in counts times the square root of the
        pair count, 0 turns the test off (Qualifier Specification)
    * - 0x0209
      - CREST_MIN
      - RW
      - 7:0
-     - 0
+     - 16
      - Least segment peak-to-mean ratio, unsigned with 3 fraction bits,
        0 turns the test off (Qualifier Specification)
    * - 0x020A
      - LEVEL_TOL
      - RW
      - 7:0
-     - 0
+     - 80
      - Block level tolerance, in units of 1/64 octave of power, 0 turns
        the test off (Qualifier Specification)
    * - 0x0210
