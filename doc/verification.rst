@@ -351,9 +351,10 @@ in make nightly and are not counted here.
    * - reject4.list
      - 10, and 3 nightly
      - 6
-     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4,
-       reject4_target_1k_dpd1, reject4_target_1k_dpd4 (faults at the
-       smallest sizes of section 19 accepted, section 19)
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three stated sizes
+       not refused by their test), reject4_target_1k_dpd1,
+       reject4_target_1k_dpd4 (faults above the half-noise sizes accepted,
+       section 19)
    * - cover.list
      - 9
      - 8
@@ -1218,16 +1219,16 @@ of any element's code from the plant's least-squares optimum, per axis.
      - Largest final error (LSB)
    * - reject3_target_1k_dpd1
      - 500 of 2,004
-     - 113
-     - 6
-     - 6
+     - 60
+     - 2
+     - 2
      - 0.57
    * - reject3_target_1k_dpd4
-     - 500 of 2,005
-     - 90
-     - 5
+     - 500 of 2,004
+     - 61
+     - 4
      - 10
-     - 0.83
+     - 0.59
    * - reject3_steps_16k_dpd1
      - 8 of 68
      - 1
@@ -1254,11 +1255,12 @@ of any element's code from the plant's least-squares optimum, per axis.
      - 19.90, not judged (element 3 in ADAPT)
 
 Both target tests fail on their twin comparison and are listed in
-dv/tests/known_failures.list. Their final errors are within 1 LSB. The
-windows that differ carry x raised 3 times over 8 to 32 pairs, whose
-unclipped pairs stay in the sums, a tone over the last 3/8 of the window, a
-DC offset on one rail, or, with four elements, a 56-pair x gap. Each moved
-r3 by up to about 5 times one window's r3 noise and a code by one to five.
+dv/tests/known_failures.list. Their final errors are within 1 LSB. With the
+short-fault tests at their reset limits, every x gap, idle window, tone and
+TX fault is refused. The windows that differ carry an 8-count offset on one
+rail for 64 pairs (one in Nisida-DPD-1, four in Nisida-DPD-4), which moved r3
+by 0.8 to 2.3 times one window's r3 noise, or x raised 3 times over 8 pairs
+(0.4 times). Each moved a code by one, once by five on Q while adapting.
 Every receiver step, lasting or ending at the close, was rejected or led to
 its twin's code.
 
@@ -1520,3 +1522,148 @@ test. Table 22 lists the tests.
        mask. The qualifier is the same in both builds, so the rates are
        measured in Nisida-DPD-1 only
      - 2.07 M, 6.57 M and 26.5 M (estimate)
+
+19.3 Results
+------------
+
+The runs below are make test-sim on the register reset values, with the
+short-fault limits at gap_run 16, dc_limit 512, crest_min 16 and
+level_tol 80. No short-fault test refused a clean window in any run, which
+meets the allowance of one in 200. Table 23 gives the refusals per test.
+
+.. list-table:: Table 23. Clean windows refused by the short-fault tests
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Windows
+     - Refused by gap run, DC, crest, block level
+   * - reject4_clean_1k_{m15,m12,m9}_dpd1
+     - 2,000 each
+     - 0, 0, 0, 0 at each level
+   * - reject4_clean_16k_{m15,m12,m9}_dpd1
+     - 400 each
+     - 0, 0, 0, 0 at each level
+
+The statistics of the same tests in dv/tests/cases/fault_clean_stats.tsv,
+taken from the models, put the nearest clean window at 2 pairs of the
+gap-run limit of 16, at 475 of the DC limit of 512 (-9 dBFS, N = 1,024), at
+a crest of 22.2 against 16, and at a level step of 77 against 80 at
+N = 1,024 and 97 against 110 at N = 65,536.
+
+In reject4_sizes_1k, six of the nine stated sizes were refused by their own
+test in each build. In both, the 16-pair x gap (gap run), x at 0.1 over 127
+pairs (block level), the tone over 255 pairs and over a whole segment
+(crest) and x raised 3.8 dB over a whole block (block level) were refused.
+x raised 8.1 dB over 16 pairs was refused by the block level test in
+Nisida-DPD-1 and by PAPR_HIGH alone in Nisida-DPD-4, and the 45-count offset
+over a whole segment by the DC test in Nisida-DPD-4 and not in Nisida-DPD-1,
+where it was solved as a block step. In both builds the 16-count lasting
+offset was refused as a poor fit and not by the DC test, because the front
+end's DC filter removes about a tenth of it within the window, so the window
+sum stays below the limit, and the 1.5 dB 10-pair dip was solved as a clean
+window, because the spans of the block test are not yet built. No window one
+size below its stated size led to another code than its twin in
+Nisida-DPD-1, and two did in Nisida-DPD-4 (the 15-pair gap and x raised
+2 dB over a whole block).
+
+Table 24 gives the counts of the rejection target per kind. The final error
+was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the
+target of 1 LSB. Both runs fail on their twin comparison.
+
+.. list-table:: Table 24. reject4_target_1k, faulty windows per kind
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Kind
+     - DPD-1 windows, accepted
+     - DPD-1 differ, changed
+     - DPD-4 windows, accepted
+     - DPD-4 differ, changed
+   * - gain_close
+     - 79, 27
+     - 0, 0
+     - 78, 20
+     - 1, 2
+   * - gain_keep
+     - 23, 0
+     - 0, 0
+     - 24, 0
+     - 0, 0
+   * - gain_mid
+     - 35, 2
+     - 0, 0
+     - 33, 4
+     - 0, 1
+   * - gain_pulse
+     - 39, 17
+     - 1, 2
+     - 41, 16
+     - 0, 2
+   * - clip_both
+     - 36, 16
+     - 1, 1
+     - 33, 17
+     - 0, 0
+   * - clip_one
+     - 36, 4
+     - 0, 0
+     - 33, 1
+     - 0, 0
+   * - tx_gap
+     - 23, 0
+     - 0, 0
+     - 23, 0
+     - 0, 0
+   * - gap
+     - 35, 0
+     - 0, 0
+     - 37, 0
+     - 0, 0
+   * - idle
+     - 36, 0
+     - 0, 0
+     - 46, 0
+     - 0, 0
+   * - const_env
+     - 36, 0
+     - 0, 0
+     - 35, 0
+     - 0, 0
+   * - tone
+     - 13, 0
+     - 0, 0
+     - 12, 0
+     - 0, 0
+   * - x_raise
+     - 26, 17
+     - 0, 0
+     - 25, 15
+     - 2, 1
+   * - dc_jump
+     - 49, 27
+     - 0, 1
+     - 48, 23
+     - 1, 3
+   * - dc_offset
+     - 13, 10
+     - 0, 0
+     - 12, 5
+     - 1, 0
+   * - burst_end
+     - 21, 0
+     - 0, 0
+     - 20, 0
+     - 0, 0
+   * - Total
+     - 500, 120
+     - 2, 4
+     - 500, 101
+     - 5, 9
+
+The seven windows that differ carried a 0.21 dB receiver pulse over 256
+pairs, x raised 3 times over 2 pairs, a 0.77 dB step over the last 20 pairs,
+an offset of 11.6 counts for 64 pairs, a lasting offset of 1.3 counts, and x
+raised 3.1 dB over 64 pairs and 6.4 dB over 16 pairs. Each moved r3 by 0.3
+to 1.7 times one window's r3 noise and a code by one. All lie between the
+size of Table 21 and the size that the short-fault and block tests refuse.
