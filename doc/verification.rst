@@ -1504,7 +1504,7 @@ test. Table 22 lists the tests.
        size carries the cause of its test in the cause mask, or for the
        dip is solved as a block step, and every window below it is printed
        with its outcome and its code against its twin's
-     - 0.13 M (DPD-1), 0.23 M (DPD-4)
+     - 0.13 M (DPD-1), 0.25 M (DPD-4)
    * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
      - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
        other faulty window takes the next kind of section 17, and the rest
@@ -1513,7 +1513,7 @@ test. Table 22 lists the tests.
        and offsets included. No accepted faulty window leads to another
        code than its twin, and every final code is within 1 LSB per axis of
        the plant's least-squares optimum. The counts are printed per kind
-     - 2.04 M (DPD-1), 2.0 M (DPD-4), estimate
+     - 2.06 M (DPD-1), 1.88 M (DPD-4)
    * - reject4_clean_{1k,16k,64k}_{m15,m12,m9}_dpd1
      - Clean windows at -15, -12 and -9 dBFS at the register reset values,
        2,000 at N = 1,024 and 400 at N = 16,384 and 65,536 (65,536 in make
@@ -1521,7 +1521,7 @@ test. Table 22 lists the tests.
        refuses at most one window in 200, counted by its bit in the cause
        mask. The qualifier is the same in both builds, so the rates are
        measured in Nisida-DPD-1 only
-     - 2.07 M, 6.57 M and 26.5 M (estimate)
+     - 2.07 M, 6.57 M and 26.2 M
 
 19.3 Results
 ------------
@@ -1544,6 +1544,9 @@ meets the allowance of one in 200. Table 23 gives the refusals per test.
    * - reject4_clean_16k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level
+   * - reject4_clean_64k_{m15,m12}_dpd1
+     - 400 each
+     - 0, 0, 0, 0 at each level (make nightly)
 
 The statistics of the same tests in dv/tests/cases/fault_clean_stats.tsv,
 taken from the models, put the nearest clean window at 2 pairs of the
