@@ -59,8 +59,11 @@
   endfunction
 
   function automatic string track_cause_name(input int cause);
-    return trip_cause_e'(cause) inside {TRIP_NONE, TRIP_METRIC, TRIP_LIMIT, TRIP_GROWTH,
-                                        TRIP_BOUND} ? trip_cause_e'(cause).name() : "unknown";
+    trip_cause_e value;
+
+    value = trip_cause_e'(cause);
+    return value inside {TRIP_NONE, TRIP_METRIC, TRIP_LIMIT, TRIP_GROWTH, TRIP_BOUND} ?
+           value.name() : "unknown";
   endfunction
 
   function automatic int track_trips(input int elem);
