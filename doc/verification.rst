@@ -1030,7 +1030,8 @@ in make nightly.
      - The stability runs above on three more seeds at each level, so that
        every level and N has four seeds per build. The dpd4 runs at
        N = 16,384 are those of operating_nightly.list.
-     - as above
+     - 0.34 to 0.83 M (dpd1, 1k), 2.0 to 3.5 M (dpd4, 1k), 4.0 to 4.1 M
+       (dpd1, 16k)
    * - bound_beyond_1k_{d1,d5,d20}_m15_{s1,s2,s3,s4,s5,s6,s7,s8}_dpd1,
        bound_beyond_16k_{d1,d5,d20}_m15_dpd1,
        bound_beyond_1k_m15_{s1,s2}_dpd4, bound_beyond_16k_m15_dpd4
@@ -1049,7 +1050,9 @@ in make nightly.
        with the Q optimum 15 codes from the centre (q15) or at it. The first
        ADAPT run drives the I code into the bound and ends in one trip by
        TRIP_GROWTH or TRIP_BOUND with no TRACK entry and no save, and the
-       second identification converges within one code of the optimum
+       second identification converges within one code of the optimum.
+       The dpd4 run at N = 16,384 and the N = 65,536 runs are in
+       operating_nightly.list
      - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
        16k), 0.20 M (wd_wrong_sign_1k_dpd1)
    * - wd_exclusion_1k_{dpd1,dpd4}
@@ -1070,8 +1073,10 @@ in make nightly.
        plant then reverses the I column and moves the optimum 4 codes down.
        One trip, the codes restored are the last good saved before the
        reversal, and the new identification converges within one code of
-       the new optimum
-     - 0.72 M (dpd1, 1k), 2.7 M (dpd1, 16k)
+       the new optimum. The dpd4 run at N = 16,384 is in
+       operating_nightly.list
+     - 0.72 M (dpd1, 1k), 2.2 M (dpd4, 1k), 2.7 M (dpd1, 16k), 16.9 M
+       (dpd4, 16k)
    * - rollback_optimum_1k_{s1,s2,s3,s4}_dpd1,
        rollback_optimum_1k_m15_{s1,s2,s3,s4}_dpd1,
        rollback_optimum_{16k,64k}_{dpd1,dpd4}
@@ -1079,8 +1084,9 @@ in make nightly.
        and the step is taken back at the rollback, so the element identifies
        around its last-good codes and enters ADAPT at its optimum. No second
        trip in the following ADAPT run and 16 accepted windows of TRACK. The
-       N = 65,536 runs are in operating_nightly.list
-     - 0.33 to 1.15 M (1k), 2.5 M (dpd1, 16k)
+       dpd4 run at N = 16,384 and the N = 65,536 runs are in
+       operating_nightly.list
+     - 0.28 to 1.11 M (1k), 2.5 M (dpd1, 16k)
    * - track_drift_{1k,16k}_{dpd1,dpd4}
      - Every element in TRACK has its optimum placed 0.4 code from its codes
        and then drifting on at the rate that the Controller Specification
