@@ -158,7 +158,7 @@ the double-precision solve of the same sums at weak input. The solver
 therefore forms num from 47-bit operands with three products per term
 (section 6.2) and normalizes num apart from den before the quotient
 (section 6.3). Its distance from the double-precision solve of the same sums
-is then at most 0.012 LSB-equivalent at the smallest a3 from 0.03 to 0.40 of
+is then at most 0.024 LSB-equivalent at the smallest a3 from 0.03 to 0.40 of
 full scale rms, at every p from 0 to 15 (make test, unit test
 solver_phi_scale).
 

@@ -53,6 +53,11 @@ module nsd_corr
   localparam logic signed [SCALED_W-1:0] PHI_HALF = SCALED_W'(1) <<< (PHI_SHIFT - 1);
   localparam logic signed [PHI_FULL_W-1:0] PHI_HIGH = PHI_FULL_W'((1 << (PHI_W - 1)) - 1);
   localparam logic signed [PHI_FULL_W-1:0] PHI_LOW = -PHI_FULL_W'(1 << (PHI_W - 1));
+  localparam logic [PHI_SHIFT_W-1:0] PHI_SHIFT_TOP = '1;
+
+  // A peak |phi| below 2^9 lies more than the headroom plus one step below
+  // the front end's prediction of 2^12 to 2^13.
+  localparam logic [2*PHI_W-1:0] PHI_LOUD = 1 << 18;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -98,6 +103,10 @@ module nsd_corr
   logic                          sat_s5;
   logic                          window_sat;
   logic                          window_sat_next;
+  logic         [       C_W-1:0] phi_power_s4;
+  logic                          loud_s5;
+  logic                          window_loud;
+  logic                          window_loud_next;
   logic signed  [      C1_W-1:0] c1_re_s3;
   logic signed  [      C1_W-1:0] c1_im_s3;
 
@@ -248,9 +257,12 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   // Stage 5: per-pair terms
   // ---------------------------------------------------------------------------
+  assign phi_power_s4 = $unsigned(phi_sq_re_s4 + phi_sq_im_s4);
+
   always_ff @(posedge clk) begin
     if (valid_s[3]) begin
-      sat_s5 <= sat_s4 && !clip_s[3];
+      sat_s5  <= sat_s4 && !clip_s[3];
+      loud_s5 <= !clip_s[3] && (phi_power_s4 >= PHI_LOUD);
       if (clip_s[3]) begin
         a_term_s5     <= '0;
         py_term_s5    <= '0;
@@ -268,7 +280,7 @@ module nsd_corr
         c1_im_term_s5 <= c1_im_s4;
         b_re_term_s5  <= B_W'(xphi_rr_s4) + B_W'(xphi_ii_s4);
         b_im_term_s5  <= B_W'(xphi_ri_s4) - B_W'(xphi_ir_s4);
-        c_term_s5     <= $unsigned(phi_sq_re_s4 + phi_sq_im_s4);
+        c_term_s5     <= phi_power_s4;
         c2_re_term_s5 <= B_W'(phiy_rr_s4) + B_W'(phiy_ii_s4);
         c2_im_term_s5 <= B_W'(phiy_ri_s4) - B_W'(phiy_ir_s4);
       end
@@ -291,12 +303,14 @@ module nsd_corr
   end
 
   // Saturation is counted on unclipped pairs only.
-  assign window_sat_next = (!first_s[4] && window_sat) || sat_s5;
+  assign window_sat_next  = (!first_s[4] && window_sat) || sat_s5;
+  assign window_loud_next = (!first_s[4] && window_loud) || loud_s5;
 
   always_ff @(posedge clk) begin
     if (valid_s[4]) begin
-      sums       <= sums_next;
-      window_sat <= window_sat_next;
+      sums        <= sums_next;
+      window_sat  <= window_sat_next;
+      window_loud <= window_loud_next;
     end
   end
 
@@ -318,6 +332,7 @@ module nsd_corr
       if (close_s5) begin
         corr_close.overrun <= overrun_s5;
         corr_close.phi_sat <= window_sat_next;
+        corr_close.phi_low <= !window_loud_next && (tag_s[4].phi_shift != PHI_SHIFT_TOP);
         corr_close.tag     <= tag_s[4];
       end
 

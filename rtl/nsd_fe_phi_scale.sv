@@ -1,88 +1,212 @@
 // =============================================================================
 // nsd_fe_phi_scale.sv
-// Phi scale of each window from its element's last peak
+// Phi scale of each window from its element's block level
 // =============================================================================
 
 module nsd_fe_phi_scale
   import nsd_pkg::*;
-(
+#(
+    parameter int LOG2N_LOW = LOG2N_MIN
+) (
     input logic clk,
     input logic rst_n,
 
-    // Only the window flags, the clip flag and the tag are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input sample_bus_t             bus_s3,
-    input tail_event_t             tail_s3,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [POW_W-1:0] x_pow_s3,
+    input logic [LOG2N_W-1:0] win_log2,
 
-    output logic [PHI_SHIFT_W-1:0] bus_phi_shift,
-    output logic [PHI_SHIFT_W-1:0] tail_phi_shift
+    // Only the service and window flags and the tag are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sample_bus_t              bus_s3,
+    input tail_event_t              tail_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [ POW_W-1:0] x_pow_s3,
+    input logic        [ELEM_W-1:0] elem_s3,
+
+    output logic [ PHI_SHIFT_W-1:0]                  bus_phi_shift,
+    output logic [ PHI_SHIFT_W-1:0]                  tail_phi_shift,
+    output logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift
 );
 
-  localparam logic [POW_W-1:0] PEAK_P0 = POW_W'(1) << 17;
-  localparam logic [POW_W-1:0] PEAK_P1 = POW_W'(1) << 16;
-  localparam logic [POW_W-1:0] PEAK_P3 = POW_W'(1) << 15;
-  localparam logic [POW_W-1:0] PEAK_P4 = POW_W'(1) << 14;
-  localparam logic [POW_W-1:0] PEAK_P6 = POW_W'(1) << 13;
+  localparam int BLOCK_LOG2_MAX = 6;
+  localparam logic [LOG2N_W-1:0] LOG2N_FLOOR = LOG2N_W'(LOG2N_LOW);
+  localparam logic [LOG2N_W-1:0] LOG2N_CEIL = LOG2N_W'(LOG2N_MAX);
+  localparam logic [LOG2N_W-1:0] LOG2N_FULL_BLOCK = LOG2N_W'(BLOCK_LOG2_MAX + 3);
+  localparam logic [LOG2N_W-1:0] BLOCK_TO_WINDOW = LOG2N_W'(3);
+  localparam int BLOCK_COUNT_W = BLOCK_LOG2_MAX + 1;
+  localparam int SUM_W = POW_W + BLOCK_LOG2_MAX;
+  localparam logic [BLOCK_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam int LOG_W = 5;
+  localparam int MANT_W = 4;
+  localparam int LEVEL_W = 12;
+  localparam int SCALE_SHIFT = 5;
+  localparam logic [PHI_SHIFT_W-1:0] SHIFT_MAX = '1;
 
-  logic [      POW_W-1:0] peak;
-  logic [      POW_W-1:0] peak_next;
-  logic [      POW_W-1:0] x_pow_used;
-  logic [      POW_W-1:0] elem_peak    [MAX_ELEMENTS];
-  logic [      POW_W-1:0] open_peak;
-  logic [PHI_SHIFT_W-1:0] peak_shift;
+  // p = floor((832 - 3 z) / 32) puts the expected peak |phi| in (2^12, 2^13]
+  localparam logic signed [LEVEL_W-1:0] SCALE_OFFSET = 832;
+  localparam logic signed [LEVEL_W-1:0] SCALE_TOP = 15;
+  localparam logic [LOG_W-1:0] SUM_TOP = LOG_W'(SUM_W - 1);
+
+  // Expected peak-to-mean ratio of |x|^2 by L, in 1/16 octave
+  function automatic logic [5:0] peak_ratio(input logic [LOG2N_W-1:0] window_log2);
+    case (window_log2)
+      5'd4:    return 6'd28;
+      5'd5:    return 6'd33;
+      5'd6:    return 6'd36;
+      5'd7:    return 6'd40;
+      5'd8:    return 6'd42;
+      5'd9:    return 6'd45;
+      5'd10:   return 6'd47;
+      5'd11:   return 6'd49;
+      5'd12:   return 6'd51;
+      5'd13:   return 6'd53;
+      5'd14:   return 6'd54;
+      5'd15:   return 6'd56;
+      default: return 6'd57;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block length
+  // ---------------------------------------------------------------------------
+  logic [LOG2N_W-1:0] log2n;
+  logic [        2:0] block_log2;
+
+  always_comb begin
+    log2n = win_log2;
+    if (log2n < LOG2N_FLOOR) log2n = LOG2N_FLOOR;
+    if (log2n > LOG2N_CEIL) log2n = LOG2N_CEIL;
+    block_log2 = (log2n >= LOG2N_FULL_BLOCK) ? 3'(BLOCK_LOG2_MAX) : 3'(log2n - BLOCK_TO_WINDOW);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level block of the observed element
+  // ---------------------------------------------------------------------------
+  logic                     block_active;
+  logic [BLOCK_COUNT_W-1:0] block_count;
+  logic [        SUM_W-1:0] block_sum;
+  logic [       ELEM_W-1:0] block_elem;
+  logic                     block_start;
+  logic [BLOCK_COUNT_W-1:0] count_next;
+  logic [        SUM_W-1:0] sum_next;
+  logic                     block_end;
+
+  assign block_start = !block_active || bus_s3.first || (elem_s3 != block_elem);
+  assign count_next  = block_start ? COUNT_ONE : block_count + COUNT_ONE;
+  assign sum_next    = (block_start ? '0 : block_sum) + SUM_W'(x_pow_s3);
+  assign block_end   = bus_s3.service && (count_next >= (COUNT_ONE << block_log2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_active <= 1'b0;
+      block_count  <= '0;
+      block_sum    <= '0;
+      block_elem   <= '0;
+    end else begin
+      block_active <= bus_s3.service && !block_end;
+      if (bus_s3.service) begin
+        block_count <= count_next;
+        block_sum   <= sum_next;
+        block_elem  <= elem_s3;
+      end
+    end
+  end
+
+  logic              level_valid;
+  logic [ SUM_W-1:0] level_sum;
+  logic [ELEM_W-1:0] level_elem;
+  logic [       2:0] level_block_log2;
+  logic [       5:0] level_ratio;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_valid      <= 1'b0;
+      level_sum        <= '0;
+      level_elem       <= '0;
+      level_block_log2 <= '0;
+      level_ratio      <= '0;
+    end else begin
+      level_valid <= block_end;
+      if (block_end) begin
+        level_sum        <= sum_next;
+        level_elem       <= elem_s3;
+        level_block_log2 <= block_log2;
+        level_ratio      <= peak_ratio(log2n);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scale of the block
+  // ---------------------------------------------------------------------------
+  // lg16(S) = 16 e + the four bits below the leading one, and 0 for S = 0
+  logic        [      LOG_W-1:0] level_exp;
+  // Only the four bits below the leading one are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      SUM_W-1:0] level_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     MANT_W-1:0] level_mant;
+  logic signed [    LEVEL_W-1:0] level_log;
+  logic signed [    LEVEL_W-1:0] peak_log;
+  logic signed [    LEVEL_W-1:0] scale_diff;
+  logic signed [    LEVEL_W-1:0] scale_full;
+  logic        [PHI_SHIFT_W-1:0] block_shift;
+
+  always_comb begin
+    level_exp = '0;
+    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
+      if (level_sum[bit_index]) level_exp = LOG_W'(unsigned'(bit_index));
+    end
+  end
+
+  assign level_norm = level_sum << (SUM_TOP - level_exp);
+  assign level_mant = level_norm[SUM_W-2-:MANT_W];
+  assign level_log = signed'({3'b000, level_exp, level_mant});
+  assign peak_log   = level_log - signed'(LEVEL_W'({level_block_log2, 4'b0000}))
+                      + signed'(LEVEL_W'(level_ratio));
+  assign scale_diff = SCALE_OFFSET - peak_log - (peak_log <<< 1);
+  assign scale_full = scale_diff >>> SCALE_SHIFT;
+
+  always_comb begin
+    if (scale_full < 0) begin
+      block_shift = '0;
+    end else if (scale_full > SCALE_TOP) begin
+      block_shift = SHIFT_MAX;
+    end else begin
+      block_shift = PHI_SHIFT_W'(unsigned'(scale_full));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store per element
+  // ---------------------------------------------------------------------------
+  // The store resets to the largest scale, so that the first window of an
+  // element saturates phi and is refused instead of being solved at a scale
+  // that does not fit its level.
+  logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] store_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_phi_shift <= '{default: SHIFT_MAX};
+    end else if (level_valid) begin
+      elem_phi_shift[level_elem] <= block_shift;
+    end
+  end
+
+  // A block that ended on the slot before a window's first pair reaches the
+  // store only at the end of this cycle, so it is passed around it.
+  always_comb begin
+    store_now = elem_phi_shift;
+    if (level_valid) store_now[level_elem] = block_shift;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scale of the window
+  // ---------------------------------------------------------------------------
+  logic [PHI_SHIFT_W-1:0] open_shift;
   logic [PHI_SHIFT_W-1:0] window_shift;
   logic [PHI_SHIFT_W-1:0] closed_shift;
   logic                   tail_own;
 
-  // ---------------------------------------------------------------------------
-  // Peak of the window in S3
-  // ---------------------------------------------------------------------------
-  assign x_pow_used = bus_s3.clip ? '0 : x_pow_s3;
-  assign peak_next  = (bus_s3.first || (x_pow_used > peak)) ? x_pow_used : peak;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak <= '0;
-    end else if (bus_s3.pair) begin
-      peak <= peak_next;
-    end
-  end
-
-  // A zero peak stands for an element without a closed window since reset,
-  // because both give p = 0.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      elem_peak <= '{default: '0};
-    end else if (bus_s3.pair && bus_s3.last) begin
-      elem_peak[bus_s3.tag.elem] <= peak_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Scale at open
-  // ---------------------------------------------------------------------------
-  // p = min(max(floor((51 - 3 e) / 2), 0), 7) with e = floor(log2(peak))
-  assign open_peak = elem_peak[bus_s3.tag.elem];
-
-  always_comb begin
-    if (open_peak >= PEAK_P0) begin
-      peak_shift = 4'd0;
-    end else if (open_peak >= PEAK_P1) begin
-      peak_shift = 4'd1;
-    end else if (open_peak >= PEAK_P3) begin
-      peak_shift = 4'd3;
-    end else if (open_peak >= PEAK_P4) begin
-      peak_shift = 4'd4;
-    end else if (open_peak >= PEAK_P6) begin
-      peak_shift = 4'd6;
-    end else if (open_peak != '0) begin
-      peak_shift = 4'd7;
-    end else begin
-      peak_shift = 4'd0;
-    end
-  end
+  assign open_shift = store_now[bus_s3.tag.elem];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,10 +214,10 @@ module nsd_fe_phi_scale
       closed_shift <= '0;
     end else begin
       if (bus_s3.pair && bus_s3.first) begin
-        window_shift <= peak_shift;
+        window_shift <= open_shift;
       end
       if (bus_s3.pair && bus_s3.last) begin
-        closed_shift <= window_shift;
+        closed_shift <= bus_phi_shift;
       end
     end
   end
@@ -108,7 +232,7 @@ module nsd_fe_phi_scale
   always_comb begin
     bus_phi_shift = '0;
     if (bus_s3.pair && bus_s3.first) begin
-      bus_phi_shift = peak_shift;
+      bus_phi_shift = open_shift;
     end else if (bus_s3.pair || bus_s3.abort) begin
       bus_phi_shift = window_shift;
     end
@@ -117,7 +241,7 @@ module nsd_fe_phi_scale
   always_comb begin
     tail_phi_shift = '0;
     if (tail_s3.valid) begin
-      tail_phi_shift = tail_own ? window_shift : closed_shift;
+      tail_phi_shift = tail_own ? bus_phi_shift : closed_shift;
     end
   end
 

@@ -101,8 +101,8 @@ module nsd_obs_frontend
 
   always_comb begin
     line_win_clear = 1'b1;
-    for (int entry = 0; entry < DELAY_DEPTH; entry++) begin
-      line_win_clear = line_win_clear && !ctrl_line[entry].win_en;
+    for (int tap = 0; tap < DELAY_DEPTH; tap++) begin
+      line_win_clear = line_win_clear && !ctrl_line[tap].win_en;
     end
   end
 
@@ -215,14 +215,17 @@ module nsd_obs_frontend
   // Corrected slot
   // ---------------------------------------------------------------------------
   // The sample path never stalls, so the stages below load every cycle.
-  sample_bus_t bus_s2;
-  tail_event_t tail_s2;
+  sample_bus_t              bus_s2;
+  tail_event_t              tail_s2;
+  logic        [ELEM_W-1:0] elem_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_s2  <= '0;
       tail_s2 <= '0;
+      elem_s2 <= '0;
     end else begin
+      elem_s2            <= ctrl_s1.elem;
       bus_s2             <= '0;
       bus_s2.service     <= service_s1;
       bus_s2.pair        <= pair_s1;
@@ -248,6 +251,7 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   sample_bus_t                 bus_s3;
   tail_event_t                 tail_s3;
+  logic        [   ELEM_W-1:0] elem_s3;
   logic signed [PRODUCT_W-1:0] x_re_sq_s2;
   logic signed [PRODUCT_W-1:0] x_im_sq_s2;
   logic signed [PRODUCT_W-1:0] y_re_sq_s2;
@@ -268,6 +272,7 @@ module nsd_obs_frontend
     if (!rst_n) begin
       bus_s3     <= '0;
       tail_s3    <= '0;
+      elem_s3    <= '0;
       x_re_sq_s3 <= '0;
       x_im_sq_s3 <= '0;
       y_re_sq_s3 <= '0;
@@ -275,6 +280,7 @@ module nsd_obs_frontend
     end else begin
       bus_s3     <= bus_s2;
       tail_s3    <= tail_s2;
+      elem_s3    <= elem_s2;
       x_re_sq_s3 <= $unsigned(x_re_sq_s2);
       x_im_sq_s3 <= $unsigned(x_im_sq_s2);
       y_re_sq_s3 <= $unsigned(y_re_sq_s2);
@@ -285,20 +291,26 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   // Power sums and phi scale
   // ---------------------------------------------------------------------------
-  logic [PHI_SHIFT_W-1:0] bus_phi_shift_s3;
-  logic [PHI_SHIFT_W-1:0] tail_phi_shift_s3;
+  logic [ PHI_SHIFT_W-1:0]                  bus_phi_shift_s3;
+  logic [ PHI_SHIFT_W-1:0]                  tail_phi_shift_s3;
+  logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift;
 
   assign x_pow_s3 = x_re_sq_s3 + x_im_sq_s3;
   assign y_pow_s3 = y_re_sq_s3 + y_im_sq_s3;
 
-  nsd_fe_phi_scale u_phi_scale (
+  nsd_fe_phi_scale #(
+      .LOG2N_LOW(LOG2N_LOW)
+  ) u_phi_scale (
       .clk           (clk),
       .rst_n         (rst_n),
+      .win_log2      (cfg.win_log2),
       .bus_s3        (bus_s3),
       .tail_s3       (tail_s3),
       .x_pow_s3      (x_pow_s3),
+      .elem_s3       (elem_s3),
       .bus_phi_shift (bus_phi_shift_s3),
-      .tail_phi_shift(tail_phi_shift_s3)
+      .tail_phi_shift(tail_phi_shift_s3),
+      .elem_phi_shift(elem_phi_shift)
   );
 
   // ---------------------------------------------------------------------------
@@ -332,7 +344,7 @@ module nsd_obs_frontend
   assign fe_status.window_open  = window_open;
   assign fe_status.tail_pending = tail_pending;
   assign fe_status.next_seq     = next_seq;
-  assign fe_status.phi_shift    = '0;
+  assign fe_status.phi_shift    = elem_phi_shift;
 
   // Only the entries up to the tap can still reach the framer.
   always_comb begin

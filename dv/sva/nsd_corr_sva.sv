@@ -150,6 +150,41 @@ module nsd_corr_sva
   assert property (fe_bus.pair && fe_bus.tag.phi_shift == '0 |-> !bus_sat);
 
   // ---------------------------------------------------------------------------
+  // Scale flag
+  // ---------------------------------------------------------------------------
+  // Peak |phi|^2 of the unclipped pairs against 2^18, from the saturated phi
+  longint bus_phi_re_sat;
+  longint bus_phi_im_sat;
+  logic   bus_loud;
+  logic   window_loud_model;
+  logic   window_loud_now;
+
+  assign bus_phi_re_sat = bus_phi_re > PHI_MAX ? PHI_MAX : bus_phi_re < PHI_MIN ? PHI_MIN : bus_phi_re;
+  assign bus_phi_im_sat = bus_phi_im > PHI_MAX ? PHI_MAX : bus_phi_im < PHI_MIN ? PHI_MIN : bus_phi_im;
+  assign bus_loud = !fe_bus.clip
+      && (bus_phi_re_sat * bus_phi_re_sat + bus_phi_im_sat * bus_phi_im_sat >= (longint'(1) << 18));
+  assign window_loud_now = fe_bus.first ? bus_loud : (window_loud_model || bus_loud);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_loud_model <= 1'b0;
+    end else if (fe_bus.pair) begin
+      window_loud_model <= window_loud_now;
+    end
+  end
+
+  property phi_low_report_p;
+    logic low;
+    (bus_close,
+    low = !window_loud_now && fe_bus.tag.phi_shift != 4'd15
+    ) |-> ##CLOSE_DELAY corr_close.valid && corr_close.phi_low == low;
+  endproperty
+
+  assert property (phi_low_report_p);
+
+  assert property (corr_close.valid |-> !(corr_close.phi_low && corr_close.phi_sat));
+
+  // ---------------------------------------------------------------------------
   // Known outputs
   // ---------------------------------------------------------------------------
   assert property (!$isunknown(corr_close.valid));
@@ -165,6 +200,8 @@ module nsd_corr_sva
   cover property (fe_bus.pair && fe_bus.first && fe_bus.clip);
   cover property (corr_close.valid && corr_close.phi_sat);
   cover property (fe_bus.pair && fe_bus.tag.phi_shift != '0);
+  cover property (corr_close.valid && corr_close.phi_low);
+  cover property (corr_close.valid && corr_close.tag.phi_shift == 4'd15 && !corr_close.phi_sat);
 
 endmodule
 

@@ -23,7 +23,10 @@ module nsd_obs_frontend_sva
     input logic        fe_window_open,
     input logic        fe_tail_pending,
     input logic        fe_seq_busy,
-    input logic        fe_regs_open
+    input logic        fe_regs_open,
+
+    input logic [     LOG2N_W-1:0]                  win_log2,
+    input logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] fe_phi_shift
 );
 
   localparam int LATENCY = 5;
@@ -201,43 +204,100 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Phi scale
   // ---------------------------------------------------------------------------
-  // The scale of a window follows from the last closed window of its element.
-  logic [POW_W-1:0] scale_run_peak;
-  logic [POW_W-1:0] scale_run_next;
-  logic [POW_W-1:0] scale_pair_power;
-  logic [POW_W-1:0] scale_elem_peak  [MAX_ELEMENTS];
-  logic [POW_W-1:0] scale_open_peak;
-  int               scale_exponent;
-  int               scale_expected;
+  // Level blocks and the per-element store, rebuilt from the service entries
+  // of fe_bus. The slot on fe_bus read win_log2 in S3, one cycle earlier.
+  localparam int STORE_RESET = 15;
 
-  assign scale_pair_power = fe_bus.clip ? '0 : fe_bus.x_pow;
-  assign scale_run_next   = (fe_bus.first || scale_pair_power > scale_run_peak)
-                          ? scale_pair_power : scale_run_peak;
-  assign scale_open_peak = scale_elem_peak[fe_bus.tag.elem];
+  int                 scale_store       [MAX_ELEMENTS];
+  int                 scale_store_next  [MAX_ELEMENTS];
+  int                 scale_count;
+  int                 scale_count_next;
+  int                 scale_sum;
+  int                 scale_sum_next;
+  int                 scale_elem;
+  int                 scale_log2n;
+  int                 scale_block_log2;
+  int                 scale_slot_elem;
+  bit                 scale_active;
+  bit                 scale_active_next;
+  bit                 scale_start;
+  logic [LOG2N_W-1:0] scale_win_log2;
+
+  function automatic int expected_peak_ratio(input int window_log2);
+    real ratio;
+    ratio = $ln(real'(longint'(1) << window_log2)) + 0.5772156649;
+    return int'($ceil(16.0 * $ln(ratio) / $ln(2.0) - 1.0e-9));
+  endfunction
+
+  function automatic int block_scale(input int sum, input int block_log2, input int window_log2);
+    int exponent;
+    int level;
+    int peak;
+    int scale;
+    exponent = 0;
+    for (int bit_index = 0; bit_index < 31; bit_index++) begin
+      if (sum >= (1 << bit_index)) exponent = bit_index;
+    end
+    if (sum == 0) level = 0;
+    else if (exponent >= 4) level = 16 * exponent + (sum >> (exponent - 4)) - 16;
+    else level = 16 * exponent + (sum << (4 - exponent)) - 16;
+    peak  = level - 16 * block_log2 + expected_peak_ratio(window_log2);
+    scale = 832 - 3 * peak;
+    scale = (scale >= 0) ? scale / 32 : -((31 - scale) / 32);
+    if (scale < 0) scale = 0;
+    if (scale > 15) scale = 15;
+    return scale;
+  endfunction
+
+  always_comb begin
+    scale_log2n = int'(scale_win_log2);
+    if (scale_log2n < LOG2N_LOW) scale_log2n = LOG2N_LOW;
+    if (scale_log2n > LOG2N_MAX) scale_log2n = LOG2N_MAX;
+    scale_block_log2  = (scale_log2n - 3 < 6) ? scale_log2n - 3 : 6;
+    scale_slot_elem   = int'(elem_history[slot_delay]);
+
+    scale_store_next  = scale_store;
+    scale_active_next = 1'b0;
+    scale_start       = !scale_active || fe_bus.first || scale_slot_elem != scale_elem;
+    scale_count_next  = scale_start ? 1 : scale_count + 1;
+    scale_sum_next    = (scale_start ? 0 : scale_sum) + int'(fe_bus.x_pow);
+    if (fe_bus.service) begin
+      if (scale_count_next >= (1 << scale_block_log2)) begin
+        scale_store_next[scale_slot_elem] =
+            block_scale(scale_sum_next, scale_block_log2, scale_log2n);
+      end else begin
+        scale_active_next = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) scale_win_log2 <= win_log2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_run_peak  <= '0;
-      scale_elem_peak <= '{default: '0};
-    end else if (fe_bus.pair) begin
-      scale_run_peak <= scale_run_next;
-      if (fe_bus.last) scale_elem_peak[fe_bus.tag.elem] <= scale_run_next;
+      scale_store  <= '{default: STORE_RESET};
+      scale_active <= 1'b0;
+      scale_count  <= 0;
+      scale_sum    <= 0;
+      scale_elem   <= 0;
+    end else begin
+      scale_store  <= scale_store_next;
+      scale_active <= scale_active_next;
+      if (fe_bus.service) begin
+        scale_count <= scale_count_next;
+        scale_sum   <= scale_sum_next;
+        scale_elem  <= scale_slot_elem;
+      end
     end
-  end
-
-  always_comb begin
-    scale_exponent = 0;
-    for (int bit_index = 0; bit_index < POW_W; bit_index++) begin
-      if (scale_open_peak[bit_index]) scale_exponent = bit_index;
-    end
-    scale_expected = (51 - 3 * scale_exponent) >>> 1;
-    if (scale_expected < 0) scale_expected = 0;
-    if (scale_expected > 7) scale_expected = 7;
-    if (scale_open_peak == '0) scale_expected = 0;
   end
 
   a_phi_shift_at_open :
-  assert property (fe_bus.first |-> int'(fe_bus.tag.phi_shift) == scale_expected);
+  assert property (fe_bus.first |-> int'(fe_bus.tag.phi_shift) == scale_store[fe_bus.tag.elem]);
+
+  for (genvar elem = 0; elem < MAX_ELEMENTS; elem++) begin : g_phi_store
+    a_phi_store :
+    assert property (int'(fe_phi_shift[elem]) == scale_store[elem]);
+  end
 
   // ---------------------------------------------------------------------------
   // Tail events
@@ -357,6 +417,10 @@ module nsd_obs_frontend_sva
   cover property (fe_bus.service && fe_bus.abort);
   c_phi_shift :
   cover property (fe_bus.first && fe_bus.tag.phi_shift != '0);
+  c_phi_shift_high :
+  cover property (fe_bus.first && fe_bus.tag.phi_shift > 4'd7);
+  c_phi_block_before_open :
+  cover property (fe_bus.service && !fe_bus.pair ##1 fe_bus.first);
 
 endmodule
 
@@ -376,5 +440,7 @@ bind nsd_obs_frontend nsd_obs_frontend_sva #(
     .fe_window_open (fe_status.window_open),
     .fe_tail_pending(fe_status.tail_pending),
     .fe_seq_busy    (fe_seq_busy),
-    .fe_regs_open   (fe_regs_open)
+    .fe_regs_open   (fe_regs_open),
+    .win_log2       (cfg.win_log2),
+    .fe_phi_shift   (fe_status.phi_shift)
 );

@@ -56,10 +56,28 @@ static long long stim_quantize(double value, long long low, long long high)
   return count < low ? low : (count > high ? high : count);
 }
 
+#define STIM_BLOCK 64
+
+/* The front end's scale for a 64-pair block sum, computed in floating point
+ * from the rule rather than from its integer steps */
+static int stim_block_scale(long long sum, int log2n)
+{
+  double ratio = ceil(16.0 * log2(log((double)(1LL << log2n)) + 0.5772156649) - 1e-9);
+  double level = 0.0;
+  int e = 0;
+
+  if (sum > 0) {
+    while (e < 62 && (sum >> (e + 1)) != 0)
+      e++;
+    level = 16.0 * e + floor(ldexp((double)sum, 4 - e)) - 16.0;
+  }
+  return (int)floor((832.0 - 3.0 * (level - 96.0 + ratio)) / 32.0);
+}
+
 /* Gaussian x through the cubic plant, with phi = round(x*|x|^2 * 2^-(13-p))
  * saturated to 16 bits as the correlation engine forms it. The phi scale
- * comes from the window's own peak by the front end's rule when phi_shift is
- * negative. Returns the phi scale used. */
+ * comes from the level of the window's first 64 pairs by the front end's rule
+ * when phi_shift is negative. Returns the phi scale used. */
 int nsd_solver_stim_window(int seed, int log2n, double amplitude, double r3_re,
                            double r3_im, double snr_db, int phi_shift,
                            long long *a, long long *b_re, long long *b_im, long long *c,
@@ -67,7 +85,7 @@ int nsd_solver_stim_window(int seed, int log2n, double amplitude, double r3_re,
                            long long *c2_im, long long *py)
 {
   long long pairs = 1LL << log2n;
-  long long peak = 0;
+  long long level = 0;
   double theta, g1_re, g1_im, noise_rms;
   int shift = 0;
 
@@ -82,14 +100,8 @@ int nsd_solver_stim_window(int seed, int log2n, double amplitude, double r3_re,
     noise_rms = 0.8 * amplitude * pow(10.0, -snr_db / 20.0) / sqrt(2.0);
 
     if (pass == 1) {
-      int e = 0;
-
-      while (e < 62 && (peak >> (e + 1)) != 0)
-        e++;
-      shift = phi_shift;
-      if (shift < 0)
-        shift = peak == 0 ? 0 : (49 - 3 * e) / 2;
-      shift = shift < 0 ? 0 : (shift > 7 ? 7 : shift);
+      shift = phi_shift < 0 ? stim_block_scale(level, log2n) : phi_shift;
+      shift = shift < 0 ? 0 : (shift > 15 ? 15 : shift);
       *a = *b_re = *b_im = *c = *c1_re = *c1_im = *c2_re = *c2_im = *py = 0;
     }
 
@@ -112,14 +124,19 @@ int nsd_solver_stim_window(int seed, int log2n, double amplitude, double r3_re,
 
       pow_x = xr * xr + xi * xi;
       if (pass == 0) {
-        if (pow_x > peak)
-          peak = pow_x;
+        if (n < STIM_BLOCK)
+          level += pow_x;
         continue;
       }
       down = 13 - shift;
-      half = 1LL << (down - 1);
-      pr = (xr * pow_x + half) >> down;
-      pi = (xi * pow_x + half) >> down;
+      if (down > 0) {
+        half = 1LL << (down - 1);
+        pr = (xr * pow_x + half) >> down;
+        pi = (xi * pow_x + half) >> down;
+      } else {
+        pr = xr * pow_x * (1LL << -down);
+        pi = xi * pow_x * (1LL << -down);
+      }
       pr = pr > 32767 ? 32767 : (pr < -32768 ? -32768 : pr);
       pi = pi > 32767 ? 32767 : (pi < -32768 ? -32768 : pi);
 

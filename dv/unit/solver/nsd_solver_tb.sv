@@ -596,8 +596,8 @@ module nsd_solver_tb #(
     run_window(snap, accept, $urandom_range(1) == 1, $urandom_range(8), intent, block_step);
   endtask
 
-  // Window at phi scale p, or at the front end's choice from its own peak when
-  // p is negative
+  // Window at phi scale p, or at the front end's choice from its first block
+  // when p is negative
   function automatic snapshot_t make_scaled_snapshot(input int log2n, input real amplitude,
                                                      input real r3_re, input real r3_im,
                                                      input real snr_db, input int phi_shift);
@@ -929,13 +929,13 @@ module nsd_solver_tb #(
     end
   endtask
 
-  // Phi scales 0 to 7 at weak and strong input, and the front end's own choice
+  // Phi scales 0 to 15 at weak and strong input, and the front end's own choice
   task automatic test_phi_scale();
     real amplitudes[7] = '{0.03, 0.05, 0.07, 0.10, 0.15, 0.25, 0.40};
     snapshot_t snap;
 
     foreach (amplitudes[i]) begin
-      for (int phi_shift = -1; phi_shift < 8; phi_shift++) begin
+      for (int phi_shift = -1; phi_shift < 16; phi_shift++) begin
         for (int k = 0; k < 2; k++) begin
           snap = make_scaled_snapshot($urandom_range(14, 12), amplitudes[i], uniform(-0.3, 0.3),
                                       uniform(-0.3, 0.3), uniform(30.0, 45.0), phi_shift);
