@@ -31,7 +31,10 @@
 #define VERDICT_DELAY  8
 #define LOOK_DELAY     7   /* look-ahead end to verdict */
 #define BLOCK_LOG2MAX  6
-#define PHI_SCALE_BASE 51  /* p = floor((51 - 3e) / 2) */
+#define LEVEL_DELAY    2   /* S1 to S3 */
+#define STATUS_SLOTS   6   /* fe_status.phi_shift reflects slot t - 6 */
+#define PHI_SHIFT_MAX  15
+#define PHI_LOW_POWER  (1 << 18)
 
 /* ---------------------------------------------------------------------------
  * Types
@@ -52,6 +55,7 @@ typedef struct {
 typedef struct {
   int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
   int x_re, x_im, y_re, y_im, x_pow, y_pow;
+  int elem_d; /* element of the slot, for the level blocks only */
 } fe_entry_t;
 
 typedef struct {
@@ -151,8 +155,12 @@ static struct {
   int     tail_active;
   int     tail_left;
   int     tail_tag;
-  int     open_peak;
-  int     scale_peak[MAX_ELEMENTS];
+  int     level_active;
+  int     level_elem;
+  int     level_count;
+  int64_t level_sum;
+  int     phi_store[MAX_ELEMENTS];
+  int     phi_history[SCHEDULE][MAX_ELEMENTS];
 
   fe_entry_t   fe_sched[SCHEDULE];
   tail_entry_t tail_sched[SCHEDULE];
@@ -190,6 +198,7 @@ static struct {
   /* correlation */
   sums_t          acc;
   int             acc_phi_sat;
+  int             acc_phi_big;
   pending_close_t closes[WAITING];
   int             close_count;
   close_event_t   close_now;
@@ -203,6 +212,7 @@ static struct {
   int             out_open;
   int             out_tail_pending;
   int             out_next_seq;
+  int             out_phi_store[MAX_ELEMENTS];
   int             out_fe_busy;
   int             out_qual_busy;
   int             out_corr_busy;
@@ -286,8 +296,14 @@ static void clear_state(void) {
   m.tail_active = 0;
   m.tail_left = 0;
   m.tail_tag = 0;
-  m.open_peak = 0;
-  memset(m.scale_peak, 0, sizeof(m.scale_peak));
+  m.level_active = 0;
+  m.level_elem = 0;
+  m.level_count = 0;
+  m.level_sum = 0;
+  for (int elem = 0; elem < MAX_ELEMENTS; elem++) {
+    m.phi_store[elem] = PHI_SHIFT_MAX;
+    for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_MAX;
+  }
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
   memset(m.tail_sched, 0, sizeof(m.tail_sched));
   m.q_index = 0;
@@ -314,6 +330,7 @@ static void clear_state(void) {
   m.out_open = 0;
   m.out_tail_pending = 0;
   m.out_next_seq = 0;
+  for (int elem = 0; elem < MAX_ELEMENTS; elem++) m.out_phi_store[elem] = PHI_SHIFT_MAX;
   m.out_snap_valid = 0;
   m.out_snap_tag = 0;
   memset(&m.out_snap, 0, sizeof(m.out_snap));
@@ -379,13 +396,66 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
 }
 
 /* ---------------------------------------------------------------------------
- * Phi scale of a new window
+ * Phi scale: level blocks of the observed element in S3
  * --------------------------------------------------------------------------- */
-static int phi_shift_at_open(int elem) {
-  int peak = m.scale_peak[elem & (MAX_ELEMENTS - 1)];
-  if (peak == 0) return 0;
-  int exponent = 31 - __builtin_clz((unsigned)peak);
-  return clamp_int((PHI_SCALE_BASE - 3 * exponent) >> 1, 0, 7);
+/* Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave */
+static const int peak_to_mean[LOG2N_MAX + 1] = {0,  0,  0,  0,  28, 33, 36, 40, 42,
+                                                45, 47, 49, 51, 53, 54, 56, 57};
+
+/* 1/16 octave with a truncated linear mantissa */
+static int lg16(int64_t sum) {
+  if (sum <= 0) return 0;
+  int     exponent = 63 - __builtin_clzll((uint64_t)sum);
+  int64_t mantissa = exponent <= 4 ? sum << (4 - exponent) : sum >> (exponent - 4);
+  return 16 * exponent + (int)mantissa - 16;
+}
+
+static int phi_shift_of_block(int64_t sum, int log2n, int block_log2) {
+  int z = lg16(sum) - 16 * block_log2 + peak_to_mean[log2n];
+  int numerator = 832 - 3 * z;
+  int shift = numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
+  return clamp_int(shift, 0, PHI_SHIFT_MAX);
+}
+
+static void tag_set_phi(int *tag, int shift) {
+  *tag = (*tag & ~(0xF << OBS_TAG_PHI_SHIFT_LSB)) | ((shift & 0xF) << OBS_TAG_PHI_SHIFT_LSB);
+}
+
+/* The framer opened the window in S1 with a placeholder p. Its first pair
+ * takes p here, two slots later, so the entries already scheduled for it
+ * are given that p too. */
+static void window_takes_phi(int64_t slot, int seq, int shift) {
+  for (int64_t s = slot; s <= slot + LEVEL_DELAY; s++) {
+    fe_entry_t *e = &m.fe_sched[(s + FE_LATENCY) % SCHEDULE];
+    if ((e->pair || e->abort_flag) && tag_seq(e->tag) == seq) tag_set_phi(&e->tag, shift);
+  }
+  if (tag_seq(m.open_tag) == seq) tag_set_phi(&m.open_tag, shift);
+}
+
+static void level_slot(int64_t slot) {
+  const fe_entry_t *e = &m.fe_sched[(slot + FE_LATENCY) % SCHEDULE];
+  int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
+  int block_log2 = log2n - 3 < BLOCK_LOG2MAX ? log2n - 3 : BLOCK_LOG2MAX;
+
+  if (e->first) window_takes_phi(slot, tag_seq(e->tag), m.phi_store[e->elem_d & 3]);
+
+  if (!e->service) {
+    m.level_active = 0;
+  } else {
+    if (!m.level_active || e->elem_d != m.level_elem || e->first) {
+      m.level_active = 1;
+      m.level_elem = e->elem_d;
+      m.level_count = 0;
+      m.level_sum = 0;
+    }
+    m.level_count++;
+    m.level_sum += e->x_pow;
+    if (m.level_count >= 1 << block_log2) {
+      m.phi_store[m.level_elem & 3] = phi_shift_of_block(m.level_sum, log2n, block_log2);
+      m.level_active = 0;
+    }
+  }
+  memcpy(m.phi_history[slot % SCHEDULE], m.phi_store, sizeof(m.phi_store));
 }
 
 /* ---------------------------------------------------------------------------
@@ -472,8 +542,7 @@ static void frontend_slot(int64_t slot) {
   switch (action) {
     case OPEN: {
       int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
-      m.open_tag = tag_make(m.next_seq, control->elem, log2n, phi_shift_at_open(control->elem));
-      m.open_peak = 0;
+      m.open_tag = tag_make(m.next_seq, control->elem, log2n, 0);
       m.open_guard = m.cfg.guard_off;
       m.next_seq = (m.next_seq + 1) & 0xFF;
       m.open = 1;
@@ -519,13 +588,8 @@ static void frontend_slot(int64_t slot) {
     entry.x_pow = entry.x_re * entry.x_re + entry.x_im * entry.x_im;
     entry.y_pow = entry.y_re * entry.y_re + entry.y_im * entry.y_im;
   }
-  if (entry.pair) {
-    entry.tag = m.open_tag;
-    if (!entry.clip && entry.x_pow > m.open_peak) m.open_peak = entry.x_pow;
-  }
-
-  /* A close sets the phi scale of its element's next window; aborts leave it */
-  if (entry.last) m.scale_peak[(m.open_tag >> OBS_TAG_ELEM_LSB) & (MAX_ELEMENTS - 1)] = m.open_peak;
+  if (entry.pair) entry.tag = m.open_tag;
+  entry.elem_d = control->elem;
 
   int64_t out_cycle = slot + FE_LATENCY;
   m.fe_sched[out_cycle % SCHEDULE] = entry;
@@ -759,6 +823,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       memset(m.hist, 0, sizeof(m.hist));
       memset(&m.acc, 0, sizeof(m.acc));
       m.acc_phi_sat = 0;
+      m.acc_phi_big = 0;
       block_start(&m.block, tag_log2n(e->tag));
     }
 
@@ -809,6 +874,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       int     shift = tag_phi_shift(e->tag);
       int64_t pr = round_phi(xr * e->x_pow, shift, &m.acc_phi_sat);
       int64_t pi = round_phi(xi * e->x_pow, shift, &m.acc_phi_sat);
+      if (pr * pr + pi * pi >= PHI_LOW_POWER) m.acc_phi_big = 1;
       m.acc.a += e->x_pow;
       m.acc.b_re += xr * pr + xi * pi;
       m.acc.b_im += xr * pi - xi * pr;
@@ -845,6 +911,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
         p->cycle = cycle;
         p->tag = e->tag;
         p->phi_sat = m.acc_phi_sat;
+        p->phi_low = tag_phi_shift(e->tag) < PHI_SHIFT_MAX && !m.acc_phi_big;
         p->sums = m.acc;
       }
     }
@@ -1003,6 +1070,11 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   m.out_open = m.open;
   m.out_tail_pending = m.tail_active;
   m.out_next_seq = m.next_seq;
+  if (k >= STATUS_SLOTS)
+    memcpy(m.out_phi_store, m.phi_history[(k - STATUS_SLOTS) % SCHEDULE], sizeof(m.out_phi_store));
+
+  /* Level blocks of slot k - 4 in S3, then S1 of slot k - 2 */
+  if (k >= S1_CYCLE + LEVEL_DELAY) level_slot(k - S1_CYCLE - LEVEL_DELAY);
   if (k >= S1_CYCLE) frontend_slot(k - S1_CYCLE);
 
   /* Capture of this cycle's ports and control */
@@ -1127,6 +1199,8 @@ void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, 
   *tail_pending = m.out_tail_pending;
   *next_seq = m.out_next_seq;
 }
+
+int nsd_obs_phi_store(int elem) { return m.out_phi_store[elem & (MAX_ELEMENTS - 1)]; }
 
 void nsd_obs_busy(int *fe_busy, int *qual_busy, int *corr_busy) {
   *fe_busy = m.out_fe_busy;

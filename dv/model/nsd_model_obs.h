@@ -84,6 +84,7 @@ int nsd_obs_block_dev_max(void);
 int nsd_obs_close(int *overrun, int *tag);
 int nsd_obs_phi_sat(void);
 int nsd_obs_phi_low(void);
+int nsd_obs_phi_store(int elem);
 void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, int *open,
                     int *tail_pending, int *next_seq);
 int nsd_obs_snap(int *tag, long long *a, long long *b_re, long long *b_im, long long *c,

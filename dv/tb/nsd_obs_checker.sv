@@ -49,6 +49,7 @@ module nsd_obs_checker
   import "DPI-C" function int nsd_obs_block_dev_max();
   import "DPI-C" function int nsd_obs_phi_sat();
   import "DPI-C" function int nsd_obs_phi_low();
+  import "DPI-C" function int nsd_obs_phi_store(input int elem);
   import "DPI-C" function void nsd_obs_cfg_short(input int gap_run, input int dc_limit,
                                                  input int crest_min, input int level_tol);
 
@@ -125,6 +126,7 @@ module nsd_obs_checker
   int n_valid, n_tag;
   int st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail, st_next_seq;
   int b_fe, b_qual, b_corr;
+  int st_phi_store[NUM_ELEMENTS];
   longint n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py;
 
   function automatic void send_config(input cfg_t value);
@@ -183,6 +185,10 @@ module nsd_obs_checker
       check("front end", "fe_status.window_open", st_open, fe_status.window_open);
       check("front end", "fe_status.tail_pending", st_tail, fe_status.tail_pending);
       check("front end", "fe_status.next_seq", st_next_seq, fe_status.next_seq);
+      for (int elem = 0; elem < NUM_ELEMENTS; elem++) begin
+        check("front end", $sformatf("fe_status.phi_shift[%0d]", elem), st_phi_store[elem],
+              fe_status.phi_shift[elem]);
+      end
     end
 
     check("front end", "fe_seq_busy", b_fe, fe_seq_busy);
@@ -285,6 +291,7 @@ module nsd_obs_checker
     c_phi_sat = nsd_obs_phi_sat();
     c_phi_low = nsd_obs_phi_low();
     nsd_obs_busy(b_fe, b_qual, b_corr);
+    foreach (st_phi_store[elem]) st_phi_store[elem] = nsd_obs_phi_store(elem);
     nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
                    st_next_seq);
     n_valid =
@@ -330,8 +337,7 @@ module nsd_obs_checker
       bins value[] = {[CAUSE_ABORT : CAUSE_BLOCK_LEVEL]};
     }
     block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
-    // p = 2 and p = 5 follow from no peak exponent
-    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {0, 1, 3, 4, 6, 7};}
+    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {[0 : 9], 15};}
     element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
     length: coverpoint qual_verdict.tag.log2n {
       bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
