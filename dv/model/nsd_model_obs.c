@@ -31,7 +31,10 @@
 #define VERDICT_DELAY  8
 #define LOOK_DELAY     7   /* look-ahead end to verdict */
 #define BLOCK_LOG2MAX  6
-#define PHI_SCALE_BASE 51  /* p = floor((51 - 3e) / 2) */
+#define LEVEL_DELAY    2   /* S1 to S3 */
+#define STATUS_SLOTS   6   /* fe_status.phi_shift reflects slot t - 6 */
+#define PHI_SHIFT_MAX  15
+#define PHI_LOW_POWER  (1 << 18)
 
 /* ---------------------------------------------------------------------------
  * Types
@@ -40,6 +43,7 @@ typedef struct {
   int dc_en, dc_shift, rail_margin, tx_delay, guard_on, guard_off, settle_cycles, win_log2;
   int pwr_min, pwr_max, papr_min, papr_max, clip_frac, hist_shift, occ_bin, occ_min, gain_tol,
       gap_floor, block_tol;
+  int gap_run, dc_limit, crest_min, level_tol;
 } cfg_t;
 
 typedef struct {
@@ -51,6 +55,7 @@ typedef struct {
 typedef struct {
   int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
   int x_re, x_im, y_re, y_im, x_pow, y_pow;
+  int elem_d; /* element of the slot, for the level blocks only */
 } fe_entry_t;
 
 typedef struct {
@@ -76,6 +81,7 @@ typedef struct {
   int     skipped;
   int     dev;
   int     gap_floor, tol;
+  int     level_tol, level_has, level_lg, level_fail;
 } block_test_t;
 
 typedef struct {
@@ -95,6 +101,7 @@ typedef struct {
   int          overrun_known;
   int          overrun;
   int          phi_sat;
+  int          phi_low;
   block_test_t block;
   look_t       look;
 } closed_t;
@@ -103,6 +110,7 @@ typedef struct {
   int64_t cycle;
   int     tag;
   int     phi_sat;
+  int     phi_low;
   sums_t  sums;
 } pending_close_t;
 
@@ -118,7 +126,7 @@ typedef struct {
 typedef struct {
   int     valid;
   int64_t cycle;
-  int     overrun, phi_sat, tag;
+  int     overrun, phi_sat, phi_low, tag;
 } close_event_t;
 
 /* ---------------------------------------------------------------------------
@@ -147,8 +155,12 @@ static struct {
   int     tail_active;
   int     tail_left;
   int     tail_tag;
-  int     open_peak;
-  int     scale_peak[MAX_ELEMENTS];
+  int     level_active;
+  int     level_elem;
+  int     level_count;
+  int64_t level_sum;
+  int     phi_store[MAX_ELEMENTS];
+  int     phi_history[SCHEDULE][MAX_ELEMENTS];
 
   fe_entry_t   fe_sched[SCHEDULE];
   tail_entry_t tail_sched[SCHEDULE];
@@ -162,6 +174,11 @@ static struct {
   int      clip_pair;
   int      occ_count;
   int64_t  seg_x[SEGMENTS], seg_y[SEGMENTS];
+  int      peak_seg[SEGMENTS];
+  int64_t  dc_sum[RAILS];
+  int64_t  dc_seg[RAILS][SEGMENTS];
+  int      run_length;
+  int      run_fail;
   block_test_t block;
   int      block_dev_now;
   int      hist[HIST_BINS];
@@ -181,6 +198,7 @@ static struct {
   /* correlation */
   sums_t          acc;
   int             acc_phi_sat;
+  int             acc_phi_big;
   pending_close_t closes[WAITING];
   int             close_count;
   close_event_t   close_now;
@@ -194,6 +212,7 @@ static struct {
   int             out_open;
   int             out_tail_pending;
   int             out_next_seq;
+  int             out_phi_store[MAX_ELEMENTS];
   int             out_fe_busy;
   int             out_qual_busy;
   int             out_corr_busy;
@@ -277,8 +296,14 @@ static void clear_state(void) {
   m.tail_active = 0;
   m.tail_left = 0;
   m.tail_tag = 0;
-  m.open_peak = 0;
-  memset(m.scale_peak, 0, sizeof(m.scale_peak));
+  m.level_active = 0;
+  m.level_elem = 0;
+  m.level_count = 0;
+  m.level_sum = 0;
+  for (int elem = 0; elem < MAX_ELEMENTS; elem++) {
+    m.phi_store[elem] = PHI_SHIFT_MAX;
+    for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_MAX;
+  }
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
   memset(m.tail_sched, 0, sizeof(m.tail_sched));
   m.q_index = 0;
@@ -305,6 +330,7 @@ static void clear_state(void) {
   m.out_open = 0;
   m.out_tail_pending = 0;
   m.out_next_seq = 0;
+  for (int elem = 0; elem < MAX_ELEMENTS; elem++) m.out_phi_store[elem] = PHI_SHIFT_MAX;
   m.out_snap_valid = 0;
   m.out_snap_tag = 0;
   memset(&m.out_snap, 0, sizeof(m.out_snap));
@@ -333,6 +359,13 @@ void nsd_obs_cfg_frontend(int dc_en, int dc_shift, int rail_margin, int tx_delay
 void nsd_obs_cfg_hold(int tlm_hold) { m.tlm_hold = tlm_hold & 1; }
 
 void nsd_obs_cfg_block(int block_tol) { m.cfg.block_tol = block_tol & 0xFF; }
+
+void nsd_obs_cfg_short(int gap_run, int dc_limit, int crest_min, int level_tol) {
+  m.cfg.gap_run = gap_run & 0x3FF;
+  m.cfg.dc_limit = dc_limit & 0xFFFF;
+  m.cfg.crest_min = crest_min & 0xFF;
+  m.cfg.level_tol = level_tol & 0xFF;
+}
 
 void nsd_obs_look(int look_en) { m.look_next = look_en & 1; }
 
@@ -363,13 +396,66 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
 }
 
 /* ---------------------------------------------------------------------------
- * Phi scale of a new window
+ * Phi scale: level blocks of the observed element in S3
  * --------------------------------------------------------------------------- */
-static int phi_shift_at_open(int elem) {
-  int peak = m.scale_peak[elem & (MAX_ELEMENTS - 1)];
-  if (peak == 0) return 0;
-  int exponent = 31 - __builtin_clz((unsigned)peak);
-  return clamp_int((PHI_SCALE_BASE - 3 * exponent) >> 1, 0, 7);
+/* Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave */
+static const int peak_to_mean[LOG2N_MAX + 1] = {0,  0,  0,  0,  28, 33, 36, 40, 42,
+                                                45, 47, 49, 51, 53, 54, 56, 57};
+
+/* 1/16 octave with a truncated linear mantissa */
+static int lg16(int64_t sum) {
+  if (sum <= 0) return 0;
+  int     exponent = 63 - __builtin_clzll((uint64_t)sum);
+  int64_t mantissa = exponent <= 4 ? sum << (4 - exponent) : sum >> (exponent - 4);
+  return 16 * exponent + (int)mantissa - 16;
+}
+
+static int phi_shift_of_block(int64_t sum, int log2n, int block_log2) {
+  int z = lg16(sum) - 16 * block_log2 + peak_to_mean[log2n];
+  int numerator = 832 - 3 * z;
+  int shift = numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
+  return clamp_int(shift, 0, PHI_SHIFT_MAX);
+}
+
+static void tag_set_phi(int *tag, int shift) {
+  *tag = (*tag & ~(0xF << OBS_TAG_PHI_SHIFT_LSB)) | ((shift & 0xF) << OBS_TAG_PHI_SHIFT_LSB);
+}
+
+/* The framer opened the window in S1 with a placeholder p. Its first pair
+ * takes p here, two slots later, so the entries already scheduled for it
+ * are given that p too. */
+static void window_takes_phi(int64_t slot, int seq, int shift) {
+  for (int64_t s = slot; s <= slot + LEVEL_DELAY; s++) {
+    fe_entry_t *e = &m.fe_sched[(s + FE_LATENCY) % SCHEDULE];
+    if ((e->pair || e->abort_flag) && tag_seq(e->tag) == seq) tag_set_phi(&e->tag, shift);
+  }
+  if (tag_seq(m.open_tag) == seq) tag_set_phi(&m.open_tag, shift);
+}
+
+static void level_slot(int64_t slot) {
+  const fe_entry_t *e = &m.fe_sched[(slot + FE_LATENCY) % SCHEDULE];
+  int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
+  int block_log2 = log2n - 3 < BLOCK_LOG2MAX ? log2n - 3 : BLOCK_LOG2MAX;
+
+  if (e->first) window_takes_phi(slot, tag_seq(e->tag), m.phi_store[e->elem_d & 3]);
+
+  if (!e->service) {
+    m.level_active = 0;
+  } else {
+    if (!m.level_active || e->elem_d != m.level_elem || e->first) {
+      m.level_active = 1;
+      m.level_elem = e->elem_d;
+      m.level_count = 0;
+      m.level_sum = 0;
+    }
+    m.level_count++;
+    m.level_sum += e->x_pow;
+    if (m.level_count >= 1 << block_log2) {
+      m.phi_store[m.level_elem & 3] = phi_shift_of_block(m.level_sum, log2n, block_log2);
+      m.level_active = 0;
+    }
+  }
+  memcpy(m.phi_history[slot % SCHEDULE], m.phi_store, sizeof(m.phi_store));
 }
 
 /* ---------------------------------------------------------------------------
@@ -456,8 +542,7 @@ static void frontend_slot(int64_t slot) {
   switch (action) {
     case OPEN: {
       int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
-      m.open_tag = tag_make(m.next_seq, control->elem, log2n, phi_shift_at_open(control->elem));
-      m.open_peak = 0;
+      m.open_tag = tag_make(m.next_seq, control->elem, log2n, 0);
       m.open_guard = m.cfg.guard_off;
       m.next_seq = (m.next_seq + 1) & 0xFF;
       m.open = 1;
@@ -503,13 +588,8 @@ static void frontend_slot(int64_t slot) {
     entry.x_pow = entry.x_re * entry.x_re + entry.x_im * entry.x_im;
     entry.y_pow = entry.y_re * entry.y_re + entry.y_im * entry.y_im;
   }
-  if (entry.pair) {
-    entry.tag = m.open_tag;
-    if (!entry.clip && entry.x_pow > m.open_peak) m.open_peak = entry.x_pow;
-  }
-
-  /* A close sets the phi scale of its element's next window; aborts leave it */
-  if (entry.last) m.scale_peak[(m.open_tag >> OBS_TAG_ELEM_LSB) & (MAX_ELEMENTS - 1)] = m.open_peak;
+  if (entry.pair) entry.tag = m.open_tag;
+  entry.elem_d = control->elem;
 
   int64_t out_cycle = slot + FE_LATENCY;
   m.fe_sched[out_cycle % SCHEDULE] = entry;
@@ -561,7 +641,8 @@ static void flush_waiting(void) {
     closed_t *w = &m.waiting[0];
     if (!w->tail_seen || !w->overrun_known || !w->look.done) return;
     int mask = w->limit_mask | w->tail_mask | (w->overrun ? 1 << OBS_CAUSE_OVERRUN : 0) |
-               (w->phi_sat ? 1 << OBS_CAUSE_PHI_SAT : 0);
+               (w->phi_sat ? 1 << OBS_CAUSE_PHI_SAT : 0) |
+               (w->phi_low ? 1 << OBS_CAUSE_PHI_SCALE : 0);
     schedule_verdict(w->due, mask, w->tag, w);
     memmove(&m.waiting[0], &m.waiting[1], sizeof(closed_t) * (size_t)(m.waiting_count - 1));
     m.waiting_count--;
@@ -582,6 +663,12 @@ static int64_t round_phi(int64_t cube, int shift, int *saturated) {
     return phi > PHI_MAX ? PHI_MAX : PHI_MIN;
   }
   return phi;
+}
+
+/* DC limit of a sum over 2^l pairs, dc_limit * sqrt(2^l) */
+static int64_t dc_bound(int dc_limit, int l) {
+  int64_t k = (l & 1) ? 181 : 128;
+  return ((int64_t)dc_limit * k << (l >> 1)) >> 7;
 }
 
 static void limit_tests(closed_t *w) {
@@ -612,6 +699,24 @@ static void limit_tests(closed_t *w) {
     if (abs(dev) > abs(worst)) worst = dev;
   }
 
+  /* Short-fault tests */
+  if (m.run_fail) mask |= 1 << OBS_CAUSE_GAP_RUN;
+  if (c->dc_limit != 0) {
+    int64_t window_limit = dc_bound(c->dc_limit, log2n);
+    int64_t segment_limit = dc_bound(c->dc_limit, log2n - 3);
+    for (int rail = 0; rail < RAILS; rail++) {
+      if (llabs(m.dc_sum[rail]) > window_limit) mask |= 1 << OBS_CAUSE_DC;
+      for (int s = 0; s < SEGMENTS; s++)
+        if (llabs(m.dc_seg[rail][s]) > segment_limit) mask |= 1 << OBS_CAUSE_DC;
+    }
+  }
+  if (c->crest_min != 0 && log2n >= 10) {
+    for (int s = 0; s < SEGMENTS; s++)
+      if (((int64_t)m.peak_seg[s] << log2n) < (int64_t)c->crest_min * m.seg_x[s])
+        mask |= 1 << OBS_CAUSE_CREST;
+  }
+  if (m.block.level_fail) mask |= 1 << OBS_CAUSE_BLOCK_LEVEL;
+
   w->limit_mask = mask;
   w->stats.tag = w->tag;
   w->stats.pwr_x = (int)pwr_x;
@@ -638,6 +743,9 @@ static void block_start(block_test_t *b, int log2n) {
   b->length = 1 << shift;
   b->gap_floor = m.qcfg.gap_floor;
   b->tol = m.qcfg.block_tol;
+  b->level_tol = m.qcfg.level_tol == 0
+                     ? 0
+                     : m.qcfg.level_tol + m.qcfg.level_tol * (log2n > 10 ? log2n - 10 : 0) / 16;
 }
 
 static void block_pair(block_test_t *b, const fe_entry_t *e) {
@@ -649,7 +757,11 @@ static void block_pair(block_test_t *b, const fe_entry_t *e) {
 
   if (b->sum_x >= (int64_t)b->gap_floor * b->length) {
     int ratio = lg(b->sum_y) - lg(b->sum_x);
+    int level = lg(b->sum_x);
     if (b->has_ratio) block_compare(b, ratio - b->ratio);
+    if (b->level_tol != 0 && b->has_ratio && abs(level - b->level_lg) > b->level_tol)
+      b->level_fail = 1;
+    b->level_lg = level;
     b->ratio = ratio;
     b->has_ratio = 1;
   } else {
@@ -703,9 +815,15 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       memset(m.clip_rail, 0, sizeof(m.clip_rail));
       memset(m.seg_x, 0, sizeof(m.seg_x));
       memset(m.seg_y, 0, sizeof(m.seg_y));
+      memset(m.peak_seg, 0, sizeof(m.peak_seg));
+      memset(m.dc_sum, 0, sizeof(m.dc_sum));
+      memset(m.dc_seg, 0, sizeof(m.dc_seg));
+      m.run_length = 0;
+      m.run_fail = 0;
       memset(m.hist, 0, sizeof(m.hist));
       memset(&m.acc, 0, sizeof(m.acc));
       m.acc_phi_sat = 0;
+      m.acc_phi_big = 0;
       block_start(&m.block, tag_log2n(e->tag));
     }
 
@@ -720,6 +838,16 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
     for (int rail = 0; rail < RAILS; rail++)
       if (e->rail_hit & (1 << rail)) m.clip_rail[rail]++;
     block_pair(&m.block, e);
+
+    /* gap run, R = gap_run * 2^floor(max(0, L - 10) / 2) */
+    if (!e->clip && e->x_pow < m.qcfg.gap_floor) {
+      int run_limit = m.qcfg.gap_run << ((log2n > 10 ? log2n - 10 : 0) >> 1);
+      m.run_length++;
+      if (m.qcfg.gap_run != 0 && m.run_length >= run_limit) m.run_fail = 1;
+    } else {
+      m.run_length = 0;
+    }
+
     if (e->clip) {
       m.clip_pair++;
     } else {
@@ -732,12 +860,21 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       m.hist[bin]++;
       m.seg_x[segment] += e->x_pow;
       m.seg_y[segment] += e->y_pow;
+      if (e->x_pow > m.peak_seg[segment]) m.peak_seg[segment] = e->x_pow;
+      {
+        int word[RAILS] = {e->x_re, e->x_im, e->y_re, e->y_im};
+        for (int rail = 0; rail < RAILS; rail++) {
+          m.dc_sum[rail] += word[rail];
+          m.dc_seg[rail][segment] += word[rail];
+        }
+      }
 
       /* correlation terms */
       int64_t xr = e->x_re, xi = e->x_im, yr = e->y_re, yi = e->y_im;
       int     shift = tag_phi_shift(e->tag);
       int64_t pr = round_phi(xr * e->x_pow, shift, &m.acc_phi_sat);
       int64_t pi = round_phi(xi * e->x_pow, shift, &m.acc_phi_sat);
+      if (pr * pr + pi * pi >= PHI_LOW_POWER) m.acc_phi_big = 1;
       m.acc.a += e->x_pow;
       m.acc.b_re += xr * pr + xi * pi;
       m.acc.b_im += xr * pi - xi * pr;
@@ -774,6 +911,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
         p->cycle = cycle;
         p->tag = e->tag;
         p->phi_sat = m.acc_phi_sat;
+        p->phi_low = tag_phi_shift(e->tag) < PHI_SHIFT_MAX && !m.acc_phi_big;
         p->sums = m.acc;
       }
     }
@@ -815,12 +953,14 @@ static void correlation_close(int64_t cycle, int release) {
     m.close_next.cycle = cycle + 1;
     m.close_next.overrun = overrun;
     m.close_next.phi_sat = p.phi_sat;
+    m.close_next.phi_low = p.phi_low;
     m.close_next.tag = p.tag;
     for (int k = 0; k < m.waiting_count; k++) {
       if (m.waiting[k].tag == p.tag && !m.waiting[k].overrun_known) {
         m.waiting[k].overrun_known = 1;
         m.waiting[k].overrun = overrun;
         m.waiting[k].phi_sat = p.phi_sat;
+        m.waiting[k].phi_low = p.phi_low;
         break;
       }
     }
@@ -930,6 +1070,11 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   m.out_open = m.open;
   m.out_tail_pending = m.tail_active;
   m.out_next_seq = m.next_seq;
+  if (k >= STATUS_SLOTS)
+    memcpy(m.out_phi_store, m.phi_history[(k - STATUS_SLOTS) % SCHEDULE], sizeof(m.out_phi_store));
+
+  /* Level blocks of slot k - 4 in S3, then S1 of slot k - 2 */
+  if (k >= S1_CYCLE + LEVEL_DELAY) level_slot(k - S1_CYCLE - LEVEL_DELAY);
   if (k >= S1_CYCLE) frontend_slot(k - S1_CYCLE);
 
   /* Capture of this cycle's ports and control */
@@ -1020,6 +1165,8 @@ int nsd_obs_block_dev_max(void) { return m.block_dev_now; }
 
 int nsd_obs_phi_sat(void) { return m.close_now.phi_sat; }
 
+int nsd_obs_phi_low(void) { return m.close_now.phi_low; }
+
 int nsd_obs_close(int *overrun, int *tag) {
   *overrun = m.close_now.overrun;
   *tag = m.close_now.tag;
@@ -1052,6 +1199,8 @@ void nsd_obs_status(int *dc_ref_i, int *dc_ref_q, int *dc_obs_i, int *dc_obs_q, 
   *tail_pending = m.out_tail_pending;
   *next_seq = m.out_next_seq;
 }
+
+int nsd_obs_phi_store(int elem) { return m.out_phi_store[elem & (MAX_ELEMENTS - 1)]; }
 
 void nsd_obs_busy(int *fe_busy, int *qual_busy, int *corr_busy) {
   *fe_busy = m.out_fe_busy;

@@ -48,6 +48,10 @@ module nsd_obs_checker
   import "DPI-C" function int nsd_obs_block_step();
   import "DPI-C" function int nsd_obs_block_dev_max();
   import "DPI-C" function int nsd_obs_phi_sat();
+  import "DPI-C" function int nsd_obs_phi_low();
+  import "DPI-C" function int nsd_obs_phi_store(input int elem);
+  import "DPI-C" function void nsd_obs_cfg_short(input int gap_run, input int dc_limit,
+                                                 input int crest_min, input int level_tol);
 
   // The model packs a tag as win_tag_t with these field positions
   localparam int TAG_BITS          = 19;
@@ -118,10 +122,11 @@ module nsd_obs_checker
   int v_valid, v_accept, v_block_step, v_cause, v_mask, v_tag;
   int s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3;
   int s_clip_pair, s_occ_count, s_gain_dev, s_block_dev;
-  int c_valid, c_overrun, c_phi_sat, c_tag;
+  int c_valid, c_overrun, c_phi_sat, c_phi_low, c_tag;
   int n_valid, n_tag;
   int st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail, st_next_seq;
   int b_fe, b_qual, b_corr;
+  int st_phi_store[NUM_ELEMENTS];
   longint n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py;
 
   function automatic void send_config(input cfg_t value);
@@ -134,6 +139,8 @@ module nsd_obs_checker
                           int'(value.gap_floor));
     nsd_obs_cfg_hold(int'(value.tlm_hold));
     nsd_obs_cfg_block(int'(value.block_tol));
+    nsd_obs_cfg_short(int'(value.gap_run), int'(value.dc_limit), int'(value.crest_min),
+                      int'(value.level_tol));
   endfunction
 
   function automatic longint wide(input logic [ACC_W-1:0] value, input bit is_signed);
@@ -178,6 +185,10 @@ module nsd_obs_checker
       check("front end", "fe_status.window_open", st_open, fe_status.window_open);
       check("front end", "fe_status.tail_pending", st_tail, fe_status.tail_pending);
       check("front end", "fe_status.next_seq", st_next_seq, fe_status.next_seq);
+      for (int elem = 0; elem < NUM_ELEMENTS; elem++) begin
+        check("front end", $sformatf("fe_status.phi_shift[%0d]", elem), st_phi_store[elem],
+              fe_status.phi_shift[elem]);
+      end
     end
 
     check("front end", "fe_seq_busy", b_fe, fe_seq_busy);
@@ -191,6 +202,7 @@ module nsd_obs_checker
     if (rst_n === 1'b1) begin
       check("correlation", "corr_close.overrun", c_overrun, corr_close.overrun);
       check("correlation", "corr_close.phi_sat", c_phi_sat, corr_close.phi_sat);
+      check("correlation", "corr_close.phi_low", c_phi_low, corr_close.phi_low);
       check_tag("correlation", "corr_close.tag", c_tag, corr_close.tag);
     end
 
@@ -277,7 +289,9 @@ module nsd_obs_checker
     s_block_dev = nsd_obs_block_dev_max();
     c_valid = nsd_obs_close(c_overrun, c_tag);
     c_phi_sat = nsd_obs_phi_sat();
+    c_phi_low = nsd_obs_phi_low();
     nsd_obs_busy(b_fe, b_qual, b_corr);
+    foreach (st_phi_store[elem]) st_phi_store[elem] = nsd_obs_phi_store(elem);
     nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
                    st_next_seq);
     n_valid =
@@ -318,13 +332,12 @@ module nsd_obs_checker
   // ---------------------------------------------------------------------------
   // Bins count in the coverage data, one per value
   covergroup verdict_cg @(posedge clk iff (rst_n === 1'b1 && qual_verdict.valid === 1'b1));
-    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_PHI_SAT]};}
+    cause: coverpoint qual_verdict.cause {bins value[] = {[CAUSE_NONE : CAUSE_BLOCK_LEVEL]};}
     alone : coverpoint qual_verdict.cause iff (qual_verdict.cause_mask == cause_mask_t'(1) << qual_verdict.cause) {
-      bins value[] = {[CAUSE_ABORT : CAUSE_PHI_SAT]};
+      bins value[] = {[CAUSE_ABORT : CAUSE_BLOCK_LEVEL]};
     }
     block_step: coverpoint qual_verdict.block_step iff (qual_verdict.accept) {bins set = {1};}
-    // p = 2 and p = 5 follow from no peak exponent
-    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {0, 1, 3, 4, 6, 7};}
+    phi_shift: coverpoint qual_verdict.tag.phi_shift {bins value[] = {[0 : 9], 15};}
     element: coverpoint qual_verdict.tag.elem {bins value[] = {[0 : NUM_ELEMENTS - 1]};}
     length: coverpoint qual_verdict.tag.log2n {
       bins n16 = {4}; bins n32 = {5}; bins n1k = {10}; bins n2k = {11}; bins n16k = {14};
