@@ -77,6 +77,37 @@ function automatic void expect_seq_cause(input int seq, input int cause_a, input
 endfunction
 
 // ---------------------------------------------------------------------------
+// Windows refused at the reset phi scale
+// ---------------------------------------------------------------------------
+// Every element opens its first window at the reset scale, 15, which
+// saturates phi at any level the limits accept. A clean test allows that
+// refusal and no other.
+localparam int PHI_RESET_SCALE = 15;
+
+verdict_t obs_verdict_seen;
+bit       obs_reset_scale_sat[256];
+
+if (ELEMENTS == 4) begin : g_obs_verdict_dpd4
+  assign obs_verdict_seen = g_dpd4.u_dut.u_core.qual_verdict;
+end else begin : g_obs_verdict_dpd1
+  assign obs_verdict_seen = g_dpd1.u_dut.u_core.qual_verdict;
+end
+
+always @(posedge clk) begin
+  if (core_rst_n_sync === 1'b1 && obs_verdict_seen.valid === 1'b1) begin
+    obs_reset_scale_sat[obs_verdict_seen.tag.seq] =
+        obs_verdict_seen.cause == CAUSE_PHI_SAT &&
+        int'(obs_verdict_seen.tag.phi_shift) == PHI_RESET_SCALE;
+  end
+end
+
+function automatic int reset_scale_refusals();
+  int count = 0;
+  foreach (obs_reset_scale_sat[seq]) if (obs_reset_scale_sat[seq]) count++;
+  return count;
+endfunction
+
+// ---------------------------------------------------------------------------
 // Clean windows back to back
 // ---------------------------------------------------------------------------
 task automatic wait_accepts(input int count, input longint limit);
@@ -97,7 +128,7 @@ function automatic void expect_switch_outcomes(input bit expect_switch);
   for (int seq = 0; seq < 256; seq++) begin
     int cause = obs_cause_by_seq[seq];
     int mark = nsd_elem_pkg::elem_switch_mark[seq];
-    if (cause < 0 || cause == int'(CAUSE_NONE)) continue;
+    if (cause < 0 || cause == int'(CAUSE_NONE) || obs_reset_scale_sat[seq]) continue;
     expect_true((mark == 1 && cause == int'(CAUSE_HALT)) ||
                 (mark == 2 && cause == int'(CAUSE_ABORT)), $sformatf(
                 "window %0d rejected with %s away from a switch", seq, cause_name(cause)));
@@ -114,8 +145,11 @@ task automatic test_clean(input int log2n, input int windows);
   start_engine();
   if (ELEMENTS == 1) begin
     wait_verdicts(windows, (windows + 2) * window_cycles() + 20_000);
-    expect_true(obs_accepts == obs_verdicts, $sformatf(
-                "%0d of %0d clean windows rejected", obs_verdicts - obs_accepts, obs_verdicts));
+    expect_true(obs_accepts + reset_scale_refusals() == obs_verdicts, $sformatf(
+                "%0d of %0d clean windows rejected, %0d of them at the reset phi scale",
+                obs_verdicts - obs_accepts, obs_verdicts, reset_scale_refusals()));
+    expect_true(reset_scale_refusals() <= ELEMENTS, $sformatf(
+                "%0d windows refused at the reset phi scale", reset_scale_refusals()));
     expect_true(obs_back_to_back + 1 >= obs_verdicts, $sformatf(
                 "only %0d of %0d windows back to back", obs_back_to_back, obs_verdicts - 1));
   end else begin

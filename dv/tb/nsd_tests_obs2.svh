@@ -31,6 +31,17 @@
   end
   assign obs2_freeze = core_cfg.freeze;
 
+  fe_status_t obs2_fe_status;
+  if (ELEMENTS == 4) begin : g_obs2_status_dpd4
+    assign obs2_fe_status = g_dpd4.u_dut.u_core.fe_status;
+  end else begin : g_obs2_status_dpd1
+    assign obs2_fe_status = g_dpd1.u_dut.u_core.fe_status;
+  end
+
+  function automatic logic [PHI_SHIFT_W-1:0] obs2_stored_phi(input int elem);
+    return obs2_fe_status.phi_shift[elem];
+  endfunction
+
   typedef struct {
     bit          seen;
     bit          closed;
@@ -87,12 +98,34 @@
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // Phi scale of a window whose element last closed a window with this peak
-  function automatic int obs2_phi_shift(input int peak);
-    int exponent = $clog2(peak + 1) - 1;
-    int shift = (51 - 3 * exponent) >>> 1;
-    if (peak == 0) return 0;
-    return shift < 0 ? 0 : (shift > 7 ? 7 : shift);
+  localparam int OBS2_PHI_RESET = 15;
+  localparam int OBS2_PHI_MAX   = 15;
+
+  // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
+  localparam int OBS2_PEAK_TO_MEAN[17] = '{0, 0, 0, 0, 28, 33, 36, 40, 42, 45, 47, 49, 51, 53, 54,
+                                           56, 57};
+
+  function automatic int obs2_lg16(input longint sum);
+    int exponent;
+    longint mantissa;
+    if (sum <= 0) return 0;
+    exponent = $clog2(sum + 1) - 1;
+    mantissa = exponent <= 4 ? sum << (4 - exponent) : sum >> (exponent - 4);
+    return 16 * exponent + int'(mantissa) - 16;
+  endfunction
+
+  // Phi scale of a level block holding the nominal power of rms_fs
+  function automatic int obs2_nominal_phi(input real rms_fs, input int log2n);
+    int     block_log2 = log2n - 3 < 6 ? log2n - 3 : 6;
+    longint sum = longint'((rms_fs * 512.0) ** 2 * real'(1 << block_log2));
+    int     z = obs2_lg16(sum) - 16 * block_log2 + OBS2_PEAK_TO_MEAN[log2n];
+    int     numerator = 832 - 3 * z;
+    int     shift = numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
+    return shift < 0 ? 0 : (shift > OBS2_PHI_MAX ? OBS2_PHI_MAX : shift);
+  endfunction
+
+  function automatic bit obs2_phi_refused(input obs2_window_t w);
+    return w.mask[CAUSE_PHI_SAT] || w.mask[CAUSE_PHI_SCALE];
   endfunction
 
   // One element only, so that no switch resets the phi scale
@@ -139,11 +172,14 @@
   // ---------------------------------------------------------------------------
   // Phi scale against the signal level
   // ---------------------------------------------------------------------------
-  // Every window takes p from the peak of its element's last closed window,
-  // and no clean window saturates phi.
+  // The first window of an element opens at the reset scale and saturates
+  // phi at every level of the list. Every later window takes p from the
+  // level block before it, within one step of the scale of the nominal
+  // level, and neither saturates nor falls below the prediction.
   task automatic test_obs2_phi_scale(input real rms_fs, input int windows);
-    int kept   [MAX_ELEMENTS] = '{default: -1};
-    int scaled = 0;
+    bit seen   [MAX_ELEMENTS] = '{default: 0};
+    int nominal = obs2_nominal_phi(rms_fs, int'(cfg.win_log2));
+    int later  = 0;
 
     void'(nsd_plant_set("x_gain", rms_fs / OBS2_STIM_RMS));
     cfg.occ_min = '0;
@@ -153,32 +189,40 @@
 
     foreach (obs2_order[index]) begin
       obs2_window_t w = obs2_windows[obs2_order[index]];
-      int peak = kept[w.tag.elem];
-      int expected = peak < 0 ? 0 : obs2_phi_shift(peak);
-      expect_true(int'(w.tag.phi_shift) == expected, $sformatf(
-                  "window %0d has p %0d after a kept peak of %0d, expected %0d", w.tag.seq,
-                  w.tag.phi_shift, peak, expected));
-      if (w.closed) kept[w.tag.elem] = w.peak_x;
-      if (w.tag.phi_shift != 0) scaled++;
-      expect_true(!w.mask[CAUSE_PHI_SAT], $sformatf(
-                  "clean window %0d at %0.2f FS rms saturated phi with p %0d", w.tag.seq, rms_fs,
-                  w.tag.phi_shift));
-      expect_true(!w.closed || w.accept, $sformatf(
-                  "clean window %0d at %0.2f FS rms rejected with %s", w.tag.seq, rms_fs,
-                  cause_name(int'(w.cause))));
       obs2_report("phi_scale", int'(w.tag.seq));
+      if (!w.closed) begin
+        seen[w.tag.elem] = 1'b1;
+        continue;
+      end
+      if (!seen[w.tag.elem]) begin
+        seen[w.tag.elem] = 1'b1;
+        expect_true(int'(w.tag.phi_shift) == OBS2_PHI_RESET, $sformatf(
+                    "first window %0d of element %0d has p %0d, expected the reset scale %0d",
+                    w.tag.seq, w.tag.elem, w.tag.phi_shift, OBS2_PHI_RESET));
+        expect_true(w.cause == CAUSE_PHI_SAT, $sformatf(
+                    "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SAT",
+                    w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
+        continue;
+      end
+      later++;
+      expect_true(int'(w.tag.phi_shift) >= nominal - 1 && int'(w.tag.phi_shift) <= nominal + 1,
+                  $sformatf("window %0d has p %0d, nominal scale %0d at %0.3f FS rms", w.tag.seq,
+                            w.tag.phi_shift, nominal, rms_fs));
+      expect_true(!obs2_phi_refused(w), $sformatf(
+                  "clean window %0d at %0.3f FS rms refused by the phi scale, mask 0x%0h, p %0d",
+                  w.tag.seq, rms_fs, w.mask, w.tag.phi_shift));
+      expect_true(w.accept, $sformatf("clean window %0d at %0.3f FS rms rejected with %s",
+                                      w.tag.seq, rms_fs, cause_name(int'(w.cause))));
     end
-    expect_true(obs2_order.size() >= windows, $sformatf(
-                "p checked on only %0d windows", obs2_order.size()));
-    if (rms_fs <= 0.1)
-      expect_true(scaled >= windows - 2, $sformatf(
-                  "only %0d windows scaled phi at %0.2f FS rms", scaled, rms_fs));
+    $display("phi_scale: %0.3f FS rms, nominal p %0d, %0d windows after the first", rms_fs,
+             nominal, later);
+    expect_true(later >= windows - 2, $sformatf("p checked on only %0d later windows", later));
   endtask
 
   // ---------------------------------------------------------------------------
   // Saturated phi after a level jump
   // ---------------------------------------------------------------------------
-  // At 0.05 FS rms p is about 6. A fivefold level from the start of the next
+  // At 0.05 FS rms p is about 7. A fivefold level from pair 16 of the next
   // window saturates its phi, and the window after it scales down again.
   task automatic test_obs2_phi_sat();
     framer_t state;
@@ -205,6 +249,218 @@
     expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
     expect_true(obs2_window(seq + 1).tag.phi_shift <= 1, "p not lowered after the saturated window");
     expect_primary(CAUSE_PHI_SAT, 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window far below the scale of the block before it
+  // ---------------------------------------------------------------------------
+  // A 12 dB drop four pairs before a close leaves the last block of the loud
+  // window nearly whole, so the next window opens with the loud scale. Its
+  // peak phi lies about six octaves below the prediction, and it is refused
+  // by PHI_SCALE alone. The window after it takes the new level.
+  localparam real OBS2_DROP_GAIN  = 0.25;
+  localparam int  OBS2_DROP_AHEAD = 4;
+
+  task automatic test_obs2_phi_low();
+    framer_t     state;
+    longint      plant_at;
+    longint      n = window_cycles();
+    int unsigned counter;
+    int          seq;
+
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    obs2_wait_pair(int'(n) - OBS2_DROP_AHEAD, state, plant_at);
+    seq = state.seq + 1;
+    void'(nsd_plant_fault("idle", 0, plant_at, -1, OBS2_DROP_GAIN));
+    obs2_wait_verdict(seq + 1, 4 * n + 20_000);
+
+    obs2_report("phi_low", seq - 1);
+    obs2_report("phi_low", seq);
+    obs2_report("phi_low", seq + 1);
+    expect_seq_cause(seq - 1, CAUSE_NONE, CAUSE_NONE);
+    expect_seq_cause(seq, CAUSE_PHI_SCALE, CAUSE_PHI_SCALE);
+    expect_true(obs2_window(seq).mask == cause_mask_t'(1) << CAUSE_PHI_SCALE, $sformatf(
+                "window %0d below the scale has mask 0x%0h", seq, obs2_window(seq).mask));
+    expect_true(obs2_window(seq).tag.phi_shift == obs2_window(seq - 1).tag.phi_shift, $sformatf(
+                "window %0d has p %0d, the loud window before it %0d", seq,
+                obs2_window(seq).tag.phi_shift, obs2_window(seq - 1).tag.phi_shift));
+    expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
+    expect_true(obs2_window(seq + 1).tag.phi_shift >= obs2_window(seq).tag.phi_shift + 3,
+                $sformatf("window %0d after the drop has p %0d, the refused window %0d",
+                          seq + 1, obs2_window(seq + 1).tag.phi_shift,
+                          obs2_window(seq).tag.phi_shift));
+    expect_primary(CAUSE_PHI_SCALE, 1'b1);
+
+    reg_read(reg_cause_counter(int'(CAUSE_PHI_SCALE)), counter);
+    $display("phi_low: CNT_CAUSE(PHI_SCALE) reads %0d", counter);
+    expect_true(counter == obs_cause_count[CAUSE_PHI_SCALE] && counter != 0, $sformatf(
+                "CNT_CAUSE(PHI_SCALE) reads %0d, %0d verdicts", counter,
+                obs_cause_count[CAUSE_PHI_SCALE]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bursts of one window alternating between -12 and -18 dBFS
+  // ---------------------------------------------------------------------------
+  // Each burst ends 80 pairs after the guard of its first closed window, so
+  // it holds one closed window and one aborted one. The scale of a burst's
+  // window comes from the last block of the burst before, at the other
+  // level. The element must keep getting accepted windows.
+  localparam int  OBS2_BURSTS      = 24;
+  localparam int  OBS2_BURST_TAIL  = 80;
+  localparam int  OBS2_BURST_GAP   = 3000;
+  localparam real OBS2_QUIET_GAIN  = 0.5012;  // -18 dBFS
+  localparam int  OBS2_REFUSED_RUN = 3;
+
+  task automatic test_obs2_phi_bursts();
+    longint      n = window_cycles();
+    int          closed_seq[$];
+    bit          loud_of[int];
+    int          accepted[2] = '{0, 0};
+    int          windows[2] = '{0, 0};
+    int unsigned causes[2][CAUSE_SLOTS];
+    int          run = 0;
+    int          worst_run = 0;
+    int          first_seq;
+    longint      stop;
+
+    foreach (causes[level, cause]) causes[level][cause] = 0;
+    cfg.block_tol = 8'(RESET_BLOCK_TOL);
+    write_config();
+    reg_write(REG_BLOCK_TOL, cfg.block_tol);
+    obs2_clear();
+    cfg.enable = '1;
+    reg_write(REG_CTRL, ctrl_word());
+
+    for (int burst = 0; burst < OBS2_BURSTS; burst++) begin
+      bit loud = burst % 2 == 0;
+      void'(nsd_plant_set("x_gain", loud ? 1.0 : OBS2_QUIET_GAIN));
+      set_tx(1'b1);
+
+      // First closed window of this burst
+      first_seq = -1;
+      stop = cycle + 4 * n + 20_000;
+      while (first_seq < 0 && cycle < stop) begin
+        @(posedge clk);
+        if (obs2_fe_bus.last === 1'b1) first_seq = int'(obs2_fe_bus.tag.seq);
+      end
+      if (first_seq < 0) begin
+        fail($sformatf("burst %0d closed no window", burst));
+        break;
+      end
+      cycles(int'(cfg.guard_off) + OBS2_BURST_TAIL);
+      set_tx(1'b0);
+      obs2_wait_verdict(first_seq, 2 * n + 20_000);
+      closed_seq.push_back(first_seq);
+      loud_of[first_seq] = loud;
+      cycles(OBS2_BURST_GAP);
+    end
+
+    foreach (closed_seq[index]) begin
+      obs2_window_t w = obs2_window(closed_seq[index]);
+      int level = loud_of[closed_seq[index]] ? 0 : 1;
+      obs2_report(level == 0 ? "phi_bursts -12 dBFS" : "phi_bursts -18 dBFS", closed_seq[index]);
+      windows[level]++;
+      causes[level][w.cause]++;
+      if (w.accept) begin
+        accepted[level]++;
+        run = 0;
+      end else begin
+        run++;
+        if (run > worst_run) worst_run = run;
+      end
+    end
+    for (int level = 0; level < 2; level++) begin
+      $display("phi_bursts: %s dBFS, %0d of %0d closed windows accepted",
+               level == 0 ? "-12" : "-18", accepted[level], windows[level]);
+      for (int cause = 1; cause < CAUSES; cause++)
+        if (causes[level][cause] != 0)
+          $display("phi_bursts: %s dBFS, %0d refused by %s", level == 0 ? "-12" : "-18",
+                   causes[level][cause], cause_name(cause));
+    end
+    $display("phi_bursts: %0d of %0d closed windows accepted, longest refused run %0d",
+             accepted[0] + accepted[1], closed_seq.size(), worst_run);
+    expect_true(closed_seq.size() == OBS2_BURSTS, $sformatf(
+                "%0d of %0d bursts closed a window", closed_seq.size(), OBS2_BURSTS));
+    expect_true(4 * (accepted[0] + accepted[1]) >= closed_seq.size(), $sformatf(
+                "only %0d of %0d closed windows accepted", accepted[0] + accepted[1],
+                closed_seq.size()));
+    expect_true(worst_run <= OBS2_REFUSED_RUN, $sformatf(
+                "%0d closed windows in a row refused, at most %0d allowed", worst_run,
+                OBS2_REFUSED_RUN));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Four-element switching
+  // ---------------------------------------------------------------------------
+  // The round robin runs at 0.05 FS rms, where p is about 7. Each element
+  // keeps its scale over the other elements' dwells, so after its first
+  // window no window of any element is refused by the phi scale.
+  localparam int  OBS2_SWITCH_ROUNDS = 3;
+  localparam real OBS2_SWITCH_RMS    = 0.05;
+
+  task automatic test_obs2_phi_switch();
+    longint      n = window_cycles();
+    bit          seen[MAX_ELEMENTS] = '{default: 0};
+    int          verdicts[MAX_ELEMENTS] = '{default: 0};
+    int          accepts[MAX_ELEMENTS] = '{default: 0};
+    int          dwells[MAX_ELEMENTS] = '{default: 0};
+    int unsigned causes[MAX_ELEMENTS][CAUSE_SLOTS];
+    int          last_elem = -1;
+    longint      stop;
+
+    if (ELEMENTS != 4) begin
+      fail("the test needs the four-element build");
+      return;
+    end
+    foreach (causes[elem, cause]) causes[elem][cause] = 0;
+    void'(nsd_plant_set("x_gain", OBS2_SWITCH_RMS / OBS2_STIM_RMS));
+    cfg.occ_min = '0;
+    cfg.block_tol = 8'(RESET_BLOCK_TOL);
+    write_config();
+    reg_write(REG_BLOCK_TOL, cfg.block_tol);
+    obs2_clear();
+    cfg.enable = '1;
+    reg_write(REG_CTRL, ctrl_word());
+    set_tx(1'b1);
+
+    stop = cycle + 4 * OBS2_SWITCH_ROUNDS * 48 * (n + 200) + 100_000;
+    while (nsd_elem_pkg::elem_switches < 4 * OBS2_SWITCH_ROUNDS && cycle < stop) @(posedge clk);
+    expect_true(nsd_elem_pkg::elem_switches >= 4 * OBS2_SWITCH_ROUNDS, $sformatf(
+                "only %0d switches within %0d cycles", nsd_elem_pkg::elem_switches, stop));
+    set_tx(1'b0);
+    cycles(3000);
+
+    foreach (obs2_order[index]) begin
+      obs2_window_t w = obs2_windows[obs2_order[index]];
+      int elem = int'(w.tag.elem);
+      if (elem != last_elem) dwells[elem]++;
+      last_elem = elem;
+      verdicts[elem]++;
+      causes[elem][w.cause]++;
+      if (w.accept) accepts[elem]++;
+      if (!w.closed) continue;
+      if (!seen[elem]) begin
+        seen[elem] = 1'b1;
+        continue;
+      end
+      expect_true(!obs2_phi_refused(w), $sformatf(
+                  "window %0d of element %0d refused by the phi scale, mask 0x%0h, p %0d",
+                  w.tag.seq, elem, w.mask, w.tag.phi_shift));
+    end
+    for (int elem = 0; elem < ELEMENTS; elem++) begin
+      $display("phi_switch: element %0d, %0d dwells, %0d verdicts, %0d accepted, stored p %0d",
+               elem, dwells[elem], verdicts[elem], accepts[elem], int'(obs2_stored_phi(elem)));
+      for (int cause = 1; cause < CAUSES; cause++)
+        if (causes[elem][cause] != 0)
+          $display("phi_switch: element %0d, %0d refused by %s", elem, causes[elem][cause],
+                   cause_name(cause));
+      expect_true(dwells[elem] >= OBS2_SWITCH_ROUNDS - 1 && accepts[elem] != 0, $sformatf(
+                  "element %0d served in %0d dwells with %0d accepted windows", elem,
+                  dwells[elem], accepts[elem]));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -447,7 +703,11 @@
       "phi_scale_010":    test_obs2_phi_scale(0.10, 8);
       "phi_scale_025":    test_obs2_phi_scale(0.25, 8);
       "phi_scale_035":    test_obs2_phi_scale(0.35, 8);
+      "phi_scale_0032":   test_obs2_phi_scale(0.0316, 8);
       "phi_sat_reject":   test_obs2_phi_sat();
+      "phi_low_reject":   test_obs2_phi_low();
+      "phi_bursts":       test_obs2_phi_bursts();
+      "phi_switch":       test_obs2_phi_switch();
       "block_step_1k":    test_obs2_block_step(10);
       "block_step_64k":   test_obs2_block_step(16);
       "step_last_pairs":  test_obs2_step_last_pairs();
