@@ -432,6 +432,10 @@ function automatic void config_fields(ref reg_field_t fields[$]);
       '{REG_OCC_BIN, HIST_BIN_W},
       '{REG_GAIN_TOL, 8},
       '{REG_BLOCK_TOL, 8},
+      '{REG_GAP_RUN, 10},
+      '{REG_DC_LIMIT, 16},
+      '{REG_CREST_MIN, 8},
+      '{REG_LEVEL_TOL, 8},
       '{REG_PWR_MIN, POW_W},
       '{REG_PWR_MAX, POW_W},
       '{REG_OCC_MIN, COUNT_W},
@@ -462,6 +466,7 @@ function automatic void config_fields(ref reg_field_t fields[$]);
       '{REG_WD_COUNT, 8},
       '{REG_ADAPT_LIMIT, 8},
       '{REG_WD_FLOOR, METRIC_W},
+      '{REG_WD_FLOOR_F, 16},
       '{REG_DWELL_RESULTS, 8},
       '{REG_DWELL_WINDOWS, 8},
       '{REG_SKEW_EN, 1},
@@ -608,8 +613,13 @@ task automatic test_tlm_hold();
   expect_true(value == expected_seq, $sformatf(
               "VERDICT_SEQ reads %0d under hold, expected %0d", value, expected_seq));
   reg_read(REG_CAUSE_MASK, value);
-  expect_true(value == expected_mask, $sformatf(
-              "CAUSE_MASK reads 0x%04h under hold, expected 0x%04h", value, expected_mask));
+  expect_true(value == (expected_mask & 'hFFFF), $sformatf(
+              "CAUSE_MASK reads 0x%04h under hold, expected 0x%04h", value,
+              expected_mask & 'hFFFF));
+  reg_read(REG_CAUSE_MASK_HI, value);
+  expect_true(value == expected_mask >> CAUSE_MASK_LOW_W, $sformatf(
+              "CAUSE_MASK_HI reads 0x%04h under hold, expected 0x%04h", value,
+              expected_mask >> CAUSE_MASK_LOW_W));
   reg_read(REG_GAIN_DEV_MAX, value);
   expect_true($signed(value[7:0]) == stats[9], $sformatf(
               "GAIN_DEV_MAX reads %0d under hold, expected %0d", $signed(value[7:0]), stats[9]));

@@ -464,6 +464,93 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Short-fault causes, one directed window each
+  // ---------------------------------------------------------------------------
+  // Each test sets its own limit alone, with the others off, and places one
+  // fault in mid-window. The faulty window is refused by that cause alone,
+  // the windows on either side are accepted, and the cause counter reads
+  // the number of such verdicts.
+  typedef enum {
+    OBS2_SHORT_GAP_RUN,
+    OBS2_SHORT_DC,
+    OBS2_SHORT_CREST,
+    OBS2_SHORT_LEVEL
+  } obs2_short_e;
+
+  localparam int  OBS2_GAP_RUN_LIMIT = 10;
+  localparam int  OBS2_GAP_PAIRS     = 20;
+  localparam int  OBS2_DC_LIMIT      = 400;
+  localparam real OBS2_DC_COUNTS     = 50.0;
+  localparam int  OBS2_DC_PAIRS      = 256;
+  localparam int  OBS2_CREST_MIN     = 16;  // peak-to-mean 2
+  localparam real OBS2_TONE_LEVEL    = 0.25;
+  localparam int  OBS2_TONE_PAIRS    = 256;
+  localparam int  OBS2_LEVEL_TOL     = 64;  // one octave of x power
+  localparam real OBS2_LEVEL_GAIN    = 0.3;
+  localparam int  OBS2_LEVEL_PAIRS   = 128;
+
+  task automatic test_obs2_short(input obs2_short_e kind);
+    framer_t     state;
+    longint      plant_at;
+    longint      n = window_cycles();
+    int unsigned counter;
+    cause_e      cause;
+    int          seq;
+
+    case (kind)
+      OBS2_SHORT_GAP_RUN: begin
+        cfg.gap_run = 10'(OBS2_GAP_RUN_LIMIT);
+        cause = CAUSE_GAP_RUN;
+      end
+      OBS2_SHORT_DC: begin
+        cfg.dc_limit = 16'(OBS2_DC_LIMIT);
+        cause = CAUSE_DC;
+      end
+      OBS2_SHORT_CREST: begin
+        cfg.crest_min = 8'(OBS2_CREST_MIN);
+        cause = CAUSE_CREST;
+      end
+      default: begin
+        cfg.level_tol = 8'(OBS2_LEVEL_TOL);
+        cause = CAUSE_BLOCK_LEVEL;
+      end
+    endcase
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(3, 5 * n + 20_000);
+
+    obs2_wait_pair(int'(n / 2) + 40, state, plant_at);
+    seq = state.seq;
+    case (kind)
+      OBS2_SHORT_GAP_RUN: void'(nsd_plant_fault("gap", 0, plant_at, OBS2_GAP_PAIRS, 0.0));
+      OBS2_SHORT_DC:
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_Q, plant_at, OBS2_DC_PAIRS, OBS2_DC_COUNTS));
+      OBS2_SHORT_CREST:
+      void'(nsd_plant_fault("const_env", 0, plant_at, OBS2_TONE_PAIRS, OBS2_TONE_LEVEL));
+      default: void'(nsd_plant_fault("idle", 0, plant_at, OBS2_LEVEL_PAIRS, OBS2_LEVEL_GAIN));
+    endcase
+    obs2_wait_verdict(seq + 1, 4 * n + 20_000);
+
+    obs2_report(cause.name(), seq - 1);
+    obs2_report(cause.name(), seq);
+    obs2_report(cause.name(), seq + 1);
+    expect_seq_cause(seq - 1, CAUSE_NONE, CAUSE_NONE);
+    expect_seq_cause(seq, cause, cause);
+    expect_true(obs2_window(seq).mask == cause_mask_t'(1) << cause, $sformatf(
+                "faulty window %0d has mask 0x%0h, expected %s alone", seq,
+                obs2_window(seq).mask, cause.name()));
+    expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
+    expect_primary(cause, 1'b1);
+
+    reg_read(reg_cause_counter(int'(cause)), counter);
+    $display("%s: CNT_CAUSE reads %0d, %0d verdicts", cause.name(), counter,
+             obs_cause_count[cause]);
+    expect_true(counter == obs_cause_count[cause] && counter != 0, $sformatf(
+                "CNT_CAUSE(%s) reads %0d, %0d verdicts", cause.name(), counter,
+                obs_cause_count[cause]));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A 3 dB drop lasting one block in mid-window
   // ---------------------------------------------------------------------------
   // The drop covers one whole block, so that block differs from its
@@ -708,6 +795,10 @@
       "phi_low_reject":   test_obs2_phi_low();
       "phi_bursts":       test_obs2_phi_bursts();
       "phi_switch":       test_obs2_phi_switch();
+      "gap_run_reject":   test_obs2_short(OBS2_SHORT_GAP_RUN);
+      "dc_reject":        test_obs2_short(OBS2_SHORT_DC);
+      "crest_reject":     test_obs2_short(OBS2_SHORT_CREST);
+      "level_reject":     test_obs2_short(OBS2_SHORT_LEVEL);
       "block_step_1k":    test_obs2_block_step(10);
       "block_step_64k":   test_obs2_block_step(16);
       "step_last_pairs":  test_obs2_step_last_pairs();
