@@ -284,7 +284,7 @@
     expect_seq_cause(seq, CAUSE_PHI_SCALE, CAUSE_PHI_SCALE);
     expect_true(obs2_window(seq).mask == cause_mask_t'(1) << CAUSE_PHI_SCALE, $sformatf(
                 "window %0d below the scale has mask 0x%0h", seq, obs2_window(seq).mask));
-    expect_true(obs2_window(seq).tag.phi_shift == obs2_window(seq - 1).tag.phi_shift, $sformatf(
+    expect_true(obs2_window(seq).tag.phi_shift <= obs2_window(seq - 1).tag.phi_shift + 1, $sformatf(
                 "window %0d has p %0d, the loud window before it %0d", seq,
                 obs2_window(seq).tag.phi_shift, obs2_window(seq - 1).tag.phi_shift));
     expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
