@@ -917,42 +917,95 @@ each run and are not recorded here.
 ==============================================
 
 Table 15 lists the tests of dv/tests/obs2.list. They run at the register
-reset values, and their list gives no cycle counts.
+reset values, apart from the short-fault tests, which set their own limit,
+and the phi scale tests, which set occ_min to 0 because the reset occupancy
+limit refuses windows below about 0.05 of full scale at N = 1,024. The cycle
+counts are those of one run under the simulator.
 
 .. list-table:: Table 15. Phi scale, block gain and look-ahead tests
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 55 15
 
    * - Test
      - Stimulus and expected outcome
-   * - phi_scale_{005,010,025,035}_{dpd1,dpd4}
-     - At 0.05, 0.10, 0.25 and 0.35 of full scale rms, every window takes
-       its phi scale from the peak of its element's last closed window, and
-       no clean window saturates phi
+     - Cycles
+   * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
+     - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
+       window of the element opens at the reset scale 15 and is refused
+       with PHI_SAT. Every later window has p within one step of the scale
+       of a block at the nominal level, and none is refused by PHI_SAT or
+       PHI_SCALE.
+     - 26,000 to 27,500
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
      - A fivefold level jump from 0.05 of full scale saturates phi in the
        next window, which is refused with PHI_SAT, and the window after it
        scales down again
+     - 23,000 to 24,500
+   * - phi_low_reject_dpd1, phi_low_reject_dpd4
+     - x falls by 12 dB four pairs before a close. The next window opens
+       at the loud scale and is refused by PHI_SCALE alone, CNT_CAUSE of
+       PHI_SCALE counts it, and the window after it is accepted at a scale
+       at least three steps higher.
+     - 23,000 to 24,500
+   * - phi_bursts_dpd1, phi_bursts_dpd4
+     - 24 bursts of one closed window alternating between -12 and -18 dBFS,
+       each window scaled from the other level's burst. At least a quarter
+       of the closed windows are accepted and no more than three in a row
+       are refused. The accepted fraction and the causes per level are
+       printed.
+     - 117,000 to 119,000
+   * - phi_switch_dpd4
+     - Round robin over four elements at 0.05 of full scale for three
+       rounds. After its first window no window of any element is refused
+       by PHI_SAT or PHI_SCALE, and every element is served. The causes per
+       element are printed.
+     - 111,000
+   * - gap_run_reject_dpd1, gap_run_reject_dpd4
+     - gap_run = 10 and a 20-pair gap in mid-window. The window is refused
+       by GAP_RUN alone, its neighbours are accepted and CNT_CAUSE counts it.
+     - 23,000 to 24,500
+   * - dc_reject_dpd1, dc_reject_dpd4
+     - dc_limit = 400 and an offset of 50 counts on the obs_q rail for 256
+       pairs. The window is refused by DC alone, as above.
+     - 23,000 to 24,500
+   * - crest_reject_dpd1, crest_reject_dpd4
+     - crest_min = 16 (a peak-to-mean ratio of 2) and a tone at 0.25 of full
+       scale over 256 pairs. The window is refused by CREST alone, as above.
+     - 23,000 to 24,500
+   * - level_reject_dpd1, level_reject_dpd4
+     - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
+       window is refused by BLOCK_LEVEL alone, as above.
+     - 23,000 to 24,500
+   * - operating_accuracy_{4k,64k}_fs0032_{dpd1,dpd4}
+     - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
+       scale rms), the lowest whole dB above the reset power limit
+     - 1.0 M and 0.48 M (dpd1), 1.0 M and 1.46 M (dpd4)
    * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
        block_step_64k_dpd4
      - A 3 dB drop over one whole block in mid-window, at N = 1,024 and
        65,536, inside the segment tolerance and caught by the block test
        (status BLOCK_STEP, solved)
+     - 22,000 to 23,500 (N = 1,024), 280,000 to 281,500 (N = 65,536)
    * - step_last_pairs_dpd1, step_last_pairs_dpd4
      - A lasting 3 dB drop in the last 20 pairs of a window, caught by the
        look-ahead against the last block
+     - 22,000 to 23,500
    * - look_burst_end_dpd1, look_burst_end_dpd4
      - A burst end 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,100
    * - look_load_blank_dpd1, look_load_blank_dpd4
      - A load blank 8, 30 and 50 pairs after a close with guard_off = 16,
        the verdict within its bound
+     - 49,000 to 50,300
    * - look_freeze_dpd1, look_freeze_dpd4
      - A freeze 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,300
    * - step_dwell_end_dpd4
      - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
        caught by the look-ahead
+     - 35,500
 
 15. Operating Configuration Tests
 =================================
