@@ -497,6 +497,10 @@
     cause_e      cause;
     int          seq;
 
+    cfg.gap_run   = '0;
+    cfg.dc_limit  = '0;
+    cfg.crest_min = '0;
+    cfg.level_tol = '0;
     case (kind)
       OBS2_SHORT_GAP_RUN: begin
         cfg.gap_run = 10'(OBS2_GAP_RUN_LIMIT);
