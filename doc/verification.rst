@@ -348,6 +348,12 @@ in make nightly and are not counted here.
      - 2
      - reject3_target_1k_dpd1, reject3_target_1k_dpd4 (accepted faulty
        windows that lead to another code than their twins, section 17)
+   * - reject4.list
+     - 10, and 3 nightly
+     - 6
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4,
+       reject4_target_1k_dpd1, reject4_target_1k_dpd4 (faults at the
+       smallest sizes of section 19 accepted, section 19)
    * - cover.list
      - 9
      - 8
@@ -917,42 +923,95 @@ each run and are not recorded here.
 ==============================================
 
 Table 15 lists the tests of dv/tests/obs2.list. They run at the register
-reset values, and their list gives no cycle counts.
+reset values, apart from the short-fault tests, which set their own limit,
+and the phi scale tests, which set occ_min to 0 because the reset occupancy
+limit refuses windows below about 0.05 of full scale at N = 1,024. The cycle
+counts are those of one run under the simulator.
 
 .. list-table:: Table 15. Phi scale, block gain and look-ahead tests
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 55 15
 
    * - Test
      - Stimulus and expected outcome
-   * - phi_scale_{005,010,025,035}_{dpd1,dpd4}
-     - At 0.05, 0.10, 0.25 and 0.35 of full scale rms, every window takes
-       its phi scale from the peak of its element's last closed window, and
-       no clean window saturates phi
+     - Cycles
+   * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
+     - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
+       window of the element opens at the reset scale 15 and is refused
+       with PHI_SAT. Every later window has p within one step of the scale
+       of a block at the nominal level, and none is refused by PHI_SAT or
+       PHI_SCALE.
+     - 26,000 to 27,500
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
      - A fivefold level jump from 0.05 of full scale saturates phi in the
        next window, which is refused with PHI_SAT, and the window after it
        scales down again
+     - 23,000 to 24,500
+   * - phi_low_reject_dpd1, phi_low_reject_dpd4
+     - x falls by 12 dB four pairs before a close. The next window opens
+       at the loud scale and is refused by PHI_SCALE alone, CNT_CAUSE of
+       PHI_SCALE counts it, and the window after it is accepted at a scale
+       at least three steps higher.
+     - 23,000 to 24,500
+   * - phi_bursts_dpd1, phi_bursts_dpd4
+     - 24 bursts of one closed window alternating between -12 and -18 dBFS,
+       each window scaled from the other level's burst. At least a quarter
+       of the closed windows are accepted and no more than three in a row
+       are refused. The accepted fraction and the causes per level are
+       printed.
+     - 117,000 to 119,000
+   * - phi_switch_dpd4
+     - Round robin over four elements at 0.05 of full scale for three
+       rounds. After its first window no window of any element is refused
+       by PHI_SAT or PHI_SCALE, and every element is served. The causes per
+       element are printed.
+     - 111,000
+   * - gap_run_reject_dpd1, gap_run_reject_dpd4
+     - gap_run = 10 and a 20-pair gap in mid-window. The window is refused
+       by GAP_RUN alone, its neighbours are accepted and CNT_CAUSE counts it.
+     - 23,000 to 24,500
+   * - dc_reject_dpd1, dc_reject_dpd4
+     - dc_limit = 400 and an offset of 50 counts on the obs_q rail for 256
+       pairs. The window is refused by DC alone, as above.
+     - 23,000 to 24,500
+   * - crest_reject_dpd1, crest_reject_dpd4
+     - crest_min = 16 (a peak-to-mean ratio of 2) and a tone at 0.25 of full
+       scale over 256 pairs. The window is refused by CREST alone, as above.
+     - 23,000 to 24,500
+   * - level_reject_dpd1, level_reject_dpd4
+     - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
+       window is refused by BLOCK_LEVEL alone, as above.
+     - 23,000 to 24,500
+   * - operating_accuracy_{4k,64k}_fs0032_{dpd1,dpd4}
+     - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
+       scale rms), the lowest whole dB above the reset power limit
+     - 1.0 M and 0.48 M (dpd1), 1.0 M and 1.46 M (dpd4)
    * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
        block_step_64k_dpd4
      - A 3 dB drop over one whole block in mid-window, at N = 1,024 and
        65,536, inside the segment tolerance and caught by the block test
        (status BLOCK_STEP, solved)
+     - 22,000 to 23,500 (N = 1,024), 280,000 to 281,500 (N = 65,536)
    * - step_last_pairs_dpd1, step_last_pairs_dpd4
      - A lasting 3 dB drop in the last 20 pairs of a window, caught by the
        look-ahead against the last block
+     - 22,000 to 23,500
    * - look_burst_end_dpd1, look_burst_end_dpd4
      - A burst end 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,100
    * - look_load_blank_dpd1, look_load_blank_dpd4
      - A load blank 8, 30 and 50 pairs after a close with guard_off = 16,
        the verdict within its bound
+     - 49,000 to 50,300
    * - look_freeze_dpd1, look_freeze_dpd4
      - A freeze 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,300
    * - step_dwell_end_dpd4
      - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
        caught by the look-ahead
+     - 35,500
 
 15. Operating Configuration Tests
 =================================
@@ -1262,3 +1321,176 @@ centre). This needs 16 − delta < d < delta, which no d meets for delta of 8
 or less, so at the reset values a wrong-sign column never trips with the code
 held at a bound next to the centre. The test is listed in
 dv/tests/known_failures.list.
+
+19. Short-Fault Sizes and Rejection Target
+==========================================
+
+19.1 Fault sizes
+----------------
+
+The smallest refused size of each fault kind is set by one rule: a fault of
+that size moves one window's r3 by half of one window's r3 noise at
+N = 1,024 and -12 dBFS. dv/model/fault_effect.c measures it without the RTL.
+It compiles the plant, the observation model and the solver model into one
+program, runs one element at the register reset values and 35 dB SNR, and
+saves the state of plant and models just before the tenth window after
+reset. Each fault trial restores that state, places the fault and solves the
+window with every solver test off, so the faulty window and its fault-free
+twin share the stimulus, the noise samples, the DC estimate and the phi scale
+exactly, and the solve is the bit-accurate one. The effect is the magnitude
+of the difference of the two complex r3 values, in units of one window's r3
+noise per axis as the twin checker defines it (2.51 LSB-equivalent at the
+optimum). Forty seeds, each a different offset into a 2^20-pair stream, give
+every size, at two code points: the least-squares optimum and the start code
+128, where r3 is about 45 LSB. The receiver steps over the last pairs of a
+window stand for both the step that ends at the close and the lasting step,
+because the window holds the same pairs. TX gaps and burst ends abort the
+window or fail its tail guard at any size, so they have no size.
+
+The program also forms the four statistics of the short-fault tests
+(Qualifier Specification, section 9) from the pairs on fe_bus, for clean
+windows at -15, -12 and -9 dBFS and for every faulty window, so that the
+clean refusal rate of any set of limits can be read off. The results are
+committed as dv/tests/cases/fault_sizes.tsv, which holds the effect of every
+size with its spread and the refusals by the tests of the qualifier and
+solver, and dv/tests/cases/fault_clean_stats.tsv. They are regenerated by
+
+.. code-block:: sh
+
+   gcc -O2 -Idv/model -o build/fault_effect dv/model/fault_effect.c -lm
+   python3 dv/stim/gen_stim.py --seed 11 --pairs 1048576 --rms-dbfs -12 --out build/stim_m12.bin
+   build/fault_effect --stim build/stim_m12.bin --seeds 40 --limits 16,512,16,80 \
+       --out dv/tests/cases/fault_sizes.tsv
+
+and, for the clean statistics, by --clean WINDOWS --log2n L on streams at
+each level (seed 12 for -15 and -9 dBFS). Table 21 gives the smallest size
+of each kind at which the mean effect reaches one half.
+
+.. list-table:: Table 21. Smallest sizes by the half-noise rule, N = 1,024
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Fault
+     - Unit
+     - Smallest size
+     - Mean effect there
+   * - Receiver step over the last pair
+     - dB
+     - 3
+     - 0.55
+   * - Receiver step over the last 20 pairs
+     - dB
+     - 0.5
+     - 0.64
+   * - Receiver step over the last 100 or 1,000 pairs
+     - dB
+     - 0.2
+     - 0.69, 0.55
+   * - Receiver step from mid-window, or of 256 pairs inside it
+     - dB
+     - 0.1
+     - 0.68, 0.54
+   * - Receiver step of 64 pairs inside the window
+     - dB
+     - 0.2
+     - 0.56
+   * - Receiver step of 10 pairs inside the window
+     - dB
+     - 0.5
+     - 0.56
+   * - x raised 3 times, both ADCs clip on peaks
+     - pairs
+     - 1
+     - 0.94
+   * - Receiver gain +12 dB, observation ADC clips on peaks
+     - pairs
+     - 1
+     - 2.5
+   * - Rail offset that clips one or both ADCs
+     - pairs
+     - none up to 128
+     - 0.42 at 128
+   * - x gap, or x at 0.1
+     - pairs
+     - 128
+     - 0.53, 0.50
+   * - Tone of 0.25 or 0.088 of full scale over the last pairs
+     - pairs
+     - 256
+     - 0.76, 0.84
+   * - x raised over 16 pairs
+     - dB
+     - 4
+     - 0.92
+   * - x raised over 64 pairs
+     - dB
+     - 2
+     - 0.54
+   * - Offset step for 64 pairs (reference, observation rail)
+     - counts
+     - 8, 4
+     - 0.84, 0.56
+   * - Offset step for 256 pairs (reference, observation rail)
+     - counts
+     - 4, 2
+     - 0.98, 0.65
+   * - Lasting offset from the window's first pair
+     - counts
+     - 1
+     - 0.50, 0.59
+
+Note that the effect of a fault grows with the square root of the pairs it
+covers, so the rule gives small sizes for long faults. A window lowered as a
+whole by 1 dB moves r3 by 0.85 of the noise, because the plant's fifth-order
+term makes the fitted cubic depend on the drive level. That is a change of
+operating point and not a fault, so idle is judged only below the accepted
+level range.
+
+19.2 Tests
+----------
+
+The tests of dv/tests/reject4.list use the twin checker of section 17 and
+add four kinds to it: receiver pulses that start and end inside a window,
+raised x, a weak tone and a lasting offset, which joins the twin once the
+window and its look-ahead have closed, as a lasting receiver step does. The
+target draws every fault from the size of Table 21 up, so a fault that the
+rule calls harmful and that no test refuses is judged against its twin. A
+window below a stated size is reported against its twin without failing the
+test. Table 22 lists the tests.
+
+.. list-table:: Table 22. Short-fault size and target tests
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Cycles
+   * - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4
+     - Once every element adapts, each fault of the short-fault tests at
+       the size that the Qualifier Specification states as refused at the
+       reset values, then one size below it, with two clean windows
+       between faults: an x gap, x at 0.1, a tone anywhere and over a
+       whole segment, x raised over a whole block and over 16 pairs, an
+       offset over a whole segment, a lasting offset from the window's
+       second pair and a 10-pair receiver dip. Every window at the stated
+       size carries the cause of its test in the cause mask, or for the
+       dip is solved as a block step, and every window below it is printed
+       with its outcome and its code against its twin's
+     - 0.13 M (DPD-1), 0.23 M (DPD-4)
+   * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
+     - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
+       other faulty window takes the next kind of section 17, and the rest
+       take the 19 variants in turn, each with a size drawn evenly in the
+       logarithm from its smallest refused size up, lasting receiver steps
+       and offsets included. No accepted faulty window leads to another
+       code than its twin, and every final code is within 1 LSB per axis of
+       the plant's least-squares optimum. The counts are printed per kind
+     - 2.04 M (DPD-1), 2.0 M (DPD-4), estimate
+   * - reject4_clean_{1k,16k,64k}_{m15,m12,m9}_dpd1
+     - Clean windows at -15, -12 and -9 dBFS at the register reset values,
+       2,000 at N = 1,024 and 400 at N = 16,384 and 65,536 (65,536 in make
+       nightly). Each of the gap-run, DC, crest and block level tests
+       refuses at most one window in 200, counted by its bit in the cause
+       mask. The qualifier is the same in both builds, so the rates are
+       measured in Nisida-DPD-1 only
+     - 2.07 M, 6.57 M and 26.5 M (estimate)
