@@ -110,6 +110,7 @@ module nsd_fe_phi_scale
     end
   end
 
+  // Completed block
   logic              level_valid;
   logic [ SUM_W-1:0] level_sum;
   logic [ELEM_W-1:0] level_elem;
