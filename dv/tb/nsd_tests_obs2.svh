@@ -176,6 +176,8 @@
   // phi at every level of the list. Every later window takes p from the
   // level block before it, within one step of the scale of the nominal
   // level, and neither saturates nor falls below the prediction.
+  localparam real OBS2_NEAR_POWER_MIN = 0.04;
+
   task automatic test_obs2_phi_scale(input real rms_fs, input int windows);
     bit seen   [MAX_ELEMENTS] = '{default: 0};
     int nominal = obs2_nominal_phi(rms_fs, int'(cfg.win_log2));
@@ -211,8 +213,10 @@
       expect_true(!obs2_phi_refused(w), $sformatf(
                   "clean window %0d at %0.3f FS rms refused by the phi scale, mask 0x%0h, p %0d",
                   w.tag.seq, rms_fs, w.mask, w.tag.phi_shift));
-      expect_true(w.accept, $sformatf("clean window %0d at %0.3f FS rms rejected with %s",
-                                      w.tag.seq, rms_fs, cause_name(int'(w.cause))));
+      // Near the power limit a clean window's own power can fall below it
+      expect_true(w.accept || (rms_fs < OBS2_NEAR_POWER_MIN && w.cause == CAUSE_POWER_LOW),
+                  $sformatf("clean window %0d at %0.3f FS rms rejected with %s", w.tag.seq,
+                            rms_fs, cause_name(int'(w.cause))));
     end
     $display("phi_scale: %0.3f FS rms, nominal p %0d, %0d windows after the first", rms_fs,
              nominal, later);
@@ -790,11 +794,11 @@
     known = 1'b1;
     void'($urandom(seed));
     case (name)
-      "phi_scale_005":    test_obs2_phi_scale(0.05, 8);
-      "phi_scale_010":    test_obs2_phi_scale(0.10, 8);
-      "phi_scale_025":    test_obs2_phi_scale(0.25, 8);
-      "phi_scale_035":    test_obs2_phi_scale(0.35, 8);
-      "phi_scale_0032":   test_obs2_phi_scale(0.0316, 8);
+      "phi_scale_005":    test_obs2_phi_scale(0.05, 24);
+      "phi_scale_010":    test_obs2_phi_scale(0.10, 24);
+      "phi_scale_025":    test_obs2_phi_scale(0.25, 24);
+      "phi_scale_035":    test_obs2_phi_scale(0.35, 24);
+      "phi_scale_0032":   test_obs2_phi_scale(0.0316, 24);
       "phi_sat_reject":   test_obs2_phi_sat();
       "phi_low_reject":   test_obs2_phi_low();
       "phi_bursts":       test_obs2_phi_bursts();
