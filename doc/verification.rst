@@ -988,6 +988,10 @@ counts are those of one run under the simulator.
      - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
        scale rms), the lowest whole dB above the reset power limit
      - 1.0 M and 0.48 M (dpd1), 1.0 M and 1.46 M (dpd4)
+   * - accuracy_4k_occ_off_dpd1, accuracy_4k_occ_off_dpd4
+     - As operating_accuracy_4k_fs0032 with occ_min = 0, because the reset
+       occupancy limit refuses every window at -30 dBFS and N = 4,096
+     - 126,000 (dpd1), 206,000 (dpd4)
    * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
        block_step_64k_dpd4
      - A 3 dB drop over one whole block in mid-window, at N = 1,024 and

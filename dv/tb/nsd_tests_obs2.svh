@@ -807,6 +807,14 @@
       "dc_reject":        test_obs2_short(OBS2_SHORT_DC);
       "crest_reject":     test_obs2_short(OBS2_SHORT_CREST);
       "level_reject":     test_obs2_short(OBS2_SHORT_LEVEL);
+`ifdef NSD_TB_OPERATING_TESTS
+      // The reset occupancy limit refuses every window at -30 dBFS and
+      // N = 4,096, so this run measures the accuracy there with it off
+      "accuracy_4k_occ_off": begin
+        cfg.occ_min = '0;
+        test_operating_accuracy(12, ELEMENTS == 1 ? 24 : 40);
+      end
+`endif
       "block_step_1k":    test_obs2_block_step(10);
       "block_step_64k":   test_obs2_block_step(16);
       "step_last_pairs":  test_obs2_step_last_pairs();
