@@ -727,6 +727,19 @@ While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 12. Limitations
 ===============
 
+The scale keeps two octaves of headroom below the full scale of phi, so
+that a clean window rarely saturates. At weak levels the rounding of the
+16-bit phi then limits the accuracy of r3. At -30 dBFS (0.0316 of full scale
+rms, p = 9) the worst window differs from the double-precision fit of its
+pairs by 2.1 and 3.3 LSB-equivalent of the smallest a3 (one and four
+elements) at N = 4,096, and by 1.2 and 1.1 at N = 65,536 (make test-sim,
+tests accuracy_4k_occ_off and operating_accuracy_64k_fs0032), against 1/8 in
+the requirements. The
+solver's own distance from the double-precision solve of the same sums is
+below 0.03 LSB-equivalent (Solver Specification, section 4), so the rest
+comes from phi. A larger p would saturate clean windows, and only a wider
+phi would remove the error.
+
 A tx_delay written while windows are enabled is not applied until the window
 enable has been low for 64 cycles, so the delay of a burst stays the one in
 use at its start. The DC estimates can only be cleared by reset.
