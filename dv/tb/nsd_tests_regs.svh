@@ -205,7 +205,7 @@
 
     // Identification, global control and interrupt
     map_known('h0000, 16, 'h4E53);
-    map_known('h0001, 16, 'h0100);
+    map_known('h0001, 16, 'h0101);
     map_known('h0002, 13, ELEMENTS | (LOG2N_LOW << 8));
     map_rw('h0003, 16, 0);
     map_rw('h0010, 7, 0);
@@ -234,10 +234,10 @@
     map_rw('h0204, 6, 1);
     map_rw('h0205, 8, 32);
     map_rw('h0206, 8, 8);
-    map_rw('h0207, 10, 0);
-    map_rw('h0208, 16, 0);
-    map_rw('h0209, 8, 0);
-    map_rw('h020A, 8, 0);
+    map_rw('h0207, 10, 16);
+    map_rw('h0208, 16, 512);
+    map_rw('h0209, 8, 16);
+    map_rw('h020A, 8, 80);
     map_rw('h0210, 20, 256, 1'b1);
     map_rw('h0212, 20, 'h20000, 1'b1);
     map_rw('h0214, 17, 16, 1'b1);
