@@ -34,6 +34,7 @@
 #define LEVEL_DELAY    2   /* S1 to S3 */
 #define STATUS_SLOTS   6   /* fe_status.phi_shift reflects slot t - 6 */
 #define PHI_SHIFT_MAX  15
+#define PHI_SHIFT_RESET 15
 #define PHI_LOW_POWER  (1 << 18)
 
 /* ---------------------------------------------------------------------------
@@ -301,8 +302,8 @@ static void clear_state(void) {
   m.level_count = 0;
   m.level_sum = 0;
   for (int elem = 0; elem < MAX_ELEMENTS; elem++) {
-    m.phi_store[elem] = PHI_SHIFT_MAX;
-    for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_MAX;
+    m.phi_store[elem] = PHI_SHIFT_RESET;
+    for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_RESET;
   }
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
   memset(m.tail_sched, 0, sizeof(m.tail_sched));
@@ -330,7 +331,7 @@ static void clear_state(void) {
   m.out_open = 0;
   m.out_tail_pending = 0;
   m.out_next_seq = 0;
-  for (int elem = 0; elem < MAX_ELEMENTS; elem++) m.out_phi_store[elem] = PHI_SHIFT_MAX;
+  for (int elem = 0; elem < MAX_ELEMENTS; elem++) m.out_phi_store[elem] = PHI_SHIFT_RESET;
   m.out_snap_valid = 0;
   m.out_snap_tag = 0;
   memset(&m.out_snap, 0, sizeof(m.out_snap));

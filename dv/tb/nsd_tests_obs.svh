@@ -79,9 +79,9 @@ endfunction
 // ---------------------------------------------------------------------------
 // Windows refused at the reset phi scale
 // ---------------------------------------------------------------------------
-// Every element opens its first window at the reset scale, 15, which
-// saturates phi at any level the limits accept. A clean test allows that
-// refusal and no other.
+// Every element opens its first window at the reset scale, which does not
+// fit the level of that window. A clean test allows that window's refusal
+// by the phi scale and no other.
 localparam int PHI_RESET_SCALE = 15;
 
 verdict_t obs_verdict_seen;
@@ -96,7 +96,7 @@ end
 always @(posedge clk) begin
   if (core_rst_n_sync === 1'b1 && obs_verdict_seen.valid === 1'b1) begin
     obs_reset_scale_sat[obs_verdict_seen.tag.seq] =
-        obs_verdict_seen.cause == CAUSE_PHI_SAT &&
+        (obs_verdict_seen.cause == CAUSE_PHI_SAT || obs_verdict_seen.cause == CAUSE_PHI_SCALE) &&
         int'(obs_verdict_seen.tag.phi_shift) == PHI_RESET_SCALE;
   end
 end

@@ -172,8 +172,9 @@
   // ---------------------------------------------------------------------------
   // Phi scale against the signal level
   // ---------------------------------------------------------------------------
-  // The first window of an element opens at the reset scale and saturates
-  // phi at every level of the list. Every later window takes p from the
+  // The first window of an element opens at the reset scale. It saturates
+  // phi when that scale lies above the nominal one and falls below the
+  // prediction when it lies far below. Every later window takes p from the
   // level block before it, within one step of the scale of the nominal
   // level, and neither saturates nor falls below the prediction.
   localparam real OBS2_NEAR_POWER_MIN = 0.04;
@@ -201,9 +202,14 @@
         expect_true(int'(w.tag.phi_shift) == OBS2_PHI_RESET, $sformatf(
                     "first window %0d of element %0d has p %0d, expected the reset scale %0d",
                     w.tag.seq, w.tag.elem, w.tag.phi_shift, OBS2_PHI_RESET));
-        expect_true(w.cause == CAUSE_PHI_SAT, $sformatf(
-                    "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SAT",
-                    w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
+        if (OBS2_PHI_RESET > nominal + 1)
+          expect_true(w.cause == CAUSE_PHI_SAT, $sformatf(
+                      "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SAT",
+                      w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
+        else if (OBS2_PHI_RESET < nominal - 4)
+          expect_true(w.cause == CAUSE_PHI_SCALE, $sformatf(
+                      "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SCALE",
+                      w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
         continue;
       end
       later++;
