@@ -969,8 +969,9 @@ counts are those of one run under the simulator.
        element are printed.
      - 111,000
    * - gap_run_reject_dpd1, gap_run_reject_dpd4
-     - gap_run = 10 and a 20-pair gap in mid-window. The window is refused
-       by GAP_RUN alone, its neighbours are accepted and CNT_CAUSE counts it.
+     - gap_run = 10 with the other short-fault limits off, and a 20-pair
+       gap in mid-window. The window is refused by GAP_RUN alone, its
+       neighbours are accepted and CNT_CAUSE counts it.
      - 23,000 to 24,500
    * - dc_reject_dpd1, dc_reject_dpd4
      - dc_limit = 400 and an offset of 50 counts on the obs_q rail for 256
