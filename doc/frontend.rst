@@ -566,14 +566,16 @@ the element's earlier blocks. Every fe_bus entry of a window (its pairs and
 its abort) and its fe_tail event carry the same p. fe_status.phi_shift
 reports p_k for every element.
 
-Reset sets every p_k to 15. The first window of an element after reset then
-saturates phi at any level above about 0.02 of full scale rms and is refused
-with CAUSE_PHI_SAT, rather than being solved at a scale that does not fit its
-level. A reset value of 0 would let a first window at 0.10 of full scale and
-N = 65,536 through (expected peak \|phi\| near 700, above the PHI_SCALE
-threshold of the Correlation Engine Specification, section 3), and its r3
-would carry the rounding error of a scale three steps below its own. Every
-later window of the element opens with a measured level.
+Reset sets every p_k to 0, the scale that fits the reference level of
+-12 dBFS. A first window at that level or above is therefore solved as any
+other. A first window whose expected peak \|phi\| at p = 0 lies below the
+PHI_SCALE threshold of 2^9 (Correlation Engine Specification, section 3),
+which is the case below about 0.115 of full scale rms at N = 1,024 and 0.092
+at N = 65,536, is refused with CAUSE_PHI_SCALE rather than solved with the
+rounding error of a scale far below its own. Between these levels and
+-12 dBFS a first window is solved at a scale up to three steps below its
+own, for example at 0.10 of full scale rms and N = 65,536. Every later
+window of the element opens with a measured level.
 
 The scale is fixed before any pair of the window is multiplied, so a window
 whose level departs from the block before it is not rescaled. A window
@@ -721,7 +723,7 @@ Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
 the pair count and next_seq are 0, no window is open, no tail guard or level
-block runs, and the stored scale p_k of every element is 15 (section 9.3).
+block runs, and the stored scale p_k of every element is 0 (section 9.3).
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
 12. Limitations

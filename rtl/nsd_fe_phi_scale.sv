@@ -179,14 +179,13 @@ module nsd_fe_phi_scale
   // ---------------------------------------------------------------------------
   // Store per element
   // ---------------------------------------------------------------------------
-  // The store resets to the largest scale, so that the first window of an
-  // element saturates phi and is refused instead of being solved at a scale
-  // that does not fit its level.
+  // The store resets to the smallest scale, which fits the reference level.
+  // A weak first window then lies below the scale's reach and is refused.
   logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] store_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elem_phi_shift <= '{default: SHIFT_MAX};
+      elem_phi_shift <= '0;
     end else if (level_valid) begin
       elem_phi_shift[level_elem] <= block_shift;
     end

@@ -206,7 +206,7 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Level blocks and the per-element store, rebuilt from the service entries
   // of fe_bus. The slot on fe_bus read win_log2 in S3, one cycle earlier.
-  localparam int STORE_RESET = 15;
+  localparam int STORE_RESET = 0;
 
   int                 scale_store       [MAX_ELEMENTS];
   int                 scale_store_next  [MAX_ELEMENTS];
