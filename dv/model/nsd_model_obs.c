@@ -83,6 +83,7 @@ typedef struct {
   int     dev;
   int     gap_floor, tol;
   int     level_tol, level_has, level_lg, level_fail;
+  int64_t group_x, group_y, prev_group_x, prev_group_y;
 } block_test_t;
 
 typedef struct {
@@ -749,6 +750,30 @@ static void block_start(block_test_t *b, int log2n) {
                      : m.qcfg.level_tol + m.qcfg.level_tol * (log2n > 10 ? log2n - 10 : 0) / 16;
 }
 
+/* Spans of 16 pairs, one ending every 8 pairs, against the latest unskipped
+ * block that ended before the span's last pair. Call before block_pair. */
+#define SPAN_GROUP 8
+
+static void span_pair(block_test_t *b, const fe_entry_t *e, int index) {
+  if (b->length != 1 << BLOCK_LOG2MAX) return;
+  if (!e->clip) {
+    b->group_x += e->x_pow;
+    b->group_y += e->y_pow;
+  }
+  if (index % SPAN_GROUP != SPAN_GROUP - 1) return;
+
+  if (index >= 2 * SPAN_GROUP - 1) {
+    int64_t sx = b->prev_group_x + b->group_x;
+    int64_t sy = b->prev_group_y + b->group_y;
+    if (index >= b->length && sx >= (int64_t)b->gap_floor * 2 * SPAN_GROUP && b->has_ratio) {
+      if (abs(lg(sy) - lg(sx) - b->ratio) > 2 * b->tol) b->fail = 1;
+    }
+  }
+  b->prev_group_x = b->group_x;
+  b->prev_group_y = b->group_y;
+  b->group_x = b->group_y = 0;
+}
+
 static void block_pair(block_test_t *b, const fe_entry_t *e) {
   if (!e->clip) {
     b->sum_x += e->x_pow;
@@ -838,6 +863,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
     m.q_index++;
     for (int rail = 0; rail < RAILS; rail++)
       if (e->rail_hit & (1 << rail)) m.clip_rail[rail]++;
+    span_pair(&m.block, e, m.q_index - 1);
     block_pair(&m.block, e);
 
     /* gap run, R = gap_run * 2^floor(max(0, L - 10) / 2) */
