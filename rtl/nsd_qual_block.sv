@@ -43,15 +43,27 @@ module nsd_qual_block
   localparam int WIDEN_W = 3;
   localparam int WIDEN_PRODUCT_W = TOL_W + WIDEN_W;
   localparam int WIDEN_SHIFT = 4;
+  localparam int SPAN_LOG2 = 4;
+  localparam int HOP_LOG2 = 3;
+  localparam int HOP_SUM_W = POW_W + HOP_LOG2;
+  localparam int SPAN_SUM_W = POW_W + SPAN_LOG2;
+  localparam int SPAN_TOL_W = TOL_W + 1;
 
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEGMENT_LOG2);
-  localparam logic [BL_W-1:0] BL_QUARTER = 2;
+  localparam logic [BL_W-1:0] BL_SPAN = 2;
   localparam logic [COUNT_W_LOOK-1:0] LOOK_ONE = 1;
   localparam logic [COUNT_W_LOOK-1:0] LOOK_MIN_PAIRS = 2;
   localparam logic [BLOCK_LOG2_MAX-1:0] MASK_FULL = '1;
   localparam logic signed [DEV_W-1:0] DEV_ZERO = '0;
   localparam logic [LOG2N_W-1:0] BLOCK_LOG2N_MAX = LOG2N_W'(BLOCK_LOG2_MAX + SEGMENT_LOG2);
   localparam logic [LOG2N_W-1:0] WIDEN_LOG2N = LOG2N_W'(LOG2N_MIN);
+  localparam logic [BL_W-1:0] BL_FULL = BL_W'(BLOCK_LOG2_MAX);
+  localparam logic [HOP_LOG2-1:0] HOP_LAST = '1;
+
+  typedef struct packed {
+    logic                  skip;
+    logic [SPAN_TOL_W-1:0] tol;
+  } span_side_t;
 
   typedef struct packed {
     logic [BL_W-1:0]        bl;
@@ -163,6 +175,32 @@ module nsd_qual_block
   logic                               chain_gap_next;
   logic signed  [          DEV_W-1:0] chain_dev_next;
   logic         [          DEV_W-1:0] chain_magnitude_next;
+  logic                               hop_start_q1;
+  logic                               hop_end_q1;
+  logic                               span_compare_q1;
+  logic         [      HOP_SUM_W-1:0] hop_x;
+  logic         [      HOP_SUM_W-1:0] hop_y;
+  logic         [      HOP_SUM_W-1:0] hop_x_next;
+  logic         [      HOP_SUM_W-1:0] hop_y_next;
+  logic         [      HOP_SUM_W-1:0] hop_last_x;
+  logic         [      HOP_SUM_W-1:0] hop_last_y;
+  logic         [     SPAN_SUM_W-1:0] span_x_next;
+  logic         [     SPAN_SUM_W-1:0] span_y_next;
+  logic         [     SPAN_SUM_W-1:0] span_floor;
+  logic                               span_job_valid;
+  logic         [     SPAN_SUM_W-1:0] span_job_x;
+  logic         [     SPAN_SUM_W-1:0] span_job_y;
+  span_side_t                         span_job_side;
+  span_side_t                         span_side_pipe        [LOG2_STAGES];
+  logic                               span_log_valid;
+  logic                               span_log_valid_x;
+  logic                               span_log_valid_y;
+  logic         [         LOG2_W-1:0] span_log2_x;
+  logic         [         LOG2_W-1:0] span_log2_y;
+  logic signed  [          DEV_W-1:0] span_deviation;
+  logic         [          DEV_W-1:0] span_magnitude;
+  logic                               span_fail_now;
+  logic                               span_fail;
   logic         [         LOG2_W-1:0] chain_level;
   logic                               chain_level_fail;
   logic         [         LOG2_W-1:0] chain_level_next;
@@ -236,9 +274,12 @@ module nsd_qual_block
       y_pow_q1 <= fe_bus.y_pow;
     end
     if (fe_bus.pair) begin
-      block_start_q1 <= offset_now == '0;
-      block_end_q1   <= offset_now == mask_now;
-      first_block_q1 <= first_block_now;
+      block_start_q1  <= offset_now == '0;
+      block_end_q1    <= offset_now == mask_now;
+      first_block_q1  <= first_block_now;
+      hop_start_q1    <= offset_now[HOP_LOG2-1:0] == '0;
+      hop_end_q1      <= offset_now[HOP_LOG2-1:0] == HOP_LAST;
+      span_compare_q1 <= (param_now.bl == BL_FULL) && !first_block_now;
     end
   end
 
@@ -283,20 +324,100 @@ module nsd_qual_block
   end
 
   // ---------------------------------------------------------------------------
+  // Stage 2: spans
+  // ---------------------------------------------------------------------------
+  // A span is 16 pairs, and one ends every 8 pairs. Each span that ends after
+  // the first block of a window is compared in gain with the latest unskipped
+  // block, which finds a short receiver dip that its whole block would dilute
+  // below the tolerance. At least 9 pairs of a 10-pair dip lie in one span,
+  // wherever the dip falls.
+  assign hop_x_next  = (hop_start_q1 ? '0 : hop_x) + HOP_SUM_W'(x_pow_used);
+  assign hop_y_next  = (hop_start_q1 ? '0 : hop_y) + HOP_SUM_W'(y_pow_used);
+  assign span_x_next = SPAN_SUM_W'(hop_last_x) + SPAN_SUM_W'(hop_x_next);
+  assign span_y_next = SPAN_SUM_W'(hop_last_y) + SPAN_SUM_W'(hop_y_next);
+  assign span_floor  = SPAN_SUM_W'(window_param.gap_floor) << SPAN_LOG2;
+
+  always_ff @(posedge clk) begin
+    if (pair_q1) begin
+      hop_x <= hop_x_next;
+      hop_y <= hop_y_next;
+    end
+    if (pair_q1 && hop_end_q1) begin
+      hop_last_x         <= hop_x_next;
+      hop_last_y         <= hop_y_next;
+      span_job_x         <= span_x_next;
+      span_job_y         <= span_y_next;
+      span_job_side.skip <= span_x_next < span_floor;
+      span_job_side.tol  <= SPAN_TOL_W'(window_param.tol) << 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_job_valid <= 1'b0;
+    end else begin
+      span_job_valid <= pair_q1 && hop_end_q1 && span_compare_q1;
+    end
+  end
+
+  nsd_qual_log2 #(
+      .VALUE_W(SPAN_SUM_W),
+      .LOG2_W (LOG2_W)
+  ) u_log2_span_x (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (span_job_valid),
+      .in_value (span_job_x),
+      .out_valid(span_log_valid_x),
+      .out_log2 (span_log2_x)
+  );
+
+  nsd_qual_log2 #(
+      .VALUE_W(SPAN_SUM_W),
+      .LOG2_W (LOG2_W)
+  ) u_log2_span_y (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (span_job_valid),
+      .in_value (span_job_y),
+      .out_valid(span_log_valid_y),
+      .out_log2 (span_log2_y)
+  );
+
+  assign span_log_valid = span_log_valid_x && span_log_valid_y;
+
+  always_ff @(posedge clk) begin
+    if (span_job_valid) begin
+      span_side_pipe[0] <= span_job_side;
+    end
+    for (int stage = 1; stage < LOG2_STAGES; stage++) begin
+      span_side_pipe[stage] <= span_side_pipe[stage-1];
+    end
+  end
+
+  // A span that ends with a block leaves its logarithm no later than the
+  // block itself, so chain_ratio still holds an earlier block here.
+  assign span_deviation = $signed(DEV_W'(span_log2_y) - DEV_W'(span_log2_x)) - DEV_W'(chain_ratio);
+  assign span_magnitude = $unsigned(span_deviation[DEV_W-1] ? -span_deviation : span_deviation);
+  assign span_fail_now = span_log_valid && !span_side_pipe[LOG2_STAGES-1].skip
+                          && chain_valid
+                          && (span_magnitude > DEV_W'(span_side_pipe[LOG2_STAGES-1].tol));
+
+  // ---------------------------------------------------------------------------
   // Stage 2: look-ahead block
   // ---------------------------------------------------------------------------
   // M = max(2, B / 4)
-  assign look_block      = LOOK_ONE << look_param.bl;
-  assign look_short      = look_param.bl <= BL_QUARTER;
-  assign look_minimum    = look_short ? LOOK_MIN_PAIRS : LOOK_ONE << (look_param.bl - BL_QUARTER);
+  assign look_block = LOOK_ONE << look_param.bl;
+  assign look_short = look_param.bl <= BL_SPAN;
+  assign look_minimum = look_short ? LOOK_MIN_PAIRS : LOOK_ONE << (look_param.bl - BL_SPAN);
 
-  assign look_take       = look_active && service_q1;
+  assign look_take = look_active && service_q1;
   assign look_count_next = look_count + COUNT_W_LOOK'(look_take);
-  assign look_x_next     = look_x + (look_take ? SUM_W'(x_pow_used) : '0);
-  assign look_y_next     = look_y + (look_take ? SUM_W'(y_pow_used) : '0);
+  assign look_x_next = look_x + (look_take ? SUM_W'(x_pow_used) : '0);
+  assign look_y_next = look_y + (look_take ? SUM_W'(y_pow_used) : '0);
   assign look_floor_next = look_floor + (look_take ? FLOOR_W'(look_param.gap_floor) : '0);
-  assign look_full       = look_count_next == look_block;
-  assign look_end        = look_active && (!service_q1 || look_full || last_q1 || abort_q1);
+  assign look_full = look_count_next == look_block;
+  assign look_end = look_active && (!service_q1 || look_full || last_q1 || abort_q1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -481,11 +602,23 @@ module nsd_qual_block
       if (side_out.last) begin
         closed_valid <= chain_valid_next;
         closed_ratio <= chain_ratio_next;
-        closed_fail  <= chain_fail_next;
+        closed_fail  <= chain_fail_next || span_fail || span_fail_now;
         closed_gap   <= chain_gap_next;
         closed_dev   <= chain_dev_next;
         closed_level <= chain_level_fail_next;
       end
+    end
+  end
+
+  // The first block of a window clears the span result, because no span
+  // that ends in that block is compared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_fail <= 1'b0;
+    end else if (log_out_valid && !side_out.look && side_out.first) begin
+      span_fail <= 1'b0;
+    end else if (span_fail_now) begin
+      span_fail <= 1'b1;
     end
   end
 

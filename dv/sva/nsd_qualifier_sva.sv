@@ -36,7 +36,10 @@ module nsd_qualifier_sva
     input logic look_job_log,
     input logic look_job_valid,
     input logic block_job_valid,
-    input logic block_job_new
+    input logic block_job_new,
+    input logic span_fail_now,
+    input logic span_log_valid,
+    input logic block_log_valid
 );
 
   localparam int VERDICT_DELAY = 8;
@@ -329,6 +332,8 @@ module nsd_qualifier_sva
   cover property (look_end && !look_job_log);
   cover property (block_job_valid && look_job_valid && look_job_log);
   cover property (look_in_valid && pending_valid);
+  cover property (span_fail_now);
+  cover property (span_log_valid && block_log_valid);
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_PHI_SCALE]);
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_GAP_RUN]);
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_DC]);
@@ -364,5 +369,8 @@ bind nsd_qualifier nsd_qualifier_sva u_qualifier_sva (
     .look_job_log   (u_block.look_job_log),
     .look_job_valid (u_block.look_job_valid),
     .block_job_valid(u_block.block_job_valid),
-    .block_job_new  (u_block.pair_q1 && u_block.block_end_q1)
+    .block_job_new  (u_block.pair_q1 && u_block.block_end_q1),
+    .span_fail_now  (u_block.span_fail_now),
+    .span_log_valid (u_block.span_log_valid),
+    .block_log_valid(u_block.log_out_valid && !u_block.side_out.look)
 );
