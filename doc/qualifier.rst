@@ -22,7 +22,8 @@ produces exactly one verdict, in sequence order, whether it closed or
 aborted.
 
 Beside the segments, a short-block gain test compares the power ratio of
-every block of up to 64 pairs with the block before it. After each close a
+every block of up to 64 pairs, and of overlapping 16-pair spans, with the
+block before it. After each close a
 look-ahead block is formed from the service pairs that follow, and is
 compared with the last block of the closed window, so that a receiver step
 in the last pairs of a window is seen. The closed window's verdict waits for
