@@ -686,8 +686,10 @@ N = 1,024 and 400 at N = 16,384 and 65,536.
      - 512
      - The largest clean value needed is 475, at -9 dBFS and N = 1,024,
        because the lowest subcarriers of the reference make the segment
-       sums large. This refuses a lasting offset of 16 counts on any rail
-       at N = 1,024, and 45 counts over a whole segment.
+       sums large. The need grows in proportion to the level, so a clean
+       window above -9 dBFS can fail DC, up to the level at which the clip
+       limit refuses most windows. D(10) is 16 counts per pair at
+       N = 1,024 and D(7) is 45 counts per pair over a segment.
    * - crest_min
      - 16
      - A peak-to-mean ratio of 2. Clean segments reach 22.2/8 at the lowest
@@ -700,7 +702,12 @@ N = 1,024 and 400 at N = 16,384 and 65,536.
 
 Table 8 gives, for the fault kinds that these tests address, the size by
 the rule with its mean effect and the smallest size that is refused at the
-reset values at N = 1,024.
+reset values at N = 1,024 in nearly every window. The clean variation of
+the test statistic and, for an offset, the front end's DC filter are taken
+into account. A raised block, for example, is compared with the blocks on
+both sides, whose clean differences reach 77 units, so a rise of 80 units
+(3.8 dB) is refused in about three windows of four and a rise of 6 dB in
+nearly all.
 
 .. list-table:: Table 8. Fault sizes at N = 1,024
    :header-rows: 1
@@ -724,19 +731,19 @@ reset values at N = 1,024.
      - Segment crest
    * - x raised over 64 pairs
      - 2 dB (0.54)
-     - 3.8 dB over a whole block
+     - About 6 dB over a whole block
      - Block level
    * - x raised over 16 pairs
      - 4 dB (0.92)
-     - 8.1 dB inside one block
+     - About 11 dB inside one block
      - Block level
    * - Offset step on one rail for 64 or 256 pairs
      - 4 to 8 counts (0.56 to 0.98)
-     - 45 counts over a whole segment
+     - About 50 counts over a whole segment
      - DC
    * - Lasting offset on one rail
      - 1 count (0.50 to 0.59)
-     - 16 counts
+     - About 18 counts from the window's first pair
      - DC
    * - Receiver dip of 10 pairs
      - 1 dB (1.16)
