@@ -186,11 +186,11 @@ module nsd_qual_block
   logic         [      HOP_SUM_W-1:0] hop_last_y;
   logic         [     SPAN_SUM_W-1:0] span_x_next;
   logic         [     SPAN_SUM_W-1:0] span_y_next;
-  logic         [     SPAN_SUM_W-1:0] span_floor;
+  logic         [     SPAN_SUM_W-1:0] span_job_floor;
   logic                               span_job_valid;
   logic         [     SPAN_SUM_W-1:0] span_job_x;
   logic         [     SPAN_SUM_W-1:0] span_job_y;
-  span_side_t                         span_job_side;
+  logic         [     SPAN_TOL_W-1:0] span_job_tol;
   span_side_t                         span_side_pipe        [LOG2_STAGES];
   logic                               span_log_valid;
   logic                               span_log_valid_x;
@@ -335,7 +335,6 @@ module nsd_qual_block
   assign hop_y_next  = (hop_start_q1 ? '0 : hop_y) + HOP_SUM_W'(y_pow_used);
   assign span_x_next = SPAN_SUM_W'(hop_last_x) + SPAN_SUM_W'(hop_x_next);
   assign span_y_next = SPAN_SUM_W'(hop_last_y) + SPAN_SUM_W'(hop_y_next);
-  assign span_floor  = SPAN_SUM_W'(window_param.gap_floor) << SPAN_LOG2;
 
   always_ff @(posedge clk) begin
     if (pair_q1) begin
@@ -343,12 +342,12 @@ module nsd_qual_block
       hop_y <= hop_y_next;
     end
     if (pair_q1 && hop_end_q1) begin
-      hop_last_x         <= hop_x_next;
-      hop_last_y         <= hop_y_next;
-      span_job_x         <= span_x_next;
-      span_job_y         <= span_y_next;
-      span_job_side.skip <= span_x_next < span_floor;
-      span_job_side.tol  <= SPAN_TOL_W'(window_param.tol) << 1;
+      hop_last_x     <= hop_x_next;
+      hop_last_y     <= hop_y_next;
+      span_job_x     <= span_x_next;
+      span_job_y     <= span_y_next;
+      span_job_floor <= SPAN_SUM_W'(window_param.gap_floor) << SPAN_LOG2;
+      span_job_tol   <= SPAN_TOL_W'(window_param.tol) << 1;
     end
   end
 
@@ -388,7 +387,8 @@ module nsd_qual_block
 
   always_ff @(posedge clk) begin
     if (span_job_valid) begin
-      span_side_pipe[0] <= span_job_side;
+      span_side_pipe[0].skip <= span_job_x < span_job_floor;
+      span_side_pipe[0].tol  <= span_job_tol;
     end
     for (int stage = 1; stage < LOG2_STAGES; stage++) begin
       span_side_pipe[stage] <= span_side_pipe[stage-1];
