@@ -120,7 +120,8 @@ Table 1 lists the ports. E is the NUM_ELEMENTS parameter (1 or 4).
    * - ctrl_seq_jac_pending
      - out
      - 1
-     - A Jacobian job is wanted or outstanding
+     - A Jacobian job is wanted or outstanding, or the centre error of its
+       result is being computed (section 6.3)
    * - dac_i, dac_q
      - out
      - E x 8 each
@@ -245,6 +246,10 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - NONE
      - Direction of the axis's last move since the identification start
        (NONE 0, UP 1, DOWN 2)
+   * - still_i, still_q
+     - 8 each
+     - 0
+     - Updates since the axis's last move (section 5.6)
    * - alarm
      - 1
      - 0
@@ -461,12 +466,15 @@ In TRACK the code follows a drifting optimum with a lag of about
 2^keff + 2^m updates of the element, the filter's and the accumulator's time
 constants. A drift of v codes per second, with T seconds between updates of
 the element, adds about v T (2^keff + 2^m) codes to the distance that TRACK
-holds, which may reach 0.5 + h before a move. TRACK keeps every axis within
-1 LSB of a drifting optimum while that term stays below 0.25 code. At reset
-values the supported drift is 20 codes per second at N = 1,024 and 2 codes
-per second at N = 16,384, in both builds (about 0.03 and 0.13 code of lag at
-N = 1,024 in Nisida-DPD-1 and Nisida-DPD-4, whose element is observed one
-quarter of the time).
+holds. An axis in TRACK therefore stays within (0.5 + h) / g of the optimum,
+plus twice the noise of f (Table 4), plus that drift term. The drift term
+stays below 0.1 code up to 20 codes per second at N = 1,024 and 2 codes per
+second at N = 16,384 at reset values, in both builds (about 0.03 and 0.13
+code at N = 1,024 in Nisida-DPD-1 and Nisida-DPD-4, whose element is observed
+one quarter of the time), and these are the supported drift rates. The hold
+band (0.5 + h) / g is the same without drift, so a drifting axis stays within
+1 LSB only where g and the noise of f leave room for it, as in section 12 for
+track_hyst.
 
 The accumulator follows the mean of u, so an axis is held at the code nearest
 to the optimum as the windows measure it. That estimate carries the noise of
@@ -584,13 +592,14 @@ N = 1,024, so the filtered noise there is near 0.45 LSB.
 
 An axis is at its bound, pointing outward, when c = code_max and fm > 0, or
 c = code_min and fm < 0, where c is the code before the update. Such an axis
-is held when its own error has shrunk since the identification by more than
-a quarter of delta and, in TRACK, when the element's error has not grown
-since the last save:
+is held when the identification's error pointed the same way, its own error
+has shrunk since then by more than a quarter of delta and, in TRACK, the
+element's error has not grown since the last save:
 
 ::
 
-    held = outward and |fm| < |centre_err| - 1024 * 2^d
+    held = outward and sign(centre_err) = sign(fm)
+                   and |fm| < |centre_err| - 1024 * 2^d
                    and not (TRACK and growth_above)
 
 centre_err is the axis's e_c (section 6.3), 1024 * 2^d is delta / 4 in the
@@ -598,10 +607,13 @@ format of fm (d as in section 6.1), and growth_above is the TRACK growth
 test of section 11.2 at the same update. A correct Jacobian reaches a bound
 beyond which its optimum lies with an error at least delta smaller than at
 the centre, because the centre lies at least delta inside the bounds, and
-the noise of e_c is below delta / 4 (Table 10, ident_avg_log2). A wrong-sign
-column arrives there with a larger error, or with a smaller one only where
-e_c itself was measured across a plant change, and the margin of delta / 4
-keeps such an axis from counting as held while f settles outward. An axis at its bound,
+the noise of e_c is below delta / 4 (Table 10, ident_avg_log2), and it
+reaches the bound that e_c points to. A wrong-sign column arrives there with
+a larger error, or at the other bound where e_c itself was measured across a
+plant change (the mean r3 then mixes windows before and after the change),
+and neither counts as held. A correct column whose e_c on this axis was
+turned inward by a large error on the other axis also fails the held test at
+the bound, trips and identifies again from there. An axis at its bound,
 outward and not held counts toward the bound test of section 11.2. held_i
 and held_q report the held test of the last update.
 
@@ -634,29 +646,37 @@ move that could have biased it.
 At an update with the move m = c' - c on the axis (section 5.2, before a trip
 replaces the codes), the settle count
 
-- returns to zero when ``|m| >= 2``, or when ``|m| = 1`` and last_move of
-  the axis has the same direction as m, or when the axis is at its bound
-  (c = code_max and fm < -wd_floor_f, or c = code_min and
-  fm > wd_floor_f) with fm pointing inward by more than the growth floor,
+- returns to zero when ``|m| >= 2``,
+- returns to zero when ``|m| = 1`` and last_move of the axis has the same
+  direction as m, or the axis has not moved in the 2^keff updates before this
+  one (still >= 2^keff),
+- returns to zero when the axis is at its bound with fm pointing inward by
+  more than the growth floor (c = code_max and fm < -wd_floor_f, or
+  c = code_min and fm > wd_floor_f),
 - otherwise increments, saturating at 255.
 
-When m is not zero, last_move takes its direction. The identification start,
-a trip and an enable zero both fields.
+When m is not zero, last_move takes its direction and still returns to zero.
+Otherwise still increments, saturating at 255. The identification start, a
+trip and an enable zero the three fields.
 
-A walk that ends at a bound leaves f inward by about twice the walked
-distance, and f then rises through zero toward the outward error with the
-filter's time constant. That takes longer than 2^keff updates when the walk
-was long, so the count restarts for as long as f stays inward by more than
-the growth floor, where a correct Jacobian would already have moved the code
-off the bound.
+The first move of a walk comes after a rest, and under a wrong-sign column it
+leaves f near zero while the true error has grown by two codes, so it clears
+the count. So does every later step of the walk, which goes in the same
+direction. A walk that ends at a bound leaves f inward by about twice the
+walked distance, and f then rises through zero toward the outward error with
+the filter's time constant. That takes longer than 2^keff updates when the
+walk was long, so the count restarts for as long as f stays inward by more
+than the growth floor, where a correct Jacobian would already have moved the
+code off the bound.
 
-A move back in the other direction does not clear the count. A code near a
-half code dithers between two neighbours in ADAPT, whose hysteresis is zero,
-and every such pair of moves leaves f unbiased under a correct Jacobian, so
-the count does not hold an element at -15 dBFS in ADAPT until its ADAPT limit.
-A one-code move after a long rest in the same direction, such as a TRACK step
-that follows drift, clears the count and defers the next save by 2^keff
-updates.
+A move back in the other direction soon after a move does not clear the
+count. A code near a half code dithers between two neighbours in ADAPT, whose
+hysteresis is zero, at -15 dBFS and N = 1,024 about once in 20 updates, and
+every such pair of moves leaves f unbiased under a correct Jacobian. Only the
+first move after a rest of 2^keff updates, about once in 200 updates there,
+clears the count, so the count does not hold such an element in ADAPT until
+its ADAPT limit. A TRACK move that follows drift also clears it and defers
+the next save by 2^keff updates.
 
 6. Identification
 =================
@@ -1037,8 +1057,8 @@ A tripping update is applied as in section 5, except for the fields below.
      - 0
    * - good_run, wd_run, growth_run, bound_run_i, bound_run_q, adapt_count
      - 0
-   * - settle_i, settle_q, last_move_i, last_move_q
-     - 0 and NONE
+   * - settle_i, settle_q, still_i, still_q, last_move_i, last_move_q
+     - 0, 0 and NONE
    * - wd_armed
      - 0
    * - trip_cause

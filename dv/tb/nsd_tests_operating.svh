@@ -198,7 +198,8 @@
 
   function automatic void operating_expect_quiet(input int elem);
     expect_true(nsd_loop_pkg::loop_rollbacks[elem] == 0, $sformatf(
-                "element %0d rolled back %0d times", elem, nsd_loop_pkg::loop_rollbacks[elem]));
+                "element %0d rolled back %0d times, last by trip cause %0d", elem,
+                nsd_loop_pkg::loop_rollbacks[elem], nsd_loop_pkg::loop_last_trip_cause[elem]));
     expect_true(nsd_loop_pkg::loop_parks[elem] == 0, $sformatf("element %0d parked", elem));
     expect_true(operating_reidents[elem] == 0, $sformatf(
                 "element %0d identified again %0d times", elem, operating_reidents[elem]));
@@ -602,6 +603,8 @@
       "operating_accuracy_4k":       test_operating_accuracy(12, ELEMENTS == 1 ? 24 : 40);
       "operating_accuracy_64k":      test_operating_accuracy(16, ELEMENTS == 1 ? 6 : 20);
       "operating_track_band_1k":     test_operating_track_band();
-      default:                       known = 1'b0;
+      default:                       run_track_test(name, known);
     endcase
   endtask
+
+  `include "nsd_tests_track.svh"
