@@ -82,7 +82,7 @@ endfunction
 // Every element opens its first window at the reset scale, which does not
 // fit the level of that window. A clean test allows that window's refusal
 // by the phi scale and no other.
-localparam int PHI_RESET_SCALE = 15;
+localparam int PHI_RESET_SCALE = 0;
 
 verdict_t obs_verdict_seen;
 bit       obs_reset_scale_sat[256];
