@@ -351,8 +351,8 @@ in make nightly and are not counted here.
    * - reject4.list
      - 10, and 3 nightly
      - 6
-     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three stated sizes
-       not refused by their test), reject4_target_1k_dpd1,
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (two or three stated
+       sizes not refused by their test), reject4_target_1k_dpd1,
        reject4_target_1k_dpd4 (faults above the half-noise sizes accepted,
        section 19)
    * - cover.list
@@ -1271,15 +1271,15 @@ of any element's code from the plant's least-squares optimum, per axis.
      - Largest final error (LSB)
    * - reject3_target_1k_dpd1
      - 500 of 2,004
-     - 60
-     - 2
+     - 55
+     - 1
      - 2
      - 0.57
    * - reject3_target_1k_dpd4
      - 500 of 2,004
-     - 61
-     - 4
-     - 10
+     - 56
+     - 3
+     - 6
      - 0.59
    * - reject3_steps_16k_dpd1
      - 8 of 68
@@ -1310,9 +1310,9 @@ Both target tests fail on their twin comparison and are listed in
 dv/tests/known_failures.list. Their final errors are within 1 LSB. With the
 short-fault tests at their reset limits, every x gap, idle window, tone and
 TX fault is refused. The windows that differ carry an 8-count offset on one
-rail for 64 pairs (one in Nisida-DPD-1, four in Nisida-DPD-4), which moved r3
-by 0.8 to 2.3 times one window's r3 noise, or x raised 3 times over 8 pairs
-(0.4 times). Each moved a code by one, once by five on Q while adapting.
+rail for 64 pairs (one in Nisida-DPD-1, two in Nisida-DPD-4), which moved r3
+by 0.4 to 4.8 times one window's r3 noise, or x raised 3 times over 32 pairs
+(4.4 times). Each moved a code by one, once by nine on Q while adapting.
 Every receiver step, lasting or ending at the close, was rejected or led to
 its twin's code.
 
@@ -1596,7 +1596,7 @@ meets the allowance of one in 200. Table 23 gives the refusals per test.
    * - reject4_clean_16k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level
-   * - reject4_clean_64k_{m15,m12}_dpd1
+   * - reject4_clean_64k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level (make nightly)
 
@@ -1607,23 +1607,23 @@ a crest of 22.2 against 16, and at a level step of 77 against 80 at
 N = 1,024 and 97 against 110 at N = 65,536.
 
 In reject4_sizes_1k, six of the nine stated sizes were refused by their own
-test in each build. In both, the 16-pair x gap (gap run), x at 0.1 over 127
-pairs (block level), the tone over 255 pairs and over a whole segment
-(crest) and x raised 3.8 dB over a whole block (block level) were refused.
-x raised 8.1 dB over 16 pairs was refused by the block level test in
-Nisida-DPD-1 and by PAPR_HIGH alone in Nisida-DPD-4, and the 45-count offset
-over a whole segment by the DC test in Nisida-DPD-4 and not in Nisida-DPD-1,
-where it was solved as a block step. In both builds the 16-count lasting
-offset was refused as a poor fit and not by the DC test, because the front
-end's DC filter removes about a tenth of it within the window, so the window
-sum stays below the limit, and the 1.5 dB 10-pair dip was solved as a clean
-window, because the spans of the block test are not yet built. No window one
-size below its stated size led to another code than its twin in
-Nisida-DPD-1, and two did in Nisida-DPD-4 (the 15-pair gap and x raised
-2 dB over a whole block).
+test in Nisida-DPD-1 and seven in Nisida-DPD-4. In both, the 16-pair x gap
+(gap run), x at 0.1 over 127 pairs (block level), the tone over 255 pairs
+and over a whole segment (crest) and x raised 3.8 dB over a whole block
+(block level) were refused. x raised 8.1 dB over 16 pairs was refused by the
+block level test in Nisida-DPD-1 and by PAPR_HIGH alone in Nisida-DPD-4. The
+45-count offset over a whole segment was refused by the DC test in
+Nisida-DPD-4 and solved as a block step in Nisida-DPD-1, because 45 counts
+over 128 pairs lie just below the segment limit. The 1.5 dB 10-pair dip was
+solved as a block step in Nisida-DPD-4 and as a clean window in
+Nisida-DPD-1. In both builds the 16-count lasting offset was refused as a
+poor fit and not by the DC test, because the front end's DC filter removes
+about a tenth of it within the window, so the window sum stays below the
+limit. No window one size below its stated size led to another code than
+its twin in Nisida-DPD-1, and two did in Nisida-DPD-4.
 
 Table 24 gives the counts of the rejection target per kind. The final error
-was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the
+was at most 0.64 LSB in Nisida-DPD-1 and 0.68 LSB in Nisida-DPD-4, within the
 target of 1 LSB. Both runs fail on their twin comparison.
 
 .. list-table:: Table 24. reject4_target_1k, faulty windows per kind
@@ -1636,34 +1636,34 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - DPD-4 windows, accepted
      - DPD-4 differ, changed
    * - gain_close
-     - 79, 27
+     - 78, 28
      - 0, 0
-     - 78, 20
-     - 1, 2
+     - 78, 21
+     - 1, 3
    * - gain_keep
      - 23, 0
      - 0, 0
-     - 24, 0
+     - 22, 0
      - 0, 0
    * - gain_mid
      - 35, 2
      - 0, 0
-     - 33, 4
-     - 0, 1
-   * - gain_pulse
-     - 39, 17
-     - 1, 2
-     - 41, 16
-     - 0, 2
-   * - clip_both
-     - 36, 16
+     - 38, 3
      - 1, 1
-     - 33, 17
-     - 0, 0
+   * - gain_pulse
+     - 39, 10
+     - 1, 1
+     - 37, 9
+     - 0, 1
+   * - clip_both
+     - 36, 18
+     - 0, 1
+     - 31, 13
+     - 1, 2
    * - clip_one
      - 36, 4
      - 0, 0
-     - 33, 1
+     - 36, 6
      - 0, 0
    * - tx_gap
      - 23, 0
@@ -1671,54 +1671,56 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - 23, 0
      - 0, 0
    * - gap
-     - 35, 0
+     - 36, 0
      - 0, 0
-     - 37, 0
+     - 36, 0
      - 0, 0
    * - idle
      - 36, 0
      - 0, 0
-     - 46, 0
+     - 43, 0
      - 0, 0
    * - const_env
      - 36, 0
      - 0, 0
-     - 35, 0
+     - 34, 0
      - 0, 0
    * - tone
      - 13, 0
      - 0, 0
-     - 12, 0
+     - 14, 0
      - 0, 0
    * - x_raise
-     - 26, 17
+     - 26, 18
      - 0, 0
-     - 25, 15
-     - 2, 1
+     - 27, 18
+     - 4, 5
    * - dc_jump
-     - 49, 27
-     - 0, 1
-     - 48, 23
-     - 1, 3
+     - 48, 27
+     - 1, 1
+     - 47, 19
+     - 0, 4
    * - dc_offset
-     - 13, 10
+     - 13, 12
      - 0, 0
-     - 12, 5
-     - 1, 0
+     - 14, 4
+     - 1, 1
    * - burst_end
+     - 22, 0
+     - 0, 0
      - 21, 0
      - 0, 0
-     - 20, 0
-     - 0, 0
    * - Total
-     - 500, 120
-     - 2, 4
-     - 500, 101
-     - 5, 9
+     - 500, 119
+     - 2, 3
+     - 501, 93
+     - 8, 17
 
-The seven windows that differ carried a 0.21 dB receiver pulse over 256
-pairs, x raised 3 times over 2 pairs, a 0.77 dB step over the last 20 pairs,
-an offset of 11.6 counts for 64 pairs, a lasting offset of 1.3 counts, and x
-raised 3.1 dB over 64 pairs and 6.4 dB over 16 pairs. Each moved r3 by 0.3
-to 1.7 times one window's r3 noise and a code by one. All lie between the
-size of Table 21 and the size that the short-fault and block tests refuse.
+The ten windows that differ carried a 0.21 dB receiver pulse over 256 pairs
+and an 8-count offset for 64 pairs (Nisida-DPD-1), and x raised 4.0 to
+5.5 dB over 16 or 64 pairs (four windows), a 2.1-count lasting offset, a
+4.1 dB step at the last pair, a 0.33 dB step from mid-window and x raised
+3 times over 7 pairs (Nisida-DPD-4). Each moved r3 by 0.8 to 2.2 times one
+window's r3 noise and a code by one or two, once by five. All
+lie between the size of Table 21 and the size that the short-fault and block
+tests refuse.
