@@ -617,6 +617,21 @@ the bound, trips and identifies again from there. An axis at its bound,
 outward and not held counts toward the bound test of section 11.2. held_i
 and held_q report the held test of the last update.
 
+While one axis is held at its bound, the other axis settles where its own
+component of e = -K r3 is zero. The r3 left by the held axis reaches that
+component through the cross term of K J, which is the identification's
+error, so the free axis settles about eps * D codes from its own optimum,
+where D is the held axis's distance to its optimum and eps the cross term.
+The rms of eps is the column error of Table 10 (delta_log2), 16 percent at
+-15 dBFS and N = 1,024 and about 3 percent at N = 16,384, so an optimum
+20 codes beyond a bound leaves the free axis about 3 codes rms from its
+optimum at N = 1,024 and 0.6 code at N = 16,384. Forming the free axis's
+error with the held axis's share removed does not help, because that share
+is known only through the measured column, and K times the measured J is
+the identity. The cost in r3 is of second order. With columns near
+orthogonal, a free axis 2.4 codes off beside a held axis 20 codes off
+raises |r3|^2 by about 1.5 percent over its least value.
+
 An axis is good at an update when its settle count after the update (section
 5.6) is at least 2^keff and either ``|fm| <= cfg.good_thresh`` or the axis is
 held.
@@ -999,8 +1014,11 @@ taken in (cycle R):
 In the same way each update is above the growth threshold or not
 (growth_above), with fmetric and floor_f of section 5.4:
 
-- ADAPT: fmetric exceeds thr(centre_fmetric, floor_f). An update with
+- ADAPT: fmetric exceeds thr(centre_fmetric, floor_a). An update with
   adapt_ref_valid clear uses its own fmetric as centre_fmetric.
+  floor_a = floor_f * 2^j with j = max(0, mu_track - mu), where mu is the
+  step exponent of the update (mu_log2 before the halving of section 5.3)
+  and mu_track the track exponent.
 - TRACK with wd_armed set: fmetric exceeds thr(good_fmetric, floor_f), with
   good_fmetric as held before the update.
 - TRACK with wd_armed clear: never above.
@@ -1009,6 +1027,20 @@ The one-window test catches a gross jump of r3 at once. The growth test sees
 a slow walk that stays below the one-window floor, such as a wrong-sign
 column that drives a code 12 codes into a bound, and its floor is in codes,
 so it does not depend on N.
+
+The ADAPT floor grows with the step because the adapt step itself moves the
+code by noise. A step of 2^-mu driven by e moves the code by about
+sigma_e * sqrt(2^-mu / (2 - 2^-mu)) per axis, and f is shifted by every
+move, so it reports that distance. At the adapt step of 1 this is one
+window's error, 2 codes per axis at -12 dBFS and 5 at -15 dBFS at N = 1,024,
+and an element that enters ADAPT at its optimum (after a rollback, where
+e_c is near zero) would otherwise exceed floor_f for three updates in a
+row and trip. The variance of that move falls about as 2^-mu, so floor_a,
+a square, doubles for each step below the track step (16 codes at mu = 0,
+8 codes at mu = 2 and floor_f from mu = mu_track at reset values). A walk
+under a wrong-sign column still trips the growth test once the step has
+halved a few times, or the bound test of section 5.5 where it reaches a
+bound. In TRACK the floor is floor_f.
 
 With W = cfg.wd_count, three counters run side by side:
 

@@ -292,6 +292,7 @@ module nsd_coef_ctrl
   logic        [  METRIC_W-1:0] upd_metric;
   logic        [  METRIC_W-1:0] upd_fmetric;
   logic        [  METRIC_W-1:0] upd_floor;
+  logic        [           2:0] floor_gain;
   logic                         move_valid_m1;
 
   logic                         kill_in;
@@ -300,6 +301,10 @@ module nsd_coef_ctrl
 
   assign elem_kill = seq_ctrl_enable | seq_ctrl_abandon | seq_ctrl_ident_start;
   assign upd_start = in_update_a || centre_start;
+
+  // ADAPT growth floor gain, the noise that the adapt step adds to the code
+  assign floor_gain = (centre_start || in_track_a || in_mu_log2_a >= mu_track) ? '0
+                    : mu_track - in_mu_log2_a;
 
   always_comb begin
     kill_in     = 1'b0;
@@ -380,6 +385,7 @@ module nsd_coef_ctrl
       .ctrl_upd_track      (!centre_start && in_track_a),
       .ctrl_upd_floor_f    (cfg.wd_floor_f),
       .ctrl_upd_floor_shift(in_floor_shift_a),
+      .ctrl_upd_floor_gain (floor_gain),
       .upd_ctrl_done       (upd_done),
       .upd_ctrl_err_i      (upd_err_i),
       .upd_ctrl_err_q      (upd_err_q),

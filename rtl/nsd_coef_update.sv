@@ -23,6 +23,7 @@ module nsd_coef_update
     input logic                    ctrl_upd_track,
     input logic        [     15:0] ctrl_upd_floor_f,
     input logic        [      2:0] ctrl_upd_floor_shift,
+    input logic        [      2:0] ctrl_upd_floor_gain,
 
     output logic                         upd_ctrl_done,
     output logic signed [     ERR_W-1:0] upd_ctrl_err_i,
@@ -86,6 +87,7 @@ module nsd_coef_update
   logic                    track_q;
   logic        [     15:0] floor_f_q;
   logic        [      2:0] floor_shift_q;
+  logic        [      2:0] floor_gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,6 +104,7 @@ module nsd_coef_update
       track_q       <= 1'b0;
       floor_f_q     <= '0;
       floor_shift_q <= '0;
+      floor_gain_q  <= '0;
     end else if (ctrl_upd_start) begin
       r3_re_q       <= ctrl_upd_r3_re;
       r3_im_q       <= ctrl_upd_r3_im;
@@ -116,6 +119,7 @@ module nsd_coef_update
       track_q       <= ctrl_upd_track;
       floor_f_q     <= ctrl_upd_floor_f;
       floor_shift_q <= ctrl_upd_floor_shift;
+      floor_gain_q  <= ctrl_upd_floor_gain;
     end
   end
 
@@ -248,10 +252,12 @@ module nsd_coef_update
   // ---------------------------------------------------------------------------
   // Growth floor
   // ---------------------------------------------------------------------------
-  // The square of a 16-bit floor fits in the low 32 bits of the product
+  // The square of a 16-bit floor fits in the low 32 bits of the product,
+  // and the ADAPT gain of at most 2^6 leaves it below 2^26.
   logic [FLOOR_W-1:0] floor_square;
 
-  assign floor_square = prod_s3[FLOOR_W-1:0] >> (METRIC_SH + int'(floor_shift_q));
+  assign floor_square = (prod_s3[FLOOR_W-1:0] >> (METRIC_SH + int'(floor_shift_q)))
+                        << floor_gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

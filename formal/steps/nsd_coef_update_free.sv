@@ -24,6 +24,7 @@ module nsd_coef_update
     input logic                    ctrl_upd_track,
     input logic        [     15:0] ctrl_upd_floor_f,
     input logic        [      2:0] ctrl_upd_floor_shift,
+    input logic        [      2:0] ctrl_upd_floor_gain,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                         upd_ctrl_done,
