@@ -1142,8 +1142,11 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
 
   /* one-window and growth tests */
   if (mode == NSD_MODE_ADAPT) {
+    /* The floor's square grows by 2^j while the step is 2^j times the track step */
+    int gain = cfg_mu("mu_track_log2") - b->mu_log2;
+
     above = metric > threshold(b->adapt_ref, cfg("wd_floor"));
-    growth_above = fmetric > threshold(b->centre_fmetric, floor_f);
+    growth_above = fmetric > threshold(b->centre_fmetric, gain > 0 ? floor_f << gain : floor_f);
   } else if (b->wd_armed) {
     above = metric > threshold(b->good_metric, cfg("wd_floor"));
     growth_above = fmetric > threshold(b->good_fmetric, floor_f);
