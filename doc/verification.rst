@@ -924,56 +924,102 @@ each run and are not recorded here.
 ==============================================
 
 Table 15 lists the tests of dv/tests/obs2.list. They run at the register
-reset values, and their list gives no cycle counts.
+reset values, apart from the short-fault tests, which set their own limit,
+and the phi scale tests, which set occ_min to 0 because the reset occupancy
+limit refuses windows below about 0.05 of full scale at N = 1,024. The cycle
+counts are those of one run under the simulator.
 
 .. list-table:: Table 15. Phi scale, block gain and look-ahead tests
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 55 15
 
    * - Test
      - Stimulus and expected outcome
-   * - phi_scale_{005,010,025,035}_{dpd1,dpd4}
-     - At 0.05, 0.10, 0.25 and 0.35 of full scale rms, every window takes
-       its phi scale from the peak of its element's last closed window, and
-       no clean window saturates phi
+     - Cycles
+   * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
+     - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
+       window of the element opens at the reset scale 15 and is refused
+       with PHI_SAT. In the 24 windows after it p lies within one step of
+       the scale of a block at the nominal level, and no window is refused
+       by PHI_SAT or PHI_SCALE. Every one is accepted, except that at
+       0.0316 a window whose own power falls below the reset power limit
+       may be refused with POWER_LOW.
+     - 42,500 to 43,800
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
      - A fivefold level jump from 0.05 of full scale saturates phi in the
        next window, which is refused with PHI_SAT, and the window after it
        scales down again
+     - 23,000 to 24,500
+   * - phi_low_reject_dpd1, phi_low_reject_dpd4
+     - x falls by 12 dB four pairs before a close. The next window opens
+       at the loud scale and is refused by PHI_SCALE alone, CNT_CAUSE of
+       PHI_SCALE counts it, and the window after it is accepted at a scale
+       at least three steps higher.
+     - 23,000 to 24,500
+   * - phi_bursts_dpd1, phi_bursts_dpd4
+     - 24 bursts of one closed window alternating between -12 and -18 dBFS,
+       each window scaled from the other level's burst. At least a quarter
+       of the closed windows are accepted and no more than three in a row
+       are refused. The accepted fraction and the causes per level are
+       printed.
+     - 117,000 to 119,000
+   * - phi_switch_dpd4
+     - Round robin over four elements at 0.05 of full scale for three
+       rounds. After its first window no window of any element is refused
+       by PHI_SAT or PHI_SCALE, and every element is served. The causes per
+       element are printed.
+     - 111,000
    * - gap_run_reject_dpd1, gap_run_reject_dpd4
      - gap_run = 10 with the other short-fault limits off, and a 20-pair
        gap in mid-window. The window is refused by GAP_RUN alone, its
-       neighbours are accepted and CNT_CAUSE counts it (23,300 and 24,600
-       cycles).
+       neighbours are accepted and CNT_CAUSE counts it.
+     - 23,000 to 24,500
    * - dc_reject_dpd1, dc_reject_dpd4
      - dc_limit = 400 and an offset of 50 counts on the obs_q rail for 256
        pairs. The window is refused by DC alone, as above.
+     - 23,000 to 24,500
    * - crest_reject_dpd1, crest_reject_dpd4
      - crest_min = 16 (a peak-to-mean ratio of 2) and a tone at 0.25 of full
        scale over 256 pairs. The window is refused by CREST alone, as above.
+     - 23,000 to 24,500
    * - level_reject_dpd1, level_reject_dpd4
      - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
        window is refused by BLOCK_LEVEL alone, as above.
+     - 23,000 to 24,500
+   * - operating_accuracy_{4k,64k}_fs0032_{dpd1,dpd4}
+     - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
+       scale rms), the lowest whole dB above the reset power limit
+     - 1.0 M and 0.48 M (dpd1), 1.0 M and 1.46 M (dpd4)
+   * - accuracy_4k_occ_off_dpd1, accuracy_4k_occ_off_dpd4
+     - As operating_accuracy_4k_fs0032 with occ_min = 0, because the reset
+       occupancy limit refuses every window at -30 dBFS and N = 4,096
+     - 126,000 (dpd1), 206,000 (dpd4)
    * - block_step_1k_dpd1, block_step_1k_dpd4, block_step_64k_dpd1,
        block_step_64k_dpd4
      - A 3 dB drop over one whole block in mid-window, at N = 1,024 and
        65,536, inside the segment tolerance and caught by the block test
        (status BLOCK_STEP, solved)
+     - 22,000 to 23,500 (N = 1,024), 280,000 to 281,500 (N = 65,536)
    * - step_last_pairs_dpd1, step_last_pairs_dpd4
      - A lasting 3 dB drop in the last 20 pairs of a window, caught by the
        look-ahead against the last block
+     - 22,000 to 23,500
    * - look_burst_end_dpd1, look_burst_end_dpd4
      - A burst end 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,100
    * - look_load_blank_dpd1, look_load_blank_dpd4
      - A load blank 8, 30 and 50 pairs after a close with guard_off = 16,
        the verdict within its bound
+     - 49,000 to 50,300
    * - look_freeze_dpd1, look_freeze_dpd4
      - A freeze 8, 30 and 50 pairs after a close with guard_off = 16, the
        verdict within its bound
+     - 29,000 to 30,300
    * - step_dwell_end_dpd4
      - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
        caught by the look-ahead
+     - 35,500
 
 15. Operating Configuration Tests
 =================================
@@ -1030,7 +1076,8 @@ in make nightly.
      - The stability runs above on three more seeds at each level, so that
        every level and N has four seeds per build. The dpd4 runs at
        N = 16,384 are those of operating_nightly.list.
-     - as above
+     - 0.34 to 0.83 M (dpd1, 1k), 2.0 to 3.5 M (dpd4, 1k), 4.0 to 4.1 M
+       (dpd1, 16k)
    * - bound_beyond_1k_{d1,d5,d20}_m15_{s1,s2,s3,s4,s5,s6,s7,s8}_dpd1,
        bound_beyond_16k_{d1,d5,d20}_m15_dpd1,
        bound_beyond_1k_m15_{s1,s2}_dpd4, bound_beyond_16k_m15_dpd4
@@ -1049,7 +1096,9 @@ in make nightly.
        with the Q optimum 15 codes from the centre (q15) or at it. The first
        ADAPT run drives the I code into the bound and ends in one trip by
        TRIP_GROWTH or TRIP_BOUND with no TRACK entry and no save, and the
-       second identification converges within one code of the optimum
+       second identification converges within one code of the optimum.
+       The dpd4 run at N = 16,384 and the N = 65,536 runs are in
+       operating_nightly.list
      - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
        16k), 0.20 M (wd_wrong_sign_1k_dpd1)
    * - wd_exclusion_1k_{dpd1,dpd4}
@@ -1070,8 +1119,10 @@ in make nightly.
        plant then reverses the I column and moves the optimum 4 codes down.
        One trip, the codes restored are the last good saved before the
        reversal, and the new identification converges within one code of
-       the new optimum
-     - 0.72 M (dpd1, 1k), 2.7 M (dpd1, 16k)
+       the new optimum. The dpd4 run at N = 16,384 is in
+       operating_nightly.list
+     - 0.72 M (dpd1, 1k), 2.2 M (dpd4, 1k), 2.7 M (dpd1, 16k), 16.9 M
+       (dpd4, 16k)
    * - rollback_optimum_1k_{s1,s2,s3,s4}_dpd1,
        rollback_optimum_1k_m15_{s1,s2,s3,s4}_dpd1,
        rollback_optimum_{16k,64k}_{dpd1,dpd4}
@@ -1079,8 +1130,9 @@ in make nightly.
        and the step is taken back at the rollback, so the element identifies
        around its last-good codes and enters ADAPT at its optimum. No second
        trip in the following ADAPT run and 16 accepted windows of TRACK. The
-       N = 65,536 runs are in operating_nightly.list
-     - 0.33 to 1.15 M (1k), 2.5 M (dpd1, 16k)
+       dpd4 run at N = 16,384 and the N = 65,536 runs are in
+       operating_nightly.list
+     - 0.28 to 1.11 M (1k), 2.5 M (dpd1, 16k)
    * - track_drift_{1k,16k}_{dpd1,dpd4}
      - Every element in TRACK has its optimum placed 0.4 code from its codes
        and then drifting on at the rate that the Controller Specification
@@ -1504,7 +1556,7 @@ test. Table 22 lists the tests.
        size carries the cause of its test in the cause mask, or for the
        dip is solved as a block step, and every window below it is printed
        with its outcome and its code against its twin's
-     - 0.13 M (DPD-1), 0.23 M (DPD-4)
+     - 0.13 M (DPD-1), 0.25 M (DPD-4)
    * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
      - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
        other faulty window takes the next kind of section 17, and the rest
@@ -1513,7 +1565,7 @@ test. Table 22 lists the tests.
        and offsets included. No accepted faulty window leads to another
        code than its twin, and every final code is within 1 LSB per axis of
        the plant's least-squares optimum. The counts are printed per kind
-     - 2.04 M (DPD-1), 2.0 M (DPD-4), estimate
+     - 2.06 M (DPD-1), 1.88 M (DPD-4)
    * - reject4_clean_{1k,16k,64k}_{m15,m12,m9}_dpd1
      - Clean windows at -15, -12 and -9 dBFS at the register reset values,
        2,000 at N = 1,024 and 400 at N = 16,384 and 65,536 (65,536 in make
@@ -1521,7 +1573,7 @@ test. Table 22 lists the tests.
        refuses at most one window in 200, counted by its bit in the cause
        mask. The qualifier is the same in both builds, so the rates are
        measured in Nisida-DPD-1 only
-     - 2.07 M, 6.57 M and 26.5 M (estimate)
+     - 2.07 M, 6.57 M and 26.2 M
 
 19.3 Results
 ------------
@@ -1544,6 +1596,9 @@ meets the allowance of one in 200. Table 23 gives the refusals per test.
    * - reject4_clean_16k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level
+   * - reject4_clean_64k_{m15,m12}_dpd1
+     - 400 each
+     - 0, 0, 0, 0 at each level (make nightly)
 
 The statistics of the same tests in dv/tests/cases/fault_clean_stats.tsv,
 taken from the models, put the nearest clean window at 2 pairs of the
