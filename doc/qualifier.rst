@@ -747,11 +747,13 @@ nearly all.
      - DC
    * - Receiver dip of 10 pairs
      - 1 dB (1.16)
-     - 1.3 to 1.5 dB after the first block, for pairs of average power
+     - About 4 dB after the first block, 1.3 to 1.5 dB for pairs of
+       average power
      - Spans (block step)
 
-The gap-run and crest limits meet the rule, and the spans refuse a 10-pair
-dip from slightly above the rule's size. The block level and DC tests do not meet the
+The gap-run and crest limits meet the rule. The spans refuse a 10-pair
+dip of average pairs from slightly above the rule's size, but a dip on weak
+pairs needs about 4 dB. The block level and DC tests do not meet the
 rule, because a clean window of this stimulus already varies by
 more than the rule's sizes. A block's x power moves by up to 3.6 dB between
 neighbouring blocks, and the segment sums carry the lowest subcarriers of
