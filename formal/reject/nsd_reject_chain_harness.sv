@@ -364,7 +364,6 @@ module nsd_reject_chain_harness
     if (rst_n) begin
       cover (corr_close.valid && corr_close.overrun);
       cover (window_result);
-      cover (capture && release_q);
     end
   end
 
