@@ -23,6 +23,22 @@ module nsd_tb_spi #(
   localparam int ADDR_W = 14;
 
   // ---------------------------------------------------------------------------
+  // Frame phases from the shared C generator, so that every simulator runs
+  // the same frames against clk
+  // ---------------------------------------------------------------------------
+  localparam int PHASE_STREAM = 1;
+
+  import "DPI-C" function void nsd_random_stream_seed(
+    input int stream,
+    input int seed
+  );
+  import "DPI-C" function int unsigned nsd_random_stream_range(
+    input int stream,
+    input int unsigned high,
+    input int unsigned low
+  );
+
+  // ---------------------------------------------------------------------------
   // Request queue, served one frame at a time by one process. Callers only
   // queue and wait, so a test that issues many accesses stays small.
   // ---------------------------------------------------------------------------
@@ -39,6 +55,7 @@ module nsd_tb_spi #(
   int unsigned              frames;
   int unsigned              miso_faults;
   bit                       fixed_phase;
+  int                       phase_seed;
 
   initial begin
     spi_sclk    = 1'b0;
@@ -49,6 +66,8 @@ module nsd_tb_spi #(
     frames      = 0;
     miso_faults = 0;
     fixed_phase = 1'b0;
+    if (!$value$plusargs("seed=%d", phase_seed)) phase_seed = 1;
+    nsd_random_stream_seed(PHASE_STREAM, phase_seed);
   end
 
   task automatic submit(input bit read, input logic [ADDR_W-1:0] address, input int words,
@@ -122,7 +141,7 @@ module nsd_tb_spi #(
 
       // Random phase against clk, header, then the data words
       if (fixed_phase) #(PHASE);
-      else #(PHASE + real'($urandom_range(0, 124)) / 10.0);
+      else #(PHASE + real'(nsd_random_stream_range(PHASE_STREAM, 124, 0)) / 10.0);
       spi_cs_n = 1'b0;
       #(HALF_PERIOD);
       for (int word = -1; word < words; word++) begin

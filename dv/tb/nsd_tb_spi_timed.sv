@@ -17,6 +17,24 @@ module nsd_tb_spi_timed (
   localparam int ADDR_W = 14;
 
   // ---------------------------------------------------------------------------
+  // Edge jitter from the shared C generator, so that every simulator runs
+  // the same edges
+  // ---------------------------------------------------------------------------
+  localparam int JITTER_STREAM = 2;
+
+  import "DPI-C" function void nsd_random_stream_seed(
+    input int stream,
+    input int seed
+  );
+  import "DPI-C" function int unsigned nsd_random_stream_range(
+    input int stream,
+    input int unsigned high,
+    input int unsigned low
+  );
+
+  int jitter_seed;
+
+  // ---------------------------------------------------------------------------
   // Timing at the block pins, in ns
   // ---------------------------------------------------------------------------
   real         high_time;
@@ -53,6 +71,8 @@ module nsd_tb_spi_timed (
     data_phase = 1'b0;
     last_rise  = 0;
     nominal();
+    if (!$value$plusargs("seed=%d", jitter_seed)) jitter_seed = 1;
+    nsd_random_stream_seed(JITTER_STREAM, jitter_seed);
   end
 
   // Fastest legal timing of the interface specification
@@ -122,7 +142,7 @@ module nsd_tb_spi_timed (
       bits = (word == count - 1 && cut_bits != 0) ? cut_bits : WORD_W;
       for (int bit_index = WORD_W - 1; bit_index >= WORD_W - bits; bit_index--) begin
         low_phase = (word < 0 && bit_index == WORD_W - 1) ? lead_time : low_time;
-        low_phase += jitter * real'($urandom_range(0, 1000)) / 1000.0;
+        low_phase += jitter * real'(nsd_random_stream_range(JITTER_STREAM, 1000, 0)) / 1000.0;
         shift_bit(out_word[bit_index], low_phase, in_bit);
         in_word[bit_index] = in_bit;
 

@@ -391,7 +391,7 @@
       fail("the test needs the reduced build");
       return;
     end
-    void'($urandom(seed));
+    nsd_random_seed(seed);
     cfg.win_log2  = 5'(LOG2N_MIN_SMALL);
     cfg.guard_off = 8'd4;
     cfg.occ_min   = '0;
@@ -407,7 +407,7 @@
     // W1C writes of STARVE
     repeat (writes) begin
       reg_write(REG_IRQ_STATUS, 1 << IRQ_STARVE_BIT);
-      cycles($urandom_range(0, 7));
+      cycles(int'(nsd_random_range(7, 0)));
     end
     wait_verdicts(20, 4000);
     reg_read(REG_IRQ_STATUS, status);
@@ -416,7 +416,7 @@
     // Counter clears
     repeat (writes) begin
       reg_write(REG_COMMAND, 1 << COMMAND_CNT_CLEAR_BIT);
-      cycles($urandom_range(0, 7));
+      cycles(int'(nsd_random_range(7, 0)));
     end
     $display("%s: %0d W1C writes and %0d clears over %0d verdicts, %0d overruns", test_name,
              writes, writes, obs_verdicts, obs_overruns);
