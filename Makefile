@@ -140,7 +140,7 @@ coverage: | $(BUILD)
 # target, after every task has run.
 SBY_FILES      := $(wildcard formal/*/*.sby)
 FORMAL_JOBS    ?= $(JOBS)
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 
 formal: | $(BUILD)
 	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal

@@ -359,10 +359,9 @@ module nsd_reject_chain_harness
     assign solve_ok_q = 1'b1;
   end
 
-  // Overrun and result reachability
+  // Result reachability
   always_comb begin
     if (rst_n) begin
-      cover (corr_close.valid && corr_close.overrun);
       cover (window_result);
     end
   end

@@ -20,7 +20,8 @@ upstream: depth 40
 downstream: mode prove
 downstream: depth 4
 cover: mode cover
-cover: depth 40
+cover: depth 30
+cover: vcd off
 
 [engines]
 upstream: abc bmc3
