@@ -115,20 +115,32 @@ Every test runs on the builds of Table 2, chosen by defines of the testbench.
      - NSD_TB_LOG2N_LOW=4, and NSD_TB_ELEMENTS=4 for dpd4r
      - Reduced build, N = 16
 
-make test runs every list of dv/tests twice, under the simulator named in
-tools/ and under Verilator, from the same file lists and seeds with
+make test runs every per-landing list of dv/tests twice, under the simulator
+named in tools/ and under Verilator, from the same file lists and seeds with
 assertions on, and then compares the two runs. A test that passes in one and
-fails in the other fails make test, even when it is a known failure. Both
-runs start the core from a random state: the simulator sets every register of
-nsd_core to a value drawn from the test's seed before the first reset, and
-Verilator does the same through --x-initial unique and
-+verilator+rand+reset+2. The SPI master starts every frame at a random phase
-against clk, except the first frame after a reset, which starts 4.1 ns after
-the first edge that accepts it. dv/tests/vsim.sh builds each file list with
-Verilator (--timing --assert, DPI C, line and user coverage) once per set of
-defines and takes the simulator's arguments, so the same lists run unchanged.
-The Verilator run also writes the coverage data that make coverage reads
-(section 4).
+fails in the other fails make test, even when it is a known failure. Tests
+marked nightly run in make nightly, under both simulators and with the same
+comparison. Both runs start the core from a random state: the simulator sets
+every register of nsd_core to a value drawn from the test's seed before the
+first reset, and Verilator does the same through --x-initial unique and
++verilator+rand+reset+2.
+
+Every stimulus draw that the testbench makes comes from the seeded generator
+of dv/model/nsd_random.c, so both simulators run the same stimulus. It keeps
+one stream per user, seeded with the test's seed: the fault draws of the
+tests, the frame phases of the SPI master and the edge jitter of the timed
+SPI master. The SPI master starts every frame at a drawn phase of 0 to
+12.4 ns against clk, except the first frame after a reset, which starts
+4.1 ns after the first edge that accepts it.
+
+dv/tests/vsim.sh builds one Verilator model per hardware build and testbench
+top (dpd1, dpd4, dpd1r, dpd4r and the unit testbenches), with every test
+group compiled in, with --timing and --assert, optimized C++ and no tracing,
+and takes the simulator's arguments, so the same lists run unchanged. The
+models are built once, before the runs. make coverage uses a second set of
+models with line and user coverage (section 4). Verilator's time-outs are
+four times those of the lists, because its models run slower than the
+simulator's.
 
 3. Proofs
 =========
@@ -169,10 +181,16 @@ with the command of make formal.
      - A rollback restores the last-good codes exactly
      - k-induction depth 4, proved for one and four elements
    * - formal/reject/reject_chain.sby
-     - A window result needs an accept verdict of its window, through the
-       qualifier, the correlation engine and the solver
-     - Bounded at 48 cycles from reset, and a cover run to depth 39 that
-       reaches a window result in 29 steps and an overrun close in 38
+     - A window solve starts only on a snapshot whose own verdict accepted
+       it, and every window result comes from such a start, through the
+       qualifier, the correlation engine and the solver. The chain is split
+       at the snapshot hand-off, whose contract is that verdicts come in
+       window order, that a snapshot is captured before its own verdict and
+       that a held snapshot stays until the solver releases it
+     - Contract on the qualifier and the engine bounded at 40 cycles from
+       reset (upstream task). Solver side proved by k-induction, depth 4,
+       under the contract (downstream task). A cover run of the whole chain
+       to depth 30 reaches a window result in 29 steps
    * - formal/reject/reject_ctrl.sby
      - Only solved results move the controller
      - k-induction depth 6
@@ -185,8 +203,10 @@ with the command of make formal.
 4. Coverage and Cover Points
 ============================
 
-make coverage reads the coverage data of the Verilator run of make test,
-adds the counts of every point over all tests, instances and both builds, and
+make coverage builds the coverage models, runs on them the tests named in
+dv/tests/coverage_tests.list, which are chosen from the per-landing lists for
+breadth, reads their coverage data, adds the counts of every point over all
+tests, instances and builds, and
 reports line and branch coverage of the RTL per file and in total, with
 every point that was not hit (build/coverage/report.txt). Line points are
 Verilator's blocks of statements. Branch points are Verilator's branch points
@@ -203,6 +223,18 @@ bins and cover properties of the bound checkers, built with --coverage-user.
 A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
 Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
+
+The last coverage run covered 888 of 910 line points (97.6 %) and 1,527 of
+1,571 branch points (97.2 %) with no exclusion, and hit every cover point
+but the one that dv/tests/coverage_exclusions.list allows, over the 107 tests
+of the list at that time. It ran on the sources that opened the revisions
+after release 1.0, before the revised qualifier, controller, front end and
+solver were merged, because a coverage model took close to an hour to build
+on the loaded machine. The new cause bins of the observation checker, and
+the short-fault size test added to the list for them, have not been through
+a coverage run. The reduced four-element build has no coverage model,
+because Verilator stopped with an internal fault while building it with
+coverage, so overrun_n16_dpd4r is not in the list.
 
 .. list-table:: Table 4. Cover points of the observation path
    :header-rows: 1
@@ -1722,3 +1754,80 @@ an offset of 11.6 counts for 64 pairs, a lasting offset of 1.3 counts, and x
 raised 3.1 dB over 64 pairs and 6.4 dB over 16 pairs. Each moved r3 by 0.3
 to 1.7 times one window's r3 noise and a code by one. All lie between the
 size of Table 21 and the size that the short-fault and block tests refuse.
+
+20. Continuous Integration
+==========================
+
+.ci/run installs the Debian packages that the checks use, fails when a tool
+is missing, and runs make ci, which holds every per-landing check: lint,
+docs, elab, formal, test (test-sim, test-verilator and their comparison),
+coverage and mutants. Two targets run at once (make -j2), and each spreads
+its own jobs over every core that nproc reports: JOBS for the test runners,
+the Verilator builds and the mutants, and FORMAL_JOBS, the same by default,
+for the proof tasks, each of which runs as its own job with a limit of
+FORMAL_TIMEOUT (3,600 s). Every proof task, test run and Verilator build
+reports its wall-clock and processor time, and every test run ends with its
+total in processor minutes. Tests marked nightly, synthesis, layout and the
+netlist checks stay outside make ci.
+
+The parts were measured one at a time on this release while the machine
+carried other work (a load of about 30 on 8 cores), so their wall-clock
+times are several times what an idle machine gives and Table 25 states
+processor time where the tools report it. The whole run was not timed here.
+It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
+``time taskset -c 0,1 .ci/run`` on two, and the README gives the result.
+
+.. list-table:: Table 25. Processor time of the parts of make ci
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Part
+     - Target
+     - Measured
+   * - Verilator -Wall and slang, both builds
+     - make lint
+     - 0.2 processor minutes
+   * - Document parse and plan check
+     - make docs
+     - 0.1 processor minutes
+   * - Synthesis lint, both builds
+     - make elab
+     - 5 s wall-clock (the synthesis tool's own processor time is not
+       reported to the shell)
+   * - Twelve proof tasks of seven files
+     - make formal
+     - 7.5 processor minutes. The longest tasks are steps.sby prove_4
+       (3.8) and bank.sby centre (1.2). The three tasks of
+       reject_chain.sby take 0.9 together
+   * - Simulator runs of the per-landing lists
+     - make test-sim
+     - 130 minutes of wall-clock time summed over the first 138 tests, run
+       two at a time, and 12.8 processor minutes for 58 of the others, run
+       one at a time. A short top-level test takes 5 to 20 processor
+       seconds, including its compilation, and the longest target runs
+       took 6 to 17 minutes of wall-clock time each
+   * - One Verilator model, Nisida-DPD-1 testbench with every test group
+     - make test-verilator, make coverage
+     - 11.2 processor minutes optimized, 11.8 with coverage (6.4 of them
+       in Verilator itself). Each hardware build of the testbench takes
+       about as long, a unit testbench 1.8
+   * - Verilator runs with coverage of the 107 tests of
+       dv/tests/coverage_tests.list
+     - make coverage
+     - 22.2 processor minutes. A long closed-loop test runs 4 to 5 times
+       slower than under the simulator, a short one about as fast, because
+       the simulator compiles every test
+   * - Mutant table, 30 live rows and the baseline run of each named test
+     - make mutants
+     - 6.6 processor minutes
+
+The per-landing run does not meet its aims of 30 minutes on 8 cores and
+100 minutes on 2 with the lists as they stand. The thirteen Verilator
+models (seven optimized, six with coverage) take about one and a half
+processor hours before any Verilator test runs. The simulator's runs of the
+first 138 of the roughly 300 per-landing tests alone took more than two
+hours of wall-clock time summed, and the target runs, several minutes each,
+are run again by Verilator at several times the cost. Meeting the aims needs
+the long target runs (the operating, target, twin and fault-size runs at
+N = 16,384 and the 2,000-window runs) marked nightly, so that they run in
+make nightly under both simulators, or fewer Verilator models.
