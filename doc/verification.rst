@@ -413,9 +413,9 @@ test named in its row, with the same simulator options as make test. A row
 is killed only by a failed check, an assertion or the cycle watchdog of that
 test. The table holds 37 rows over all eight units. Thirty are live (16 in
 control logic and 14 in the datapath), five are proved equivalent by make
-mutant-proofs and two are waived as equivalent, each with its reason. Row M08
-left the table when its line was gone, and M38 was drawn in its place. Table
-13 gives the outcome of make mutants on this release.
+mutant-proofs and two are waived as equivalent, each with its reason. Rows M08
+and M34 left the table when their lines were gone, and M38 and M39 were drawn
+in their places. Table 7 gives the outcome of make mutants on this release.
 
 .. list-table:: Table 7. Mutant outcome
    :header-rows: 1
