@@ -15,13 +15,14 @@ with no part in it, who worked concrete cases through the plan and kept only
 faults they could show. A second reading of the fixed plan found three more
 cases, and the fixes of those were read once more. The revisions after the
 first build had a reading of their own, and one more case was found while the
-revised build was tested. Each row below names the failing case, its
+revised build was tested. The revisions after release 1.0 were read by one
+more reviewer. Each row below names the failing case, its
 severity, the fix now in the specification and the test, proof or make target
 that covers it. Where a covering test still fails, a proof finds a
 counterexample or a case has no test of its own, the row says so. The
 failing tests stand in the known issues of the README.
 
-The record holds findings 1 to 26, numbered across its tables. A test is
+The record holds findings 1 to 31, numbered across its tables. A test is
 named as in its list, and a name with a part in braces stands for every
 choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
 look_freeze_dpd4).
@@ -392,3 +393,100 @@ reading by a reviewer with no part in it.
        The accuracy runs at 0.05 and 0.10 of full scale fail, and at 0.10
        the error comes from the first window after reset, which opens with
        no phi scale (known issue).
+
+7. Review of the revisions after release 1.0
+============================================
+
+The revisions after release 1.0 (TRACK drive, growth tests on the filtered
+error, the phi scale range and the short-fault tests of the qualifier) were
+read against the requirements by one reviewer with no part in them. Table 6
+lists the findings.
+
+.. list-table:: Table 6. Review of the revisions after release 1.0
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - N = 1,024, -12 dBFS, optimum 0.5 code beyond code_max, centre 4
+       codes inside. The ADAPT reference is one window's error, 4.5 + n
+       with n about 2 LSB rms. With n = -3.5 the reference is 1.0 while f
+       at the bound stays near -3 for about 54 windows, the held test
+       fails, the watchdog trips, and after trip_limit such trips a working
+       element parks. A held test on the sign of one window's e needs eight
+       outward windows in a row, about 150 updates at -15 dBFS.
+     - Hang (parking), target missed
+     - The entry reference and the initial f come from the identification.
+       The mean r3 of its 4M windows gives the centre error e_c = -K r3_c,
+       whose noise is below delta/4 at the reset M. Held is judged on the
+       sign of f and on |f| against |e_c| with a margin of delta/4, and
+       only where e_c points to the same bound.
+     - bound_beyond_1k_{d1,d5,d20}_m15_{s1,s2,s3,s4,s5,s6,s7,s8}_dpd1,
+       bound_beyond_16k_{d1,d5,d20}_m15_dpd1,
+       bound_beyond_1k_m15_{s1,s2}_dpd4 and bound_beyond_16k_m15_dpd4
+       (nightly)
+   * - 28
+     - A growth floor whose square scales by 2^-(L-10) falls to 0.09 LSB at
+       N = 65,536, while keff keeps the noise of f near 0.2 LSB at every N.
+       An element entering ADAPT at its optimum after a rollback exceeds it
+       in most windows, trips at once and parks.
+     - Hang at N >= 16,384
+     - floor_f is constant in codes while keff > 0, and its square scales
+       by 2^-(L-10-k) only where keff is 0.
+     - rollback_optimum_16k_{dpd1,dpd4}, rollback_optimum_64k_{dpd1,dpd4}
+       (nightly), and at N = 1,024
+       rollback_optimum_1k_{s1,s2,s3,s4}_dpd1 and
+       rollback_optimum_1k_m15_{s1,s2,s3,s4}_dpd1
+   * - 29
+     - The wrong-sign I column of the plan with a correct Q column 15 codes
+       from the centre: the element's error falls from 15.5 to 12 codes as
+       Q converges and I walks to code_max, so an element-level held test
+       passes, and the element enters TRACK 12 codes off and saves there.
+     - Wrong result (bad last good)
+     - The held test is per axis, each axis against its own |e_c|, and
+       needs e_c to point to the bound. The growth test keeps the element
+       magnitude. A settle count per axis keeps TRACK entry and the save
+       out of the interval in which f passes through zero after a move.
+       A confirming identification at every bound arrival was not adopted.
+     - wd_wrong_sign_q15_{1k,16k}_{dpd1,dpd4},
+       wd_wrong_sign_q15_64k_{dpd1,dpd4} (nightly),
+       wd_wrong_sign_max_delta8_dpd1, wd_wrong_sign_1k_dpd1,
+       wd_exclusion_1k_{dpd1,dpd4} and wd_reverse_adapt_1k_dpd1
+   * - 30
+     - The phi scale predicted from the previous window's peak with no
+       headroom. A window's peak moves about 0.7 dB between windows and one
+       step of p is 2 dB of peak power, so near an octave boundary about a
+       quarter of clean windows saturate. With one window per burst and p
+       reset at gaps, or bursts alternating between -12 and -18 dBFS, every
+       window is refused, and in DPD-4 every switch resets p.
+     - Hang (starvation), lost windows
+     - p is chosen at open from the element's last complete block level,
+       with the expected peak-to-mean at the window's N and two octaves of
+       headroom, kept per element and not reset by switches or gaps.
+       PHI_SCALE refuses only a peak below the prediction by more than the
+       headroom plus one step.
+     - phi_bursts_{dpd1,dpd4}, phi_switch_dpd4, phi_low_reject_{dpd1,dpd4},
+       phi_sat_reject_{dpd1,dpd4} and
+       operating_accuracy_{4k,64k}_{fs005,fs010,fs0032}_{dpd1,dpd4}
+   * - 31
+     - N = 1,024. An element in TRACK whose I column reverses after a beam
+       change: the TRACK loop walks the code to code_max, 8 codes off. The
+       one-window TRACK test stays under its floor, the axis counts as held
+       and TRACK saves code_max as last good, which every later rollback
+       restores.
+     - Wrong result (bad last good)
+     - The TRACK watchdog also judges |f| against the larger of floor_f and
+       the f of the last save run times 2^g, and an axis at its bound in
+       TRACK is held only while that test passes.
+     - track_reversal_{1k,16k}_{dpd1,dpd4}
+
+The lesser note of the same reading was folded into the qualifier: at
+N = 65,536 the gap-run and block-level tests see 64 times as many pairs as at
+N = 1,024, so the clean refusal allowance of one in 200 holds at every N, and
+the two limits widen with L, because a fault of fixed size harms r3 as
+1/sqrt(N). It is covered by the clean-window runs of the short-fault tests
+(reject4_clean tests).
