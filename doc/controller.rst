@@ -630,7 +630,7 @@ error with the held axis's share removed does not help, because that share
 is known only through the measured column, and K times the measured J is
 the identity. The cost in r3 is of second order. With columns near
 orthogonal, a free axis 2.4 codes off beside a held axis 20 codes off
-raises |r3|^2 by about 1.5 percent over its least value.
+raises ``|r3|^2`` by about 1.5 percent over its least value.
 
 An axis is good at an update when its settle count after the update (section
 5.6) is at least 2^keff and either ``|fm| <= cfg.good_thresh`` or the axis is

@@ -423,7 +423,7 @@ lists the findings.
      - The entry reference and the initial f come from the identification.
        The mean r3 of its 4M windows gives the centre error e_c = -K r3_c,
        whose noise is below delta/4 at the reset M. Held is judged on the
-       sign of f and on |f| against |e_c| with a margin of delta/4, and
+       sign of f and on ``|f|`` against ``|e_c|`` with a margin of delta/4, and
        only where e_c points to the same bound.
      - bound_beyond_1k_{d1,d5,d20}_m15_{s1,s2,s3,s4,s5,s6,s7,s8}_dpd1,
        bound_beyond_16k_{d1,d5,d20}_m15_dpd1,
@@ -447,7 +447,7 @@ lists the findings.
        Q converges and I walks to code_max, so an element-level held test
        passes, and the element enters TRACK 12 codes off and saves there.
      - Wrong result (bad last good)
-     - The held test is per axis, each axis against its own |e_c|, and
+     - The held test is per axis, each axis against its own ``|e_c|``, and
        needs e_c to point to the bound. The growth test keeps the element
        magnitude. A settle count per axis keeps TRACK entry and the save
        out of the interval in which f passes through zero after a move.
@@ -479,7 +479,7 @@ lists the findings.
        and TRACK saves code_max as last good, which every later rollback
        restores.
      - Wrong result (bad last good)
-     - The TRACK watchdog also judges |f| against the larger of floor_f and
+     - The TRACK watchdog also judges ``|f|`` against the larger of floor_f and
        the f of the last save run times 2^g, and an axis at its bound in
        TRACK is held only while that test passes.
      - track_reversal_{1k,16k}_{dpd1,dpd4}
