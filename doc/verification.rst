@@ -383,7 +383,7 @@ in make nightly and are not counted here.
    * - reject4.list
      - 10, and 3 nightly
      - 6
-     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (two or three stated
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three or four stated
        sizes not refused by their test), reject4_target_1k_dpd1,
        reject4_target_1k_dpd4 (faults above the half-noise sizes accepted,
        section 19)
@@ -1638,21 +1638,24 @@ gap-run limit of 16, at 475 of the DC limit of 512 (-9 dBFS, N = 1,024), at
 a crest of 22.2 against 16, and at a level step of 77 against 80 at
 N = 1,024 and 97 against 110 at N = 65,536.
 
-In reject4_sizes_1k, six of the nine stated sizes were refused by their own
-test in Nisida-DPD-1 and seven in Nisida-DPD-4. In both, the 16-pair x gap
+In reject4_sizes_1k, five of the nine stated sizes were refused by their own
+test in Nisida-DPD-1 and six in Nisida-DPD-4. In both, the 16-pair x gap
 (gap run), x at 0.1 over 127 pairs (block level), the tone over 255 pairs
 and over a whole segment (crest) and x raised 3.8 dB over a whole block
-(block level) were refused. x raised 8.1 dB over 16 pairs was refused by the
-block level test in Nisida-DPD-1 and by PAPR_HIGH alone in Nisida-DPD-4. The
-45-count offset over a whole segment was refused by the DC test in
-Nisida-DPD-4 and solved as a block step in Nisida-DPD-1, because 45 counts
-over 128 pairs lie just below the segment limit. The 1.5 dB 10-pair dip was
-solved as a block step in Nisida-DPD-4 and as a clean window in
-Nisida-DPD-1. In both builds the 16-count lasting offset was refused as a
-poor fit and not by the DC test, because the front end's DC filter removes
-about a tenth of it within the window, so the window sum stays below the
-limit. No window one size below its stated size led to another code than
-its twin in Nisida-DPD-1, and two did in Nisida-DPD-4.
+(block level) were refused. x raised 8.1 dB over 16 pairs was accepted and
+solved in both builds, because its pairs were weaker than the block's
+average, which lowers its level step below the limit. The 45-count offset
+over a whole segment was solved as a block step in both, because 45 counts
+over 128 pairs lie just below the segment limit, and the 16-count lasting
+offset was refused as a poor fit and not by the DC test, because the front
+end's DC filter removes about a tenth of it within the window, so the window
+sum stays below the limit. The 1.5 dB 10-pair dip was solved as a block step
+in Nisida-DPD-4 and as a clean window in Nisida-DPD-1. No window one size
+below its stated size led to another code than its twin in Nisida-DPD-1,
+and three did in Nisida-DPD-4. Earlier runs on the same RTL with other fault
+draws refused the 8.1 dB raise by the level test or by PAPR_HIGH and the
+segment offset by the DC test, so these outcomes depend on where the fault
+falls.
 
 Table 24 gives the counts of the rejection target per kind. The final error
 was at most 0.64 LSB in Nisida-DPD-1 and 0.68 LSB in Nisida-DPD-4, within the
