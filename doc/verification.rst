@@ -937,12 +937,12 @@ counts are those of one run under the simulator.
      - Cycles
    * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
      - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
-       window of the element opens at the reset scale 15 and is refused
-       with PHI_SAT. In the 24 windows after it p lies within one step of
-       the scale of a block at the nominal level, and no window is refused
-       by PHI_SAT or PHI_SCALE. Every one is accepted, except that at
-       0.0316 a window whose own power falls below the reset power limit
-       may be refused with POWER_LOW.
+       window of the element opens at the reset scale 0, and at 0.0316 and
+       0.05 it is refused with PHI_SCALE. In the 24 windows after it p lies
+       within one step of the scale of a block at the nominal level, and no
+       window is refused by PHI_SAT or PHI_SCALE. Every one is accepted,
+       except that at 0.0316 a window whose own power falls below the reset
+       power limit may be refused with POWER_LOW.
      - 42,500 to 43,800
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
      - A fivefold level jump from 0.05 of full scale saturates phi in the

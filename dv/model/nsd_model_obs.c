@@ -34,7 +34,7 @@
 #define LEVEL_DELAY    2   /* S1 to S3 */
 #define STATUS_SLOTS   6   /* fe_status.phi_shift reflects slot t - 6 */
 #define PHI_SHIFT_MAX  15
-#define PHI_SHIFT_RESET 15
+#define PHI_SHIFT_RESET 0
 #define PHI_LOW_POWER  (1 << 18)
 
 /* ---------------------------------------------------------------------------

@@ -82,10 +82,11 @@ endfunction
 // Every element opens its first window at the reset scale, which does not
 // fit the level of that window. A clean test allows that window's refusal
 // by the phi scale and no other.
-localparam int PHI_RESET_SCALE = 15;
+localparam int PHI_RESET_SCALE = 0;
 
 verdict_t obs_verdict_seen;
 bit       obs_reset_scale_sat[256];
+bit       obs_elem_judged[MAX_ELEMENTS];
 
 if (ELEMENTS == 4) begin : g_obs_verdict_dpd4
   assign obs_verdict_seen = g_dpd4.u_dut.u_core.qual_verdict;
@@ -94,10 +95,15 @@ end else begin : g_obs_verdict_dpd1
 end
 
 always @(posedge clk) begin
-  if (core_rst_n_sync === 1'b1 && obs_verdict_seen.valid === 1'b1) begin
+  if (core_rst_n_sync !== 1'b1) begin
+    foreach (obs_elem_judged[elem]) obs_elem_judged[elem] = 1'b0;
+  end else if (obs_verdict_seen.valid === 1'b1) begin
     obs_reset_scale_sat[obs_verdict_seen.tag.seq] =
+        !obs_elem_judged[obs_verdict_seen.tag.elem] &&
         (obs_verdict_seen.cause == CAUSE_PHI_SAT || obs_verdict_seen.cause == CAUSE_PHI_SCALE) &&
         int'(obs_verdict_seen.tag.phi_shift) == PHI_RESET_SCALE;
+    if (obs_verdict_seen.cause != CAUSE_ABORT && obs_verdict_seen.cause != CAUSE_HALT)
+      obs_elem_judged[obs_verdict_seen.tag.elem] = 1'b1;
   end
 end
 

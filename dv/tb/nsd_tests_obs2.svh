@@ -98,7 +98,7 @@
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  localparam int OBS2_PHI_RESET = 15;
+  localparam int OBS2_PHI_RESET = 0;
   localparam int OBS2_PHI_MAX   = 15;
 
   // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
