@@ -1303,16 +1303,16 @@ of any element's code from the plant's least-squares optimum, per axis.
      - Largest final error (LSB)
    * - reject3_target_1k_dpd1
      - 500 of 2,004
-     - 55
+     - 62
      - 1
      - 2
      - 0.57
    * - reject3_target_1k_dpd4
-     - 500 of 2,004
-     - 56
+     - 501 of 2,006
+     - 48
      - 3
-     - 6
-     - 0.59
+     - 7
+     - 0.83
    * - reject3_steps_16k_dpd1
      - 8 of 68
      - 1
@@ -1343,8 +1343,8 @@ dv/tests/known_failures.list. Their final errors are within 1 LSB. With the
 short-fault tests at their reset limits, every x gap, idle window, tone and
 TX fault is refused. The windows that differ carry an 8-count offset on one
 rail for 64 pairs (one in Nisida-DPD-1, two in Nisida-DPD-4), which moved r3
-by 0.4 to 4.8 times one window's r3 noise, or x raised 3 times over 32 pairs
-(4.4 times). Each moved a code by one, once by nine on Q while adapting.
+by 0.5 to 4.1 times one window's r3 noise, or a 3 dB receiver step at the
+last pair (0.4 times). Each moved a code by one, once by eight on Q.
 Every receiver step, lasting or ending at the close, was rejected or led to
 its twin's code.
 
@@ -1658,7 +1658,7 @@ segment offset by the DC test, so these outcomes depend on where the fault
 falls.
 
 Table 24 gives the counts of the rejection target per kind. The final error
-was at most 0.64 LSB in Nisida-DPD-1 and 0.68 LSB in Nisida-DPD-4, within the
+was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the
 target of 1 LSB. Both runs fail on their twin comparison.
 
 .. list-table:: Table 24. reject4_target_1k, faulty windows per kind
@@ -1671,54 +1671,54 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - DPD-4 windows, accepted
      - DPD-4 differ, changed
    * - gain_close
-     - 78, 28
+     - 79, 29
      - 0, 0
-     - 78, 21
+     - 81, 21
      - 1, 3
    * - gain_keep
-     - 23, 0
+     - 24, 0
      - 0, 0
-     - 22, 0
+     - 24, 0
      - 0, 0
    * - gain_mid
-     - 35, 2
+     - 35, 3
      - 0, 0
-     - 38, 3
-     - 1, 1
+     - 37, 2
+     - 0, 0
    * - gain_pulse
-     - 39, 10
+     - 40, 15
      - 1, 1
-     - 37, 9
-     - 0, 1
+     - 41, 10
+     - 1, 1
    * - clip_both
      - 36, 18
-     - 0, 1
-     - 31, 13
-     - 1, 2
+     - 1, 1
+     - 31, 18
+     - 1, 4
    * - clip_one
-     - 36, 4
+     - 34, 6
      - 0, 0
-     - 36, 6
+     - 33, 4
      - 0, 0
    * - tx_gap
-     - 23, 0
+     - 22, 0
      - 0, 0
-     - 23, 0
+     - 24, 0
      - 0, 0
    * - gap
-     - 36, 0
+     - 34, 0
      - 0, 0
-     - 36, 0
+     - 34, 0
      - 0, 0
    * - idle
-     - 36, 0
+     - 37, 0
      - 0, 0
-     - 43, 0
+     - 40, 0
      - 0, 0
    * - const_env
      - 36, 0
      - 0, 0
-     - 34, 0
+     - 35, 0
      - 0, 0
    * - tone
      - 13, 0
@@ -1727,38 +1727,37 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - 0, 0
    * - x_raise
      - 26, 18
-     - 0, 0
-     - 27, 18
-     - 4, 5
+     - 0, 1
+     - 28, 17
+     - 1, 1
    * - dc_jump
-     - 48, 27
-     - 1, 1
+     - 49, 21
+     - 0, 1
      - 47, 19
-     - 0, 4
-   * - dc_offset
-     - 13, 12
-     - 0, 0
-     - 14, 4
      - 1, 1
+   * - dc_offset
+     - 13, 8
+     - 0, 0
+     - 11, 7
+     - 3, 4
    * - burst_end
      - 22, 0
      - 0, 0
-     - 21, 0
+     - 20, 0
      - 0, 0
    * - Total
-     - 500, 119
-     - 2, 3
-     - 501, 93
-     - 8, 17
+     - 500, 118
+     - 2, 4
+     - 500, 98
+     - 8, 14
 
 The ten windows that differ carried a 0.21 dB receiver pulse over 256 pairs
-and an 8-count offset for 64 pairs (Nisida-DPD-1), and x raised 4.0 to
-5.5 dB over 16 or 64 pairs (four windows), a 2.1-count lasting offset, a
-4.1 dB step at the last pair, a 0.33 dB step from mid-window and x raised
-3 times over 7 pairs (Nisida-DPD-4). Each moved r3 by 0.8 to 2.2 times one
-window's r3 noise and a code by one or two, once by five. All
-lie between the size of Table 21 and the size that the short-fault and block
-tests refuse.
+and x raised 3 times over 2 pairs (Nisida-DPD-1), and lasting offsets of 2.1,
+2.1 and 6.4 counts, an 8-count offset for 64 pairs, x raised 4.95 dB over 16
+pairs, x raised 3 times over 7 pairs, a 1.56 dB 10-pair pulse and a 4.1 dB
+step at the last pair (Nisida-DPD-4). Each moved r3 by 0.3 to 3.1 times one
+window's r3 noise and a code by one to three. All lie between the size of
+Table 21 and the size that the short-fault and block tests refuse.
 
 20. Continuous Integration
 ==========================
