@@ -530,6 +530,14 @@
   // and the end. Every code must stay within one LSB of
   // the optimum, and the lag is the time from the optimum crossing the
   // midpoint of two codes to the code change, averaged over the changes.
+  typedef struct {
+    longint cycle;
+    int     elem;
+    int     axis;
+    int     from;
+    int     to;
+  } track_change_t;
+
   task automatic test_track_drift(input int log2n, input real rate, input real seconds);
     longint limit;
     longint start_cycle;
@@ -542,14 +550,7 @@
     int     lag_count;
     int     last[4][2];
     real    per_cycle;
-    typedef struct {
-      longint cycle;
-      int     elem;
-      int     axis;
-      int     from;
-      int     to;
-    } change_t;
-    change_t changes[$];
+    track_change_t changes[$];
 
     operating_start(log2n);
     operating_wait_track(track_windows(OPERATING_TRACK_WINDOWS));
