@@ -115,20 +115,32 @@ Every test runs on the builds of Table 2, chosen by defines of the testbench.
      - NSD_TB_LOG2N_LOW=4, and NSD_TB_ELEMENTS=4 for dpd4r
      - Reduced build, N = 16
 
-make test runs every list of dv/tests twice, under the simulator named in
-tools/ and under Verilator, from the same file lists and seeds with
+make test runs every per-landing list of dv/tests twice, under the simulator
+named in tools/ and under Verilator, from the same file lists and seeds with
 assertions on, and then compares the two runs. A test that passes in one and
-fails in the other fails make test, even when it is a known failure. Both
-runs start the core from a random state: the simulator sets every register of
-nsd_core to a value drawn from the test's seed before the first reset, and
-Verilator does the same through --x-initial unique and
-+verilator+rand+reset+2. The SPI master starts every frame at a random phase
-against clk, except the first frame after a reset, which starts 4.1 ns after
-the first edge that accepts it. dv/tests/vsim.sh builds each file list with
-Verilator (--timing --assert, DPI C, line and user coverage) once per set of
-defines and takes the simulator's arguments, so the same lists run unchanged.
-The Verilator run also writes the coverage data that make coverage reads
-(section 4).
+fails in the other fails make test, even when it is a known failure. Tests
+marked nightly run in make nightly, under both simulators and with the same
+comparison. Both runs start the core from a random state: the simulator sets
+every register of nsd_core to a value drawn from the test's seed before the
+first reset, and Verilator does the same through --x-initial unique and
++verilator+rand+reset+2.
+
+Every stimulus draw that the testbench makes comes from the seeded generator
+of dv/model/nsd_random.c, so both simulators run the same stimulus. It keeps
+one stream per user, seeded with the test's seed: the fault draws of the
+tests, the frame phases of the SPI master and the edge jitter of the timed
+SPI master. The SPI master starts every frame at a drawn phase of 0 to
+12.4 ns against clk, except the first frame after a reset, which starts
+4.1 ns after the first edge that accepts it.
+
+dv/tests/vsim.sh builds one Verilator model per hardware build and testbench
+top (dpd1, dpd4, dpd1r, dpd4r and the unit testbenches), with every test
+group compiled in, with --timing and --assert, optimized C++ and no tracing,
+and takes the simulator's arguments, so the same lists run unchanged. The
+models are built once, before the runs. make coverage uses a second set of
+models with line and user coverage (section 4). Verilator's time-outs are
+four times those of the lists, because its models run slower than the
+simulator's.
 
 3. Proofs
 =========
@@ -169,10 +181,16 @@ with the command of make formal.
      - A rollback restores the last-good codes exactly
      - k-induction depth 4, proved for one and four elements
    * - formal/reject/reject_chain.sby
-     - A window result needs an accept verdict of its window, through the
-       qualifier, the correlation engine and the solver
-     - Bounded at 48 cycles from reset, and a cover run to depth 39 that
-       reaches a window result in 29 steps and an overrun close in 38
+     - A window solve starts only on a snapshot whose own verdict accepted
+       it, and every window result comes from such a start, through the
+       qualifier, the correlation engine and the solver. The chain is split
+       at the snapshot hand-off, whose contract is that verdicts come in
+       window order, that a snapshot is captured before its own verdict and
+       that a held snapshot stays until the solver releases it
+     - Contract on the qualifier and the engine bounded at 40 cycles from
+       reset (upstream task). Solver side proved by k-induction, depth 4,
+       under the contract (downstream task). A cover run of the whole chain
+       to depth 30 reaches a window result in 29 steps
    * - formal/reject/reject_ctrl.sby
      - Only solved results move the controller
      - k-induction depth 6
@@ -185,8 +203,10 @@ with the command of make formal.
 4. Coverage and Cover Points
 ============================
 
-make coverage reads the coverage data of the Verilator run of make test,
-adds the counts of every point over all tests, instances and both builds, and
+make coverage builds the coverage models, runs on them the tests named in
+dv/tests/coverage_tests.list, which are chosen from the per-landing lists for
+breadth, reads their coverage data, adds the counts of every point over all
+tests, instances and builds, and
 reports line and branch coverage of the RTL per file and in total, with
 every point that was not hit (build/coverage/report.txt). Line points are
 Verilator's blocks of statements. Branch points are Verilator's branch points
@@ -203,6 +223,18 @@ bins and cover properties of the bound checkers, built with --coverage-user.
 A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
 Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
+
+The last coverage run covered 888 of 910 line points (97.6 %) and 1,527 of
+1,571 branch points (97.2 %) with no exclusion, and hit every cover point
+but the one that dv/tests/coverage_exclusions.list allows, over the 107 tests
+of the list at that time. It ran on the sources that opened the revisions
+after release 1.0, before the revised qualifier, controller, front end and
+solver were merged, because a coverage model took close to an hour to build
+on the loaded machine. The new cause bins of the observation checker, and
+the short-fault size test added to the list for them, have not been through
+a coverage run. The reduced four-element build has no coverage model,
+because Verilator stopped with an internal fault while building it with
+coverage, so overrun_n16_dpd4r is not in the list.
 
 .. list-table:: Table 4. Cover points of the observation path
    :header-rows: 1
@@ -351,8 +383,8 @@ in make nightly and are not counted here.
    * - reject4.list
      - 10, and 3 nightly
      - 6
-     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three stated sizes
-       not refused by their test), reject4_target_1k_dpd1,
+     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three or four stated
+       sizes not refused by their test), reject4_target_1k_dpd1,
        reject4_target_1k_dpd4 (faults above the half-noise sizes accepted,
        section 19)
    * - cover.list
@@ -381,9 +413,9 @@ test named in its row, with the same simulator options as make test. A row
 is killed only by a failed check, an assertion or the cycle watchdog of that
 test. The table holds 37 rows over all eight units. Thirty are live (16 in
 control logic and 14 in the datapath), five are proved equivalent by make
-mutant-proofs and two are waived as equivalent, each with its reason. Row M08
-left the table when its line was gone, and M38 was drawn in its place. Table
-13 gives the outcome of make mutants on this release.
+mutant-proofs and two are waived as equivalent, each with its reason. Rows M08
+and M34 left the table when their lines were gone, and M38 and M39 were drawn
+in their places. Table 7 gives the outcome of make mutants on this release.
 
 .. list-table:: Table 7. Mutant outcome
    :header-rows: 1
@@ -938,12 +970,12 @@ counts are those of one run under the simulator.
      - Cycles
    * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
      - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
-       window of the element opens at the reset scale 15 and is refused
-       with PHI_SAT. In the 24 windows after it p lies within one step of
-       the scale of a block at the nominal level, and no window is refused
-       by PHI_SAT or PHI_SCALE. Every one is accepted, except that at
-       0.0316 a window whose own power falls below the reset power limit
-       may be refused with POWER_LOW.
+       window of the element opens at the reset scale 0, and at 0.0316 and
+       0.05 it is refused with PHI_SCALE. In the 24 windows after it p lies
+       within one step of the scale of a block at the nominal level, and no
+       window is refused by PHI_SAT or PHI_SCALE. Every one is accepted,
+       except that at 0.0316 a window whose own power falls below the reset
+       power limit may be refused with POWER_LOW.
      - 42,500 to 43,800
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
      - A fivefold level jump from 0.05 of full scale saturates phi in the
@@ -1271,15 +1303,15 @@ of any element's code from the plant's least-squares optimum, per axis.
      - Largest final error (LSB)
    * - reject3_target_1k_dpd1
      - 500 of 2,004
-     - 60
-     - 2
+     - 55
+     - 1
      - 2
      - 0.57
    * - reject3_target_1k_dpd4
      - 500 of 2,004
-     - 61
-     - 4
-     - 10
+     - 56
+     - 3
+     - 6
      - 0.59
    * - reject3_steps_16k_dpd1
      - 8 of 68
@@ -1310,9 +1342,9 @@ Both target tests fail on their twin comparison and are listed in
 dv/tests/known_failures.list. Their final errors are within 1 LSB. With the
 short-fault tests at their reset limits, every x gap, idle window, tone and
 TX fault is refused. The windows that differ carry an 8-count offset on one
-rail for 64 pairs (one in Nisida-DPD-1, four in Nisida-DPD-4), which moved r3
-by 0.8 to 2.3 times one window's r3 noise, or x raised 3 times over 8 pairs
-(0.4 times). Each moved a code by one, once by five on Q while adapting.
+rail for 64 pairs (one in Nisida-DPD-1, two in Nisida-DPD-4), which moved r3
+by 0.4 to 4.8 times one window's r3 noise, or x raised 3 times over 32 pairs
+(4.4 times). Each moved a code by one, once by nine on Q while adapting.
 Every receiver step, lasting or ending at the close, was rejected or led to
 its twin's code.
 
@@ -1596,7 +1628,7 @@ meets the allowance of one in 200. Table 23 gives the refusals per test.
    * - reject4_clean_16k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level
-   * - reject4_clean_64k_{m15,m12}_dpd1
+   * - reject4_clean_64k_{m15,m12,m9}_dpd1
      - 400 each
      - 0, 0, 0, 0 at each level (make nightly)
 
@@ -1606,24 +1638,27 @@ gap-run limit of 16, at 475 of the DC limit of 512 (-9 dBFS, N = 1,024), at
 a crest of 22.2 against 16, and at a level step of 77 against 80 at
 N = 1,024 and 97 against 110 at N = 65,536.
 
-In reject4_sizes_1k, six of the nine stated sizes were refused by their own
-test in each build. In both, the 16-pair x gap (gap run), x at 0.1 over 127
-pairs (block level), the tone over 255 pairs and over a whole segment
-(crest) and x raised 3.8 dB over a whole block (block level) were refused.
-x raised 8.1 dB over 16 pairs was refused by the block level test in
-Nisida-DPD-1 and by PAPR_HIGH alone in Nisida-DPD-4, and the 45-count offset
-over a whole segment by the DC test in Nisida-DPD-4 and not in Nisida-DPD-1,
-where it was solved as a block step. In both builds the 16-count lasting
+In reject4_sizes_1k, five of the nine stated sizes were refused by their own
+test in Nisida-DPD-1 and six in Nisida-DPD-4. In both, the 16-pair x gap
+(gap run), x at 0.1 over 127 pairs (block level), the tone over 255 pairs
+and over a whole segment (crest) and x raised 3.8 dB over a whole block
+(block level) were refused. x raised 8.1 dB over 16 pairs was accepted and
+solved in both builds, because its pairs were weaker than the block's
+average, which lowers its level step below the limit. The 45-count offset
+over a whole segment was solved as a block step in both, because 45 counts
+over 128 pairs lie just below the segment limit, and the 16-count lasting
 offset was refused as a poor fit and not by the DC test, because the front
 end's DC filter removes about a tenth of it within the window, so the window
-sum stays below the limit, and the 1.5 dB 10-pair dip was solved as a clean
-window, because the spans of the block test are not yet built. No window one
-size below its stated size led to another code than its twin in
-Nisida-DPD-1, and two did in Nisida-DPD-4 (the 15-pair gap and x raised
-2 dB over a whole block).
+sum stays below the limit. The 1.5 dB 10-pair dip was solved as a block step
+in Nisida-DPD-4 and as a clean window in Nisida-DPD-1. No window one size
+below its stated size led to another code than its twin in Nisida-DPD-1,
+and three did in Nisida-DPD-4. Earlier runs on the same RTL with other fault
+draws refused the 8.1 dB raise by the level test or by PAPR_HIGH and the
+segment offset by the DC test, so these outcomes depend on where the fault
+falls.
 
 Table 24 gives the counts of the rejection target per kind. The final error
-was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the
+was at most 0.64 LSB in Nisida-DPD-1 and 0.68 LSB in Nisida-DPD-4, within the
 target of 1 LSB. Both runs fail on their twin comparison.
 
 .. list-table:: Table 24. reject4_target_1k, faulty windows per kind
@@ -1636,34 +1671,34 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - DPD-4 windows, accepted
      - DPD-4 differ, changed
    * - gain_close
-     - 79, 27
+     - 78, 28
      - 0, 0
-     - 78, 20
-     - 1, 2
+     - 78, 21
+     - 1, 3
    * - gain_keep
      - 23, 0
      - 0, 0
-     - 24, 0
+     - 22, 0
      - 0, 0
    * - gain_mid
      - 35, 2
      - 0, 0
-     - 33, 4
-     - 0, 1
-   * - gain_pulse
-     - 39, 17
-     - 1, 2
-     - 41, 16
-     - 0, 2
-   * - clip_both
-     - 36, 16
+     - 38, 3
      - 1, 1
-     - 33, 17
-     - 0, 0
+   * - gain_pulse
+     - 39, 10
+     - 1, 1
+     - 37, 9
+     - 0, 1
+   * - clip_both
+     - 36, 18
+     - 0, 1
+     - 31, 13
+     - 1, 2
    * - clip_one
      - 36, 4
      - 0, 0
-     - 33, 1
+     - 36, 6
      - 0, 0
    * - tx_gap
      - 23, 0
@@ -1671,54 +1706,133 @@ target of 1 LSB. Both runs fail on their twin comparison.
      - 23, 0
      - 0, 0
    * - gap
-     - 35, 0
+     - 36, 0
      - 0, 0
-     - 37, 0
+     - 36, 0
      - 0, 0
    * - idle
      - 36, 0
      - 0, 0
-     - 46, 0
+     - 43, 0
      - 0, 0
    * - const_env
      - 36, 0
      - 0, 0
-     - 35, 0
+     - 34, 0
      - 0, 0
    * - tone
      - 13, 0
      - 0, 0
-     - 12, 0
+     - 14, 0
      - 0, 0
    * - x_raise
-     - 26, 17
+     - 26, 18
      - 0, 0
-     - 25, 15
-     - 2, 1
+     - 27, 18
+     - 4, 5
    * - dc_jump
-     - 49, 27
-     - 0, 1
-     - 48, 23
-     - 1, 3
+     - 48, 27
+     - 1, 1
+     - 47, 19
+     - 0, 4
    * - dc_offset
-     - 13, 10
+     - 13, 12
      - 0, 0
-     - 12, 5
-     - 1, 0
+     - 14, 4
+     - 1, 1
    * - burst_end
+     - 22, 0
+     - 0, 0
      - 21, 0
      - 0, 0
-     - 20, 0
-     - 0, 0
    * - Total
-     - 500, 120
-     - 2, 4
-     - 500, 101
-     - 5, 9
+     - 500, 119
+     - 2, 3
+     - 501, 93
+     - 8, 17
 
-The seven windows that differ carried a 0.21 dB receiver pulse over 256
-pairs, x raised 3 times over 2 pairs, a 0.77 dB step over the last 20 pairs,
-an offset of 11.6 counts for 64 pairs, a lasting offset of 1.3 counts, and x
-raised 3.1 dB over 64 pairs and 6.4 dB over 16 pairs. Each moved r3 by 0.3
-to 1.7 times one window's r3 noise and a code by one. All lie between the
-size of Table 21 and the size that the short-fault and block tests refuse.
+The ten windows that differ carried a 0.21 dB receiver pulse over 256 pairs
+and an 8-count offset for 64 pairs (Nisida-DPD-1), and x raised 4.0 to
+5.5 dB over 16 or 64 pairs (four windows), a 2.1-count lasting offset, a
+4.1 dB step at the last pair, a 0.33 dB step from mid-window and x raised
+3 times over 7 pairs (Nisida-DPD-4). Each moved r3 by 0.8 to 2.2 times one
+window's r3 noise and a code by one or two, once by five. All
+lie between the size of Table 21 and the size that the short-fault and block
+tests refuse.
+
+20. Continuous Integration
+==========================
+
+.ci/run installs the Debian packages that the checks use, fails when a tool
+is missing, and runs make ci, which holds every per-landing check: lint,
+docs, elab, formal, test (test-sim, test-verilator and their comparison),
+coverage and mutants. Two targets run at once (make -j2), and each spreads
+its own jobs over every core that nproc reports: JOBS for the test runners,
+the Verilator builds and the mutants, and FORMAL_JOBS, the same by default,
+for the proof tasks, each of which runs as its own job with a limit of
+FORMAL_TIMEOUT (3,600 s). Every proof task, test run and Verilator build
+reports its wall-clock and processor time, and every test run ends with its
+total in processor minutes. Tests marked nightly, synthesis, layout and the
+netlist checks stay outside make ci.
+
+The parts were measured one at a time on this release while the machine
+carried other work (a load of about 30 on 8 cores), so their wall-clock
+times are several times what an idle machine gives and Table 25 states
+processor time where the tools report it. The whole run was not timed here.
+It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
+``time taskset -c 0,1 .ci/run`` on two, and the README gives the result.
+
+.. list-table:: Table 25. Processor time of the parts of make ci
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Part
+     - Target
+     - Measured
+   * - Verilator -Wall and slang, both builds
+     - make lint
+     - 0.2 processor minutes
+   * - Document parse and plan check
+     - make docs
+     - 0.1 processor minutes
+   * - Synthesis lint, both builds
+     - make elab
+     - 5 s wall-clock (the synthesis tool's own processor time is not
+       reported to the shell)
+   * - Twelve proof tasks of seven files
+     - make formal
+     - 7.5 processor minutes. The longest tasks are steps.sby prove_4
+       (3.8) and bank.sby centre (1.2). The three tasks of
+       reject_chain.sby take 0.9 together
+   * - Simulator runs of the per-landing lists
+     - make test-sim
+     - 130 minutes of wall-clock time summed over the first 138 tests, run
+       two at a time, and 12.8 processor minutes for 58 of the others, run
+       one at a time. A short top-level test takes 5 to 20 processor
+       seconds, including its compilation, and the longest target runs
+       took 6 to 17 minutes of wall-clock time each
+   * - One Verilator model, Nisida-DPD-1 testbench with every test group
+     - make test-verilator, make coverage
+     - 11.2 processor minutes optimized, 11.8 with coverage (6.4 of them
+       in Verilator itself). Each hardware build of the testbench takes
+       about as long, a unit testbench 1.8
+   * - Verilator runs with coverage of the 107 tests of
+       dv/tests/coverage_tests.list
+     - make coverage
+     - 22.2 processor minutes. A long closed-loop test runs 4 to 5 times
+       slower than under the simulator, a short one about as fast, because
+       the simulator compiles every test
+   * - Mutant table, 30 live rows and the baseline run of each named test
+     - make mutants
+     - 6.6 processor minutes
+
+The per-landing run does not meet its aims of 30 minutes on 8 cores and
+100 minutes on 2 with the lists as they stand. The thirteen Verilator
+models (seven optimized, six with coverage) take about one and a half
+processor hours before any Verilator test runs. The simulator's runs of the
+first 138 of the roughly 300 per-landing tests alone took more than two
+hours of wall-clock time summed, and the target runs, several minutes each,
+are run again by Verilator at several times the cost. Meeting the aims needs
+the long target runs (the operating, target, twin and fault-size runs at
+N = 16,384 and the 2,000-window runs) marked nightly, so that they run in
+make nightly under both simulators, or fewer Verilator models.
