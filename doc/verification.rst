@@ -1763,16 +1763,22 @@ Table 21 and the size that the short-fault and block tests refuse.
 ==========================
 
 .ci/run installs the Debian packages that the checks use, fails when a tool
-is missing, and runs make ci, which holds every per-landing check: lint,
-docs, elab, formal, test (test-sim, test-verilator and their comparison),
-coverage and mutants. Two targets run at once (make -j2), and each spreads
-its own jobs over every core that nproc reports: JOBS for the test runners,
-the Verilator builds and the mutants, and FORMAL_JOBS, the same by default,
-for the proof tasks, each of which runs as its own job with a limit of
-FORMAL_TIMEOUT (3,600 s). Every proof task, test run and Verilator build
-reports its wall-clock and processor time, and every test run ends with its
-total in processor minutes. Tests marked nightly, synthesis, layout and the
-netlist checks stay outside make ci.
+is missing, and runs make ci, which holds the per-landing checks: lint, docs,
+elab, formal, test-sim and mutants. Two targets run at once (make -j2), and
+each spreads its own jobs over every core that nproc reports: JOBS for the
+test runners and the mutants, and FORMAL_JOBS, the same by default, for the
+proof tasks, each of which runs as its own job with a limit of
+FORMAL_TIMEOUT (3,600 s). Every proof task and test run reports its
+wall-clock and processor time, and every test run ends with its total in
+processor minutes. Tests marked nightly, synthesis, layout and the netlist
+checks stay outside make ci.
+
+make test (the simulator and Verilator runs of the lists and their
+comparison) and make coverage are built but stay outside make ci, because
+the Verilator build of the present testbench ends in an internal fault of
+the tool (the four-element reduced build, and on earlier sources the
+one-element coverage model), and because their Verilator models alone take
+about one and a half processor hours.
 
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
@@ -1826,12 +1832,11 @@ It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
      - 6.6 processor minutes
 
 The per-landing run does not meet its aims of 30 minutes on 8 cores and
-100 minutes on 2 with the lists as they stand. The thirteen Verilator
-models (seven optimized, six with coverage) take about one and a half
-processor hours before any Verilator test runs. The simulator's runs of the
-first 138 of the roughly 300 per-landing tests alone took more than two
-hours of wall-clock time summed, and the target runs, several minutes each,
-are run again by Verilator at several times the cost. Meeting the aims needs
-the long target runs (the operating, target, twin and fault-size runs at
-N = 16,384 and the 2,000-window runs) marked nightly, so that they run in
-make nightly under both simulators, or fewer Verilator models.
+100 minutes on 2 with the lists as they stand. The simulator's runs of the
+first 138 of the roughly 340 per-landing tests alone took more than two
+hours of wall-clock time summed, and the target runs take several minutes
+each. Adding the Verilator comparison and coverage would add the thirteen
+Verilator models (about one and a half processor hours) and a second run of
+every list. Meeting the aims needs the long target runs (the operating,
+target, twin and fault-size runs at N = 16,384 and the 2,000-window runs)
+marked nightly, or fewer of them per landing.
