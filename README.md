@@ -13,12 +13,16 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
 ## Release
 
-This is Nisida-DPD 1.0. It holds every unit and feature of the customer
-requirements in both builds, and both builds pass `make pnr` at 80 MHz at the
-slow and fast corners with every net routed and no router DRC violation. The
-routed netlists are proved equal to the RTL by `make netlist-equiv`. No test
-shows a hang or a corrupted result; the targets that are still missed, with
-their best figures, are listed under the known issues below.
+Release 1.0 is the last stated release. Its layout and netlist figures
+(table below the measured results) were measured on the release 1.0 RTL.
+The RTL on main has since been revised: the controller's TRACK drive,
+growth tests and held-at-bound rule, the phi scale from 0 to 15 chosen from
+each element's block level, and four short-fault tests and block spans in
+the qualifier. The register map version is 0x0101. Synthesis, layout and the
+netlist checks have not been run on the revised RTL, so no release is stated
+for it. No test shows a hang or a corrupted result; the targets that are
+still missed, with their best figures, are listed under the known issues
+below.
 
 ## Block diagram
 
@@ -44,23 +48,27 @@ their best figures, are listed under the known issues below.
 
 - Observation front end with per-rail DC removal, rail detection, tx_en
   alignment delay, guard intervals and settle blanks that pass through the
-  same delay, and a per-element phi scale chosen from the peak of the
-  element's last closed window.
+  same delay, and a per-element phi scale from 0 to 15 chosen at each window
+  open from the mean power of the element's last 64-pair block, with two
+  octaves of headroom.
 - Window qualifier with a double-buffered 64-bin histogram, power, PAPR, clip
   and two-sided occupancy limits, log-domain gain-step and gap detection over
-  eight segments and over 64-pair blocks, a look-ahead block after every
-  close, and one verdict and one cause count per window.
+  eight segments, 64-pair blocks and 16-pair spans, a look-ahead block after
+  every close, the short-fault tests (gap run, DC sums, segment crest and
+  block level), and one verdict and one cause count per window.
 - Correlation engine with nine 48-bit accumulators, one multiply per stage,
-  phi scaled per window with a saturation cause, and a window snapshot with
-  overrun reporting.
+  phi scaled per window with saturation and low-scale causes, and a window
+  snapshot with overrun reporting.
 - Solver with block-floating normalization that carries the phi scale, one
   pipelined 24x24 multiplier, a wide numerator, a radix-4 divider, the
   determinant-ratio test, a poor-fit test against a per-element running
   reference, a block-step status, and the Jacobian inversion job.
-- Coefficient controller with Jacobian identification, the residual-form NLMS
-  update, convergence judged on a filtered error whose weight follows the
-  window length, hysteresis, step limit and bounds, last good, watchdog,
-  rollback and parking, and a DAC output stage.
+- Coefficient controller with Jacobian identification and the centre error
+  it measures, the residual-form NLMS update, a filtered error whose weight
+  follows the window length and which drives TRACK, hysteresis, step limit
+  and bounds, a per-axis held-at-bound test, last good, a watchdog with
+  one-window and filtered growth tests and a recorded trip cause, rollback
+  and parking, and a DAC output stage.
 - Sequencer with RUN, DRAIN and HOLD, element modes, load grants in TX-off
   gaps or at a commanded boundary, freeze handling and the four-element round
   robin with alarm priority.
@@ -89,31 +97,35 @@ The continuous-integration run (`.ci/run`) and the test command are
 make ci
 ```
 
-which runs `make formal lint docs elab test-sim mutants`. `make formal` runs
-the five properties of the verification plan in seven proof files at N = 16
-and fails on any proof that fails or stays undecided; it starts first because
-one proof takes most of the run on one core. `make lint` runs Verilator
-`-Wall` and slang on both builds, `make docs` parses every document and checks
-that the verification plan names every test and proof and that the design
-review record covers every finding, and `make elab` runs the synthesis lint
-(no latch, loop, undriven or multiply driven net). `make test-sim` runs the
-self-checking unit, top-level and closed-loop tests of `dv/tests/*.list` on
-fixed seeds under the simulator, with the core's registers at random values
-before reset. `make mutants` runs the mutant table of every unit
-(`dv/mutants/README.rst`). Tests marked `nightly` in the lists (the runs at
-N = 65,536, the far skew starts at N = 16,384 and the four-element stability
-runs at N = 16,384, 4 to 26 M cycles each) run in `make nightly` instead, to
-keep the per-landing run near half an hour.
+which runs lint, docs, elab, formal, test-sim and mutants, two targets at a
+time, each spreading its jobs over every core that `nproc` reports.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make docs`
+parses every document and checks that the verification plan names every test
+and proof and that the design review record covers every finding, and
+`make elab` runs the synthesis lint (no latch, loop, undriven or multiply
+driven net). `make formal` runs every task of the seven proof files at N = 16
+as its own job and fails on any proof that fails, ends undecided or passes
+its time limit. `make test-sim` runs the unit, top-level and closed-loop
+tests of `dv/tests/*.list` on fixed seeds under the simulator, with the
+core's registers at random values before reset and every stimulus draw of
+the SPI and fault models from the seeded C generator. `make mutants` runs the
+mutant table of every unit (`dv/mutants/README.rst`). Tests marked `nightly`
+in the lists (the runs at N = 65,536 and the four-element runs at
+N = 16,384) run in `make nightly`.
 
 Outside the per-landing run, `make test` runs every list under the simulator
-and under Verilator (`make test-verilator`, through `dv/tests/vsim.sh`, with
-random start values and coverage) from the same sources and seeds and fails
-when a test ends differently in the two, `make coverage` checks the Verilator
-run's line, branch and cover-point coverage, `make mutant-proofs` runs the
-equivalence proofs of the mutants that no test can kill, `make synth` runs
-synthesis at the slow corner, `make pnr` the layout of both builds, and
-`make netlist-check` the equivalence check and the gate-level run of the
-netlists. The tools behind each target are listed in `tools/README.rst`.
+and under Verilator (one optimized model per hardware build) and fails when a
+test ends differently in the two, `make coverage` runs the tests of
+`dv/tests/coverage_tests.list` on Verilator models with coverage and checks
+90 % of lines and branches and every cover point of the plan,
+`make mutant-proofs` runs the equivalence proofs of the mutants that no test
+can kill, `make synth` runs synthesis at the slow corner, `make pnr` the
+layout of both builds, and `make netlist-check` the equivalence check and the
+gate-level run of the netlists. The Verilator build of the present testbench
+ends in an internal fault of the tool, so `make test` and `make coverage`
+stay outside `make ci` (known issues). Section 20 of the verification plan
+gives the measured time of each part. The tools behind each target are listed
+in `tools/README.rst`.
 
 ## Measured results
 
@@ -124,27 +136,32 @@ requirements.
 
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
-| Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 6 accepted updates to the half-LSB floor on four seeds, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1) |
-| Convergence, Nisida-DPD-4, reset values, worst element | 10, 9, 9, 7 and 7 updates for the worst element on five runs (seeds 639, 643, 644, 646, 647, with optima 44 to 50 codes away, rotated by -92 degrees and swapped), 10 with the axes rotated by 88 degrees; on seeds 640 to 642 element 2 stays 0.56 to 0.64 code from its optimum and never reaches the floor (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
+| Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on all nine runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1) |
+| Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92); missed on seven runs, where one element needs 11 to 19 updates or never reaches the floor because its optimum lies near a half code (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Accuracy of r3 against double-precision least squares, reset values | 0.0035 and 0.0040 LSB-equivalent at 0.35 of full scale rms and N = 4,096 (Nisida-DPD-1 and -4), 0.0012 and 0.0020 at N = 65,536; 0.019 and 0.014 at 0.25 of full scale, 0.0047 and 0.0058 at N = 65,536; missed at 0.10 of full scale (1.45 and 1.16, 0.21 and 0.19 at N = 65,536) and at 0.05 (16.7 and 50.3, 6.0 and 13.4), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*) |
+| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
-| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS (Nisida-DPD-1), at most 1 (Nisida-DPD-4); N = 1,024: at most 1 change at -12 and -9 dBFS (Nisida-DPD-1), at most 2 changes 76 windows apart (Nisida-DPD-4); missed at -15 dBFS and N = 1,024 (up to 7 changes, two within 3 windows) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
-| Clean data, no park, rollback or re-identification | none in any stability run at -15, -12 and -9 dBFS, N = 1,024 and 16,384, both builds | none | `make test-sim`, `make nightly` (operating_stable_*) |
-| Rejection, fault sizes at N = 1,024 | every fault kind is refused at its smallest caught size with its stated cause (5 clipped pairs, 0.6 dB over one block, 1.8 dB over the last 20 pairs, 1.0 dB persistent, a 64-pair gap, an idle window at 0.1 of the level, a whole-window constant envelope, a 24-count DC jump, a burst ending one pair before the close); the window one size below leads to the same codes as its fault-free twin in 9 of the 20 runs (clipping, gaps, idle, constant envelope and burst ends in Nisida-DPD-1, late steps in Nisida-DPD-1, idle and burst ends in Nisida-DPD-4); 11 runs differ by 1 to 8 codes (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
+| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1); N = 1,024: at most 1 change per axis in 200 windows at -12 and -9 dBFS on four seeds (Nisida-DPD-1) and at most 1 in the Nisida-DPD-4 runs that reach TRACK without a rollback, 1 at -15 dBFS on the first seed (Nisida-DPD-1); some -15 dBFS and one -12 dBFS four-element runs roll back before TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
+| Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 and at N = 1,024 at -12 and -9 dBFS (Nisida-DPD-1); rollbacks by the ADAPT limit in five four-element and one one-element run at N = 1,024 (known issues) | none | `make test-sim` (operating_stable_*) |
+| TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.03 codes (I) and 0.71 (Q) from the moving optimum, mean lag 16.4 ms (Nisida-DPD-1); 1.14 codes in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
+| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, also with a correct Q column 15 codes from the centre, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds); optima 1, 5 and 20 codes beyond a bound are held without a trip on eight seeds at -15 dBFS and N = 1,024 and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384; an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
+| Fault sizes, N = 1,024, -12 dBFS, 40 seeds against fault-free twins | smallest size that moves r3 by half of one window's noise (2.5 LSB-equivalent per axis): 3 dB over the last pair, 0.5 dB over the last 20, 0.2 dB over 100 or 1,000, 0.1 dB from mid-window, 1 clipped pair with raised x, 128-pair gaps and idle runs, 256-pair tones, 4 dB over 16 pairs, 2 dB over 64, 1 count of lasting DC offset; rail-offset clipping never reaches it | the size each test must refuse | `dv/model/fault_effect.c`, data in `dv/tests/cases/fault_sizes.tsv` |
+| Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (400 at N = 65,536 in `make nightly`) | at most 1 in 200 | `make test-sim` (reject4_clean_*) |
+| Rejection, fault sizes at N = 1,024 (earlier tests) | every fault kind is refused at its smallest caught size with its stated cause; one size below, 11 of 20 runs differ from their fault-free twins by 1 to 8 codes (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
 | Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 4 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.25 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
-| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty over eleven fault kinds, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: 113 / 6 / 6 (Nisida-DPD-1) and 90 / 5 / 10 (Nisida-DPD-4); final error 0.57 and 0.83 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject3_target_1k) |
+| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: over every fault kind from the stated sizes up, 118 / 2 / 4 (Nisida-DPD-1) and 98 / 8 / 14 (Nisida-DPD-4), final error 0.64 and 0.59 LSB; over the earlier eleven kinds 62 / 1 / 2 and 48 / 3 / 7, final error 0.57 and 0.83 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject4_target_1k, reject3_target_1k) |
 | Receiver steps over the last 1, 20, 100 and 1,000 pairs, ending at the close or lasting, N = 16,384 and 65,536 | 1 of 8 faulty windows accepted in each run, leading to its twin's code | as above | `make test-sim` (reject3_steps_16k), `make nightly` (reject3_steps_64k) |
 | Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
-| Controller update latency | 16 cycles | at most 64 | `make test-sim` (ctrl_ident) |
+| Controller update latency | 22 cycles, and 22 for the centre error after a Jacobian result | at most 64 | `make test-sim` (ctrl_ident) |
 | Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
 | Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
-| Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6, chain from the qualifier bounded at 48 cycles from reset) | proved, depth stated where bounded | `make formal` |
+| Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, the contract bounded at 40 cycles from reset) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Clock and layout | met at both corners after layout, see the table below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
+| Clock and layout | met at both corners after layout on the release 1.0 RTL, see the table below; not run on the revised RTL | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures below were measured by `make synth`,
-`make pnr` and `make netlist-check` on the RTL of this release.
+`make pnr` and `make netlist-check` on the RTL of release 1.0, before the
+revisions now on main.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
@@ -189,125 +206,138 @@ between the units.
 Failing tests (listed with their reasons in `dv/tests/known_failures.list`,
 run by `make test-sim` without failing it):
 
-- Stability at -15 dBFS and N = 1,024 (`operating_stable_1k_m15_dpd1`,
-  `_dpd4`). The plant's fifth- and seventh-order terms scatter one window's
-  r3 by about 5 LSB at that level, and with the TRACK step at its smallest
-  value (2^-6) and the hysteresis below half a code the accumulator crosses
-  the hysteresis more often than once in 64 windows. Meeting the target there
-  needs a smaller TRACK step or TRACK moves judged on the filtered error,
-  which the architecture does not have. At N = 16,384 every level passes.
-- Convergence of Nisida-DPD-4 on three seeds (`operating_converge_16k_s2`,
-  `_s3`, `_s4_dpd4`), and 12 updates in `elem_converge_16k_dpd4`. The
-  identified Jacobian is within 1 to 2.5 % of the plant's slope, so the loop
-  gain is not the cause. Element 2's optimum lies within 0.06 to 0.14 code of
-  a half code, and one window's error at N = 16,384 scatters by 0.5 to 0.9
-  code per axis, so window noise decides which of the two neighbouring codes
-  is held. At the held code the error measured by the element's own windows
-  is below half a code (for example 171.67 ± 0.15 against a held 172 on
-  seed 640), so ADAPT correctly stays, 0.56 to 0.64 code from the plant's
-  noise-free optimum that the test judges against. In
-  `elem_converge_16k_dpd4` one window read −1.51 code where the distance was
-  −0.37 and moved element 1 two codes away. Telling the codes apart at a
-  0.06-code margin needs about 80 windows, not 10. Halving the ADAPT step
-  after 3 updates instead of the reset value was tried and fixes one seed
-  while failing two that pass now.
-- `operating_converge_16k_r88_dpd4`, `reject2_idle_1k_dpd4` and
-  `reject2_burst_end_1k_dpd4` now pass under the simulator and stay listed
-  until they have passed under Verilator. The loop checker's sequencer model
-  began its idle count at DRAIN entry, where a pending switch had already
-  counted idle cycles, so it reached HOLD one cycle after the RTL, which
-  follows the Sequencer Specification.
-- Accuracy at weak input (`operating_accuracy_*_fs005`, `_fs010`). At 0.05 of
-  full scale rms phi rounded to 16 bits costs 0.2 to 0.6 LSB-equivalent even
-  at the largest phi scale, so the target cannot be met there without a wider
-  phi. At both levels the first window after reset opens with no phi scale
-  and errs by 1.2 to 50 LSB-equivalent. Opening each element at the largest
-  scale, so that a loud first window is refused by PHI_SAT, was built and
-  run: it brought the 0.10 runs to 0.122 and 0.017 (Nisida-DPD-1) and 0.133
-  and 0.036 (Nisida-DPD-4) and the 0.05 runs to 0.15 to 0.63, but it moves
-  every later window by one, and seven convergence, stability and fault-size
-  tests whose outcome hangs on window noise near a half code then failed, so
-  it is not in this release.
-- `operating_track_band_1k_dpd4`: elements 1, 2 and 3 are held 1.09, 1.07
-  and 1.61 LSB from the plant's optimum in TRACK at N = 1,024. The mean
-  window r3 is zero 0.3 to 1.6 codes below that optimum on the I axis,
-  growing with the element's cubic term, and a double-precision solve of the
-  same window sums gives the same offset, so the offset is in the window data
-  ahead of the solver and the TRACK band is not the cause. Its source (a
-  least-squares bias from the plant's fifth- and seventh-order terms at short
-  windows, or the rail pairs left out) has not been found.
-- Accepted faulty windows that lead to another code than their fault-free
-  twins in the 2,000-window runs (`reject3_target_1k_dpd1`, `_dpd4`): 6 of
-  113 and 5 of 90 accepted faulty windows. Four kinds pass the qualifier and
-  the solver: x raised 3 times for 8 to 32 pairs so that only the peaks clip
-  (4 windows in Nisida-DPD-1, r3 moved 3.6 to 5.2 times one window's noise,
-  1 to 4 codes), a tone at 0.25 of full scale over the last 384 pairs (0.5 to
-  3.2 times, one code), a DC offset of 8 to 100 counts on one ADC rail (0.3 to
-  2.2 times, one code, once 5 while adapting) and, in Nisida-DPD-4, a 56-pair
-  x gap (one code). Every receiver step, over the last 1, 20, 100 or 1,000
-  pairs, ending at the close or lasting, was refused or led to its twin's
-  code. The final error stays within 1 LSB (0.57 and 0.83).
-- Receiver steps at the last pair of a window are accepted in the rejection
-  runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
-  `target_reject_2k_*`). They move accumulator residuals, and in
-  `defence_reject_2k_dpd4` two of them moved a code. A one-pair step raises
-  the residual by less than the spread of clean windows, and no block or
+- Convergence of Nisida-DPD-4 near a half code (`operating_converge_16k_s2`,
+  `_s3`, `_s4`, `_s1`, `_far_s1`, `_swap_dpd4`,
+  `target_converge_16k_limit_dpd4`). One element's optimum lies near a half
+  code (for example 159.63 against a held 159 on `_s1`), and one window's
+  error at N = 16,384 scatters by 0.5 to 0.9 code per axis, so window noise
+  decides which of the two neighbouring codes is held. At the held code the
+  element's own windows measure less than half a code of error, so ADAPT
+  stays, and the element never reaches the half-LSB floor of the plant's
+  noise-free optimum that the test judges against. `_s1`, `_far_s1`,
+  `_swap_dpd4` and `target_converge_16k_limit_dpd4` passed before this
+  revision; their windows moved when the SPI frame phases began to come from
+  the seeded C generator and the phi scale rule changed, and the held code
+  moved with them. Telling the codes apart at such a margin needs about 80
+  windows, not 10.
+- Stability runs that roll back before TRACK at N = 1,024
+  (`operating_stable_1k_m15_dpd4`, `_m15_s2_dpd4`, `_m15_s4_dpd4`,
+  `_m15_s3_dpd1`, `_m12_s4_dpd4`, `rollback_optimum_1k_m15_s1_dpd1`,
+  `wd_exclusion_1k_dpd4`). Where stability is judged it is met (at most one
+  change in 200 TRACK windows), but an element reaches the ADAPT limit
+  (TRIP_LIMIT) before TRACK. Its identification is noisy at -15 dBFS (1.78
+  times the slope on I on one seed), so f starts far off and decays at 2^-6
+  per update, and the ADAPT code dither restarts the settle count, which
+  must reach 2^keff before TRACK entry. Two rule changes that fixed the
+  -15 dBFS runs broke the wrong-sign and exclusion tests and were not kept.
+- `track_drift_1k_dpd1`, `_dpd4`: with the optimum drifting at 20 codes per
+  second the code stays up to 1.03 to 1.14 codes from it, against 1 LSB. The
+  mean lag is 16.4 ms (Nisida-DPD-1). The Controller Specification gives the
+  distance held under drift as the hold band plus twice the noise of f plus
+  the drift term, which can exceed one code.
+- `track_all_4k_dpd4` (passed before the TRACK drive moved to f): element 2
+  enters TRACK at code 182 with its filtered error at 0.33 code, while the
+  test's reference, the mean of only 5 windows, puts the optimum at 183.68.
+  Its windows scatter by 1.6 codes rms on I at N = 4,096, so the 5-window
+  reference carries 0.72 code of its own noise; over the 31 windows at
+  code 182 the mean distance is 0.71 code.
+- `operating_track_band_1k_dpd4`: elements 1 to 3 are held 1.07 to 1.61 LSB
+  from the plant's pooled least-squares optimum in TRACK at N = 1,024. The
+  cause is the reference. The engine drives the mean of the per-window
+  least-squares r3 to zero, and with the plant's fifth- and seventh-order
+  terms that mean is zero 0.42 to 0.82 code below (I) and 0.17 to 0.41 code
+  above (Q) the pooled optimum for elements 0 to 3, falling about as 1/N
+  (0.09 code at N = 16,384). Each element also fits only its own windows,
+  which adds up to 0.81 code. Against the mean window optimum of exactly the
+  windows each element fitted, judged from the 64th TRACK window, the codes
+  are 0.16 to 0.78 LSB off. With the plant cut to third order the test
+  passes. No test of one window can see this bias.
+- Accuracy at weak input (`operating_accuracy_4k_fs005_*`,
+  `operating_accuracy_64k_fs005_*`, `operating_accuracy_4k_fs010_dpd4`,
+  `operating_accuracy_64k_fs010_*`, `operating_accuracy_64k_fs0032_*`,
+  `accuracy_4k_occ_off_*`): 0.15 to 0.69 LSB-equivalent at 0.05 of full
+  scale, 0.19 to 0.35 at 0.10, and 1.05 to 3.31 at -30 dBFS. The solver is
+  exact; a double-precision solve with phi rounded as the engine rounds it
+  gives the same error. phi is 16 bits, and two octaves of headroom put the
+  scale at p = 7 at 0.05 of full scale, where rounding costs about 0.3 to
+  0.4 LSB-equivalent at N = 4,096. No scale meets 1/8 within 16 bits
+  without saturating clean windows. At 0.10 of full scale and N = 65,536 the
+  first window after reset is solved at the reset scale of 0, four steps
+  below its own. `operating_accuracy_4k_fs0032_*`: at -30 dBFS and
+  N = 4,096 the reset occupancy limit refuses every window, so the limits
+  accept that level only at longer windows.
+- Short-fault sizes (`reject4_sizes_1k_dpd1`, `_dpd4`): three or four of the
+  nine sizes that the Qualifier Specification first stated are not refused by
+  their own test (x raised 8.1 dB over 16 pairs, a 45-count offset over a
+  segment, a 16-count lasting offset that the front end's filter reduces
+  inside the window, and a 1.5 dB dip in Nisida-DPD-1). The specification
+  now gives about 11 dB, 50 counts and 18 counts, and the test still places
+  the first sizes.
+- Rejection targets against fault-free twins (`reject4_target_1k_dpd1`,
+  `_dpd4`, `reject3_target_1k_dpd1`, `_dpd4`): faulty windows accepted /
+  leading to another code than the twin / with a code change: 118 / 2 / 4 and
+  98 / 8 / 14 over every fault kind from the stated sizes up, 62 / 1 / 2 and
+  48 / 3 / 7 over the earlier eleven kinds. The differing windows lie between
+  the size at which a fault reaches half of one window's noise and the size
+  that the tests refuse: lasting offsets of 2 to 6 counts, 8-count offsets,
+  raised x, and receiver pulses and steps of 0.2 to 4 dB. Final error within
+  1 LSB in all four (0.57 to 0.83 LSB).
+- `reject2_gain_late_1k_dpd1`: 0.6 dB over the last 20 pairs (above the
+  0.5 dB size at which it reaches half a window's noise) is accepted and
+  gives code 160 against the twin's 159. It turned from pass to fail before
+  this revision's RTL landed; the change that turned it was not traced.
+- Faults one size below their caught size (`reject2_*` listed) change the
+  window's code against the fault-free twin by one to eight codes, against
+  about 2.5 LSB of r3 noise in one 1,024-pair window.
+- Receiver steps at the last pair of a window are accepted in the earlier
+  rejection runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
+  `target_reject_2k_*`). A one-pair step moves r3 by less than the spread of
+  clean windows below 3 dB (fault size table), and no block, span or
   look-ahead test sees it.
-- Faults one size below their caught size (`reject2_*`). Eleven runs change
-  the window's code against the fault-free twin, against about 2 LSB of r3
-  noise in one 1,024-pair window. One code: 4 clipped pairs on one or both
-  rails, a 56-pair gap and a constant envelope from pair 640 (Nisida-DPD-4),
-  a 0.2 dB step from pair 640 and an 8-count DC jump for 64 pairs
-  (Nisida-DPD-1), and a 0.3 dB step from pair 1,004 on (both builds). More
-  with four elements: the DC jump 5 codes, the 0.2 dB step 6 and 0.6 dB over
-  the last 20 pairs 8. The twin runs had also differed under the random start
-  state, because the plant took a DAC load from the design's random outputs
-  at the first clock edge while the reset synchronizer held the core without
-  a reset edge; the plant now ignores the design's ports during reset.
-- `wd_wrong_sign_max_delta8_dpd1`: at the reset identification step of 8
-  codes, a wrong-sign I column with the centre 8 codes inside code_max_i
-  drives the code into the bound 12 codes from the fit optimum. The metric
-  there stays under the ADAPT watchdog floor (16 LSB), so the axis counts as
-  held at its bound, and the element enters TRACK after 22 updates with no
-  trip. By reasoning, a pinned code trips only when the optimum lies between
-  16 − delta and delta codes from the centre, which no distance meets at a
-  delta of 8 or less. The loop model agrees with the RTL, so the gap is in
-  the Controller Specification's watchdog rule. With delta = 16 the trip
-  happens at both bounds (`wd_wrong_sign_max_dpd1`, `wd_wrong_sign_min_dpd1`).
-- `reject2_seeding_dpd1`, `_dpd4`: a 10-pair -6 dB dip in an identification
-  window is judged by the absolute poor-fit limit alone, so it is solved and
-  summed into the Jacobian measurement. No seeding result is applied as an
-  update.
 
 Weaknesses found by tests, proofs or reasoning:
 
 - A Jacobian column that is too large by a factor of two or more, with the
   right sign, makes a code toggle in ADAPT until the ADAPT limit trips, with
   no alarm before that.
-- The filtered error starts from one window's error, so at N = 1,024 and low
-  levels TRACK entry comes late.
-- The short-block gain test misses a step that starts and ends inside a
-  window's last block below its tolerance, and a step followed by fewer than
-  max(2, B/4) in-service pairs. A weak tone below 0.088 of full scale that
-  follows louder pairs passes the occupancy test.
+- With one axis held at a bound and its optimum far beyond it, the free axis
+  settles where its own component of e = -K r3 is zero, so the
+  identification's cross-term error times the held distance offsets it: 2.4
+  codes with the optimum 20 codes beyond the bound at -15 dBFS and
+  N = 1,024 (`bound_beyond_1k_d20_m15_s1_dpd1`, printed, not judged). The
+  Controller Specification states the offset.
+- The short-fault DC and block-level tests cannot refuse faults down to the
+  size at which they reach half of one window's r3 noise, because clean
+  windows of the stimulus already vary more. Lasting offsets below about 18
+  counts, segment offsets below about 50 counts and raised x below about
+  6 dB over a block or 11 dB over 16 pairs are left to the poor-fit test.
+  Offsets of 1 to 8 counts and receiver steps of 0.1 to 0.5 dB over long
+  spans reach that size (Qualifier Specification, fault sizes).
+- A receiver dip inside a window's first block is judged by the block
+  comparisons alone, because the spans of the block gain test start after
+  the first block.
+- The DC limit can refuse clean windows above -9 dBFS, up to the level at
+  which the clip limit takes over (largest clean need 475 against the limit
+  of 512 at -9 dBFS and N = 1,024).
+- Bursts of one window alternating between -12 and -18 dBFS: 15 of 24
+  (Nisida-DPD-1) and 12 of 24 (Nisida-DPD-4) windows were accepted with the
+  reset scale of 15 that the rule first had; a -12 dBFS window after a
+  -18 dBFS block is refused by PHI_SAT. The figures were not taken again
+  with the reset scale of 0 (`phi_bursts_*` pass).
+- The accuracy tests of the weakest level run at -30 dBFS (0.0316 of full
+  scale rms), because the reset power limit refuses most windows at 0.031.
 - The look-ahead block makes a switch drain wait up to 64 in-service pairs and
   7 cycles after the last close. The block test has its own logarithm pair
   beside the segment test's.
-- The per-element phi scale rule was changed during the build (design review
-  record, changes found during the build) and has not had an independent
-  reading.
-- The SPI frame phases of the SPI master model, the jitter of the timed SPI
-  model and the fault draws of the defence, element and observation tests
-  come from `$urandom`, whose sequence differs between the simulator and
-  Verilator, so those tests run other stimulus in the two. With phases drawn
-  by a generator of the testbench, `elem_converge_16k_dpd4` gave the same 3,
-  5, 3 and 7 updates in both, but `operating_stable_1k_m12_dpd1` then failed
-  its stability check, so the change was not kept; stability at -12 dBFS and
-  N = 1,024 depends on the SPI phase. The twin target draws its faults from a
-  generator of the testbench.
-- The proof that a rejected window never produces a solver result is bounded
-  to 48 cycles from reset. That depth reaches an overrun but no solved
-  result, and sequence-number wrap keeps induction from closing.
+- The SPI frame phases, the timed SPI model's jitter and the fault draws of
+  the twin and short-fault tests come from the seeded C generator, but the
+  defence, element, observation, register and target tests still draw some
+  stimulus from `$urandom`, whose sequence differs between the simulator and
+  Verilator.
+- The rejected-window proof is split at the snapshot hand-off. The solver
+  side is proved by k-induction (depth 4) under the hand-off contract, and
+  the contract is proved on the qualifier and correlation engine bounded to
+  40 cycles from reset, because its unbounded search did not converge.
 - After a watchdog trip the first identification point can be committed
   before the restoring load is granted, so the last-good codes are restored
   in the bank exactly but may never appear on the DAC before identification
@@ -324,38 +354,32 @@ Weaknesses found by tests, proofs or reasoning:
 - The exact dwell targets of the round robin are not modelled; the priority
   pick is checked by an assertion that every alarm event sets it and by turn
   counts.
-- Each controller bank holds about 500 bits per element, against a budget of
+- Each controller bank holds 816 bits per element, against a budget of
   about 300.
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
-- Hold repair after layout ends at 0.14 ns (Nisida-DPD-1) and 0.17 ns
-  (Nisida-DPD-4) at the fast corner, below its aim of 0.2 ns but positive.
+- Hold repair after layout of release 1.0 ended at 0.14 ns (Nisida-DPD-1) and
+  0.17 ns (Nisida-DPD-4) at the fast corner, below its aim of 0.2 ns but
+  positive.
 
 Not built or not run:
 
-- The Verilator run of every list (`make test`) and the coverage gate
-  (`make coverage`) are not in the per-landing run, and neither has been run
-  whole on this release. Verilator now builds one model per hardware build
-  (4 of the testbench and 3 unit models, against 13 before), each taking
-  about 10 to 12 minutes of CPU with coverage. With coverage, a test runs 4
-  to 17 times longer under Verilator than under the simulator (for example
-  `operating_stable_1k_m15_dpd1` 258 s against 15 s), so the lists do not fit
-  the half hour. Of the tests run under both simulators this release, the
-  unit, top-level, register, obs2, twin and accuracy tests run so far end
-  the same. The accuracy tests (`loop_accuracy_*`, `elem_target_accuracy_*`)
-  had failed under Verilator because its `%0d` of a signed packed-struct
-  field prints the bits of the fields above it in the pair file that the
-  accuracy reference reads; the fields are now cast to integers, and
-  `loop_accuracy_4k_dpd1` and `elem_target_accuracy_4k_dpd4` pass in both.
-  Coverage over the 95 tests that had finished, with the review and coverage
-  tests of `cover.list`, was 96.0 % of lines and 96.2 % of branches, with
-  parking and one register cover property not yet hit in that partial data.
-- The fault-size runs at N = 65,536 of Nisida-DPD-4 have not been run; the
-  other nightly tests ran once during development.
+- The Verilator build of the present testbench ends in an internal fault of
+  the tool for the four-element reduced build, and on earlier sources for
+  the one-element coverage model, so the Verilator run of the lists
+  (`make test`) and the coverage gate (`make coverage`) are not in the
+  per-landing run. On the sources before the revised units, coverage over the
+  107 tests of `dv/tests/coverage_tests.list` was 97.6 % of lines and 97.2 %
+  of branches with every cover point hit but the one allowed; the new cause
+  bins and the revised units have not been through a coverage run.
+- The per-landing run has not been timed whole, on 8 or on 2 cores; its parts
+  are timed in the verification plan, and with the lists as they stand it
+  does not meet the aims of 30 and 100 minutes.
+- Synthesis, layout and the netlist checks have not been run on the revised
+  RTL, so release 1.1 is not stated.
+- The nightly tests of the revisions (N = 65,536, and the four-element runs
+  at N = 16,384) have not all been run on the final RTL.
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
   own DRC is clean.
-- `make mutant-proofs` ran as a whole on this release: M24 (one and four
-  elements), M30 (one and four elements) and M33 were proved equivalent, and
-  M02 and M36 failed to elaborate because their rows did not name the front
-  end's phi-scale submodule. With the submodule added, M02 was proved
-  equivalent again, and so was M36.
+- `make mutant-proofs` has not been run again on the revised RTL. On release
+  1.0 it proved M24, M30, M33, M02 and M36 equivalent.
