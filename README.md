@@ -230,6 +230,11 @@ run by `make test-sim` without failing it):
   per update, and the ADAPT code dither restarts the settle count, which
   must reach 2^keff before TRACK entry. Two rule changes that fixed the
   -15 dBFS runs broke the wrong-sign and exclusion tests and were not kept.
+- `rollback_optimum_1k_m15_s3_dpd1`: after a rollback to the optimum at
+  -15 dBFS and N = 1,024, the adapt step of 1 moves the code by one window's
+  error (about 5 codes per axis), and the ADAPT growth test, whose floor is
+  raised by the step, still trips once. The other seven N = 1,024 runs and
+  the N = 16,384 runs do not trip.
 - `track_drift_1k_dpd1`, `_dpd4`: with the optimum drifting at 20 codes per
   second the code stays up to 1.03 to 1.14 codes from it, against 1 LSB. The
   mean lag is 16.4 ms (Nisida-DPD-1). The Controller Specification gives the
