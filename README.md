@@ -137,14 +137,14 @@ requirements.
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
 | Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on all nine runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1) |
-| Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92); missed on seven runs, where one element needs 11 to 19 updates or never reaches the floor because its optimum lies near a half code (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
+| Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven runs, where one element needs 11 to 19 updates or never reaches the floor because its optimum lies near a half code (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
 | Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
 | Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1); N = 1,024: at most 1 change per axis in 200 windows at -12 and -9 dBFS on four seeds (Nisida-DPD-1) and at most 1 in the Nisida-DPD-4 runs that reach TRACK without a rollback, 1 at -15 dBFS on the first seed (Nisida-DPD-1); some -15 dBFS and one -12 dBFS four-element runs roll back before TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 and at N = 1,024 at -12 and -9 dBFS (Nisida-DPD-1); rollbacks by the ADAPT limit in five four-element and one one-element run at N = 1,024 (known issues) | none | `make test-sim` (operating_stable_*) |
 | TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.03 codes (I) and 0.71 (Q) from the moving optimum, mean lag 16.4 ms (Nisida-DPD-1); 1.14 codes in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
-| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, also with a correct Q column 15 codes from the centre, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds); optima 1, 5 and 20 codes beyond a bound are held without a trip on eight seeds at -15 dBFS and N = 1,024 and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384; an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
+| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, also with a correct Q column 15 codes from the centre, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds (seven of eight at 20 codes, where one run reaches the ADAPT limit before the bound) and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384; an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
 | Fault sizes, N = 1,024, -12 dBFS, 40 seeds against fault-free twins | smallest size that moves r3 by half of one window's noise (2.5 LSB-equivalent per axis): 3 dB over the last pair, 0.5 dB over the last 20, 0.2 dB over 100 or 1,000, 0.1 dB from mid-window, 1 clipped pair with raised x, 128-pair gaps and idle runs, 256-pair tones, 4 dB over 16 pairs, 2 dB over 64, 1 count of lasting DC offset; rail-offset clipping never reaches it | the size each test must refuse | `dv/model/fault_effect.c`, data in `dv/tests/cases/fault_sizes.tsv` |
 | Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (400 at N = 65,536 in `make nightly`) | at most 1 in 200 | `make test-sim` (reject4_clean_*) |
 | Rejection, fault sizes at N = 1,024 (earlier tests) | every fault kind is refused at its smallest caught size with its stated cause; one size below, 11 of 20 runs differ from their fault-free twins by 1 to 8 codes (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
@@ -206,24 +206,22 @@ between the units.
 Failing tests (listed with their reasons in `dv/tests/known_failures.list`,
 run by `make test-sim` without failing it):
 
-- Convergence of Nisida-DPD-4 near a half code (`operating_converge_16k_s2`,
-  `_s3`, `_s4`, `_s1`, `_far_s1`, `_swap_dpd4`,
-  `target_converge_16k_limit_dpd4`). One element's optimum lies near a half
+- Convergence of Nisida-DPD-4 near a half code (`operating_converge_16k_s1`,
+  `_s2`, `_s3`, `_s4`, `_far_s1`, `_r88`, `_swap_dpd4`). One element's optimum lies near a half
   code (for example 159.63 against a held 159 on `_s1`), and one window's
   error at N = 16,384 scatters by 0.5 to 0.9 code per axis, so window noise
   decides which of the two neighbouring codes is held. At the held code the
   element's own windows measure less than half a code of error, so ADAPT
   stays, and the element never reaches the half-LSB floor of the plant's
-  noise-free optimum that the test judges against. `_s1`, `_far_s1`,
-  `_swap_dpd4` and `target_converge_16k_limit_dpd4` passed before this
-  revision; their windows moved when the SPI frame phases began to come from
+  noise-free optimum that the test judges against. `_s1`, `_far_s1` and
+  `_swap_dpd4` passed before this revision; their windows moved when the SPI frame phases began to come from
   the seeded C generator and the phi scale rule changed, and the held code
   moved with them. Telling the codes apart at such a margin needs about 80
   windows, not 10.
 - Stability runs that roll back before TRACK at N = 1,024
   (`operating_stable_1k_m15_dpd4`, `_m15_s2_dpd4`, `_m15_s4_dpd4`,
   `_m15_s3_dpd1`, `_m12_s4_dpd4`, `rollback_optimum_1k_m15_s1_dpd1`,
-  `wd_exclusion_1k_dpd4`, `bound_beyond_1k_d20_m15_s4_dpd1`). Where stability is judged it is met (at most one
+  `bound_beyond_1k_d20_m15_s4_dpd1`). Where stability is judged it is met (at most one
   change in 200 TRACK windows), but an element reaches the ADAPT limit
   (TRIP_LIMIT) before TRACK. Its identification is noisy at -15 dBFS (1.78
   times the slope on I on one seed), so f starts far off and decays at 2^-6
