@@ -1783,7 +1783,9 @@ about one and a half processor hours.
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
 times are several times what an idle machine gives and Table 25 states
-processor time where the tools report it. The whole run was not timed here.
+processor time where the tools report it. The whole run, .ci/run on a clean
+clone with an empty HOME on 8 cores of a quiet machine, took 1,336 s of
+wall-clock time and 170 processor minutes. It was not timed on two cores.
 It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
 ``time taskset -c 0,1 .ci/run`` on two, and the README gives the result.
 
@@ -1831,11 +1833,9 @@ It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
      - make mutants
      - 6.6 processor minutes
 
-The per-landing run does not meet its aims of 30 minutes on 8 cores and
-100 minutes on 2 with the lists as they stand. The simulator's runs of the
-first 138 of the roughly 340 per-landing tests alone took more than two
-hours of wall-clock time summed, and the target runs take several minutes
-each. Adding the Verilator comparison and coverage would add the thirteen
+The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
+processor minutes, not the aim of 100 minutes on 2 cores with the lists as
+they stand. The target runs take several minutes each. Adding the Verilator comparison and coverage would add the thirteen
 Verilator models (about one and a half processor hours) and a second run of
 every list. Meeting the aims needs the long target runs (the operating,
 target, twin and fault-size runs at N = 16,384 and the 2,000-window runs)

@@ -380,9 +380,10 @@ Not built or not run:
   107 tests of `dv/tests/coverage_tests.list` was 97.6 % of lines and 97.2 %
   of branches with every cover point hit but the one allowed; the new cause
   bins and the revised units have not been through a coverage run.
-- The per-landing run has not been timed whole, on 8 or on 2 cores; its parts
-  are timed in the verification plan, and with the lists as they stand it
-  does not meet the aims of 30 and 100 minutes.
+- The per-landing run (`.ci/run` on a clean clone with an empty HOME) took
+  1,336 s on 8 cores (170 processor minutes), within the aim of 30 minutes.
+  It has not been timed on 2 cores; at its processor time it would not meet
+  the aim of 100 minutes there.
 - Synthesis, layout and the netlist checks have not been run on the revised
   RTL, so release 1.1 is not stated.
 - The nightly tests of the revisions (N = 65,536, and the four-element runs
