@@ -1972,3 +1972,33 @@ void nsd_loop_twin_reset(void)
 }
 
 int nsd_loop_twin_errors(void) { return twin_errors; }
+
+/* ============================================================================
+ * Outputs that the checker compares in every cycle
+ * ============================================================================ */
+
+/* The same values as the getters above, without their name look-ups, which
+ * cost more than a whole model step. out holds NSD_LOOP_PEEK_FIELDS values
+ * per element in the order of the header, refs each element's reference. */
+void nsd_loop_peek(int elements, long long *out, long long *refs, int *run)
+{
+  for (int elem = 0; elem < elements; elem++) {
+    const element_t *el = &element[elem];
+    const bank_t *b = &bank[elem];
+    long long *o = &out[NSD_LOOP_PEEK_FIELDS * elem];
+
+    o[NSD_LOOP_PEEK_MODE] = el->mode;
+    o[NSD_LOOP_PEEK_ENABLE] = el->enable_pulse;
+    o[NSD_LOOP_PEEK_IDENT_START] = el->start_pulse;
+    o[NSD_LOOP_PEEK_ABANDON] = el->abandon_pulse;
+    o[NSD_LOOP_PEEK_SKEW_START] = el->skew_start_pulse;
+    o[NSD_LOOP_PEEK_GRANT] = el->grant;
+    o[NSD_LOOP_PEEK_REFUSED] = el->refused;
+    o[NSD_LOOP_PEEK_DAC_I] = b->dac[0];
+    o[NSD_LOOP_PEEK_DAC_Q] = b->dac[1];
+    o[NSD_LOOP_PEEK_LOAD_PENDING] = load_pending(b);
+    o[NSD_LOOP_PEEK_REF_VALID] = reference[elem].valid;
+    refs[elem] = reference[elem].ref;
+  }
+  *run = run_state;
+}

@@ -148,6 +148,23 @@ void nsd_loop_seq_step(int tx_en, int load_strobe, int idle, int switch_pending,
                        int restore_pending);
 int nsd_loop_seq_get(int elem, const char *field);
 
+/* Per-cycle outputs of the sequencer and controller, as the getters give them */
+enum {
+  NSD_LOOP_PEEK_MODE,
+  NSD_LOOP_PEEK_ENABLE,
+  NSD_LOOP_PEEK_IDENT_START,
+  NSD_LOOP_PEEK_ABANDON,
+  NSD_LOOP_PEEK_SKEW_START,
+  NSD_LOOP_PEEK_GRANT,
+  NSD_LOOP_PEEK_REFUSED,
+  NSD_LOOP_PEEK_DAC_I,
+  NSD_LOOP_PEEK_DAC_Q,
+  NSD_LOOP_PEEK_LOAD_PENDING,
+  NSD_LOOP_PEEK_REF_VALID,
+  NSD_LOOP_PEEK_FIELDS
+};
+void nsd_loop_peek(int elements, long long *out, long long *refs, int *run);
+
 /* ----------------------------------------------------------------------------
  * Fault-free twins of accepted faulty windows
  * ---------------------------------------------------------------------------- */

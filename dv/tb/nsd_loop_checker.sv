@@ -513,6 +513,39 @@ module nsd_loop_checker
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Model outputs compared in every cycle, fetched in one call
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    PEEK_MODE,
+    PEEK_ENABLE,
+    PEEK_IDENT_START,
+    PEEK_ABANDON,
+    PEEK_SKEW_START,
+    PEEK_GRANT,
+    PEEK_REFUSED,
+    PEEK_DAC_I,
+    PEEK_DAC_Q,
+    PEEK_LOAD_PENDING,
+    PEEK_REF_VALID,
+    PEEK_FIELDS
+  } peek_field_e;
+
+  import "DPI-C" function void nsd_loop_peek(
+    input  int     elements,
+    output longint values    [NUM_ELEMENTS*PEEK_FIELDS],
+    output longint references[NUM_ELEMENTS],
+    output int     run_state
+  );
+
+  longint peek          [NUM_ELEMENTS*PEEK_FIELDS];
+  longint peek_ref      [NUM_ELEMENTS];
+  int     peek_run_state;
+
+  function automatic longint peeked(input int e, input peek_field_e field);
+    return peek[PEEK_FIELDS*e+int'(field)];
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Controller and sequencer, one step per clock
   // ---------------------------------------------------------------------------
   int  bank_check_count[NUM_ELEMENTS];
@@ -648,8 +681,8 @@ module nsd_loop_checker
     for (int e = 0; e < NUM_ELEMENTS; e++) begin
       bit     valid;
       longint reference;
-      valid     = nsd_loop_ref_get(e, "valid") != 0;
-      reference = nsd_loop_ref_get(e, "ref");
+      valid     = peeked(e, PEEK_REF_VALID) != 0;
+      reference = peek_ref[e];
       if (solver_ref_valid[e] !== valid || solver_resid_ref[e] !== RHO2_W'(reference))
         mismatch("reference", $sformatf("element %0d reference %0d valid %b, expected %0d %b", e,
                                         solver_resid_ref[e], solver_ref_valid[e], reference,
@@ -698,6 +731,7 @@ module nsd_loop_checker
 
       if (!model_live || cfg != model_cfg) sync_cfg();
       model_live = 1'b1;
+      nsd_loop_peek(NUM_ELEMENTS, peek, peek_ref, peek_run_state);
 
       // Poor-fit references, away from the cycles that change them
       ref_event = (solver_result.valid && !solver_result.jacobian) || |ctrl_solver_ref_clear;
@@ -706,38 +740,36 @@ module nsd_loop_checker
 
       // Outputs of this cycle against the model's step of the last cycle
       for (int e = 0; e < NUM_ELEMENTS; e++) begin
-        if (seq_ctrl_mode[e] !== mode_e'(nsd_loop_seq_get(e, "mode")))
+        if (seq_ctrl_mode[e] !== mode_e'(peeked(e, PEEK_MODE)))
           mismatch("mode", $sformatf("element %0d mode %s, expected %0d", e,
-                                     seq_ctrl_mode[e].name(), nsd_loop_seq_get(e, "mode")));
-        if (seq_ctrl_enable[e] !== 1'(nsd_loop_seq_get(e, "enable")) ||
-            seq_ctrl_ident_start[e] !== 1'(nsd_loop_seq_get(e, "ident_start")) ||
-            seq_ctrl_abandon[e] !== 1'(nsd_loop_seq_get(e, "abandon")))
+                                     seq_ctrl_mode[e].name(), peeked(e, PEEK_MODE)));
+        if (seq_ctrl_enable[e] !== 1'(peeked(e, PEEK_ENABLE)) ||
+            seq_ctrl_ident_start[e] !== 1'(peeked(e, PEEK_IDENT_START)) ||
+            seq_ctrl_abandon[e] !== 1'(peeked(e, PEEK_ABANDON)))
           mismatch("command", $sformatf("element %0d enable %b start %b abandon %b, expected %0d %0d %0d",
                                         e, seq_ctrl_enable[e], seq_ctrl_ident_start[e],
-                                        seq_ctrl_abandon[e], nsd_loop_seq_get(e, "enable"),
-                                        nsd_loop_seq_get(e, "ident_start"),
-                                        nsd_loop_seq_get(e, "abandon")));
-        if (seq_skew_start[e] !== 1'(nsd_loop_seq_get(e, "skew_start")))
+                                        seq_ctrl_abandon[e], peeked(e, PEEK_ENABLE),
+                                        peeked(e, PEEK_IDENT_START), peeked(e, PEEK_ABANDON)));
+        if (seq_skew_start[e] !== 1'(peeked(e, PEEK_SKEW_START)))
           mismatch("skew_start", $sformatf("element %0d skew start %b, expected %0d", e,
-                                           seq_skew_start[e], nsd_loop_seq_get(e, "skew_start")));
-        if (seq_ctrl_grant[e] !== 1'(nsd_loop_seq_get(e, "grant")))
+                                           seq_skew_start[e], peeked(e, PEEK_SKEW_START)));
+        if (seq_ctrl_grant[e] !== 1'(peeked(e, PEEK_GRANT)))
           mismatch("grant", $sformatf("element %0d grant %b, expected %0d", e, seq_ctrl_grant[e],
-                                      nsd_loop_seq_get(e, "grant")));
-        if (seq_enable_refused[e] !== 1'(nsd_loop_seq_get(e, "refused")))
+                                      peeked(e, PEEK_GRANT)));
+        if (seq_enable_refused[e] !== 1'(peeked(e, PEEK_REFUSED)))
           mismatch("refused", $sformatf("element %0d refused %b, expected %0d", e,
-                                        seq_enable_refused[e], nsd_loop_seq_get(e, "refused")));
-        if (dac_i[e] !== CODE_W'(nsd_loop_ctrl_get(e, "dac_i")) ||
-            dac_q[e] !== CODE_W'(nsd_loop_ctrl_get(e, "dac_q")))
+                                        seq_enable_refused[e], peeked(e, PEEK_REFUSED)));
+        if (dac_i[e] !== CODE_W'(peeked(e, PEEK_DAC_I)) ||
+            dac_q[e] !== CODE_W'(peeked(e, PEEK_DAC_Q)))
           mismatch("dac", $sformatf("element %0d DAC %0d %0d, expected %0d %0d", e, dac_i[e],
-                                    dac_q[e], nsd_loop_ctrl_get(e, "dac_i"),
-                                    nsd_loop_ctrl_get(e, "dac_q")));
-        if (ctrl_seq_load_pending[e] !== 1'(nsd_loop_ctrl_get(e, "load_pending")) &&
+                                    dac_q[e], peeked(e, PEEK_DAC_I), peeked(e, PEEK_DAC_Q)));
+        if (ctrl_seq_load_pending[e] !== 1'(peeked(e, PEEK_LOAD_PENDING)) &&
             !ctrl_seq_busy && intake.size() == 0 && bank_check_count[e] == 0)
           mismatch("load_pending", $sformatf("element %0d load pending %b, expected %0d", e,
                                              ctrl_seq_load_pending[e],
-                                             nsd_loop_ctrl_get(e, "load_pending")));
+                                             peeked(e, PEEK_LOAD_PENDING)));
       end
-      run_expected = run_state_e'(nsd_loop_seq_get(0, "run_state"));
+      run_expected = run_state_e'(peek_run_state);
       if (seq_status.run_state !== run_expected)
         mismatch("run", $sformatf("run state %s, expected %s", seq_status.run_state.name(),
                                   run_expected.name()));

@@ -43,13 +43,6 @@ module nsd_obs_checker
   // Model calls of this revision
   // ---------------------------------------------------------------------------
   import "DPI-C" function void nsd_obs_cfg_block(input int block_tol);
-  import "DPI-C" function void nsd_obs_look(input int look_en);
-  import "DPI-C" function int nsd_obs_service();
-  import "DPI-C" function int nsd_obs_block_step();
-  import "DPI-C" function int nsd_obs_block_dev_max();
-  import "DPI-C" function int nsd_obs_phi_sat();
-  import "DPI-C" function int nsd_obs_phi_low();
-  import "DPI-C" function int nsd_obs_phi_store(input int elem);
   import "DPI-C" function void nsd_obs_cfg_short(input int gap_run, input int dc_limit,
                                                  input int crest_min, input int level_tol);
 
@@ -107,6 +100,9 @@ module nsd_obs_checker
   function automatic void check_tag(input string unit, input string field, input int expected,
                                     input win_tag_t seen);
     win_tag_t tag = model_tag(expected);
+    // Names are built only for a tag that differs, because string work per
+    // cycle costs more than the model
+    if (seen === tag) return;
     check(unit, {field, ".seq"}, longint'(tag.seq), longint'(seen.seq));
     check(unit, {field, ".elem"}, longint'(tag.elem), longint'(seen.elem));
     check(unit, {field, ".log2n"}, longint'(tag.log2n), longint'(seen.log2n));
@@ -128,6 +124,24 @@ module nsd_obs_checker
   int b_fe, b_qual, b_corr;
   int st_phi_store[NUM_ELEMENTS];
   longint n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py;
+
+  // One call steps the model and returns every output above, in the order of
+  // nsd_model_cycle.c
+  localparam int MODEL_INPUTS    = 13;
+  localparam int MODEL_PHI_STORE = 54;
+  localparam int MODEL_OUTPUTS   = MODEL_PHI_STORE + NUM_ELEMENTS;
+  localparam int MODEL_SUMS      = 9;
+
+  import "DPI-C" function void nsd_obs_cycle(
+    input  int     elements,
+    input  int     inputs [MODEL_INPUTS],
+    output int     outputs[MODEL_OUTPUTS],
+    output longint sums   [MODEL_SUMS]
+  );
+
+  int     model_in  [MODEL_INPUTS];
+  int     model_out [MODEL_OUTPUTS];
+  longint model_sums[MODEL_SUMS];
 
   function automatic void send_config(input cfg_t value);
     nsd_obs_cfg_frontend(int'(value.dc_en), int'(value.dc_shift), int'(value.rail_margin),
@@ -186,8 +200,9 @@ module nsd_obs_checker
       check("front end", "fe_status.tail_pending", st_tail, fe_status.tail_pending);
       check("front end", "fe_status.next_seq", st_next_seq, fe_status.next_seq);
       for (int elem = 0; elem < NUM_ELEMENTS; elem++) begin
-        check("front end", $sformatf("fe_status.phi_shift[%0d]", elem), st_phi_store[elem],
-              fe_status.phi_shift[elem]);
+        if (longint'(st_phi_store[elem]) != longint'(fe_status.phi_shift[elem]))
+          check("front end", $sformatf("fe_status.phi_shift[%0d]", elem), st_phi_store[elem],
+                fe_status.phi_shift[elem]);
       end
     end
 
@@ -258,44 +273,87 @@ module nsd_obs_checker
       cfg_known = 1'b1;
     end
 
-    nsd_obs_look(int'(seq_fe_look_en === 1'b1));
-    nsd_obs_step(int'(rst_n === 1'b1), int'(adc_valid === 1'b1), int'(ref_i), int'(ref_q),
-                 int'(obs_i), int'(obs_q), int'(tx_en === 1'b1), int'(seq_fe_win_en === 1'b1),
-                 int'(seq_fe_elem), int'(seq_fe_blank_start === 1'b1), int'(|dac_load),
-                 int'(solver_corr_release === 1'b1));
+    model_in = '{
+        int'(seq_fe_look_en === 1'b1),
+        int'(rst_n === 1'b1),
+        int'(adc_valid === 1'b1),
+        int'(ref_i),
+        int'(ref_q),
+        int'(obs_i),
+        int'(obs_q),
+        int'(tx_en === 1'b1),
+        int'(seq_fe_win_en === 1'b1),
+        int'(seq_fe_elem),
+        int'(seq_fe_blank_start === 1'b1),
+        int'(|dac_load),
+        int'(solver_corr_release === 1'b1)
+    };
+    nsd_obs_cycle(NUM_ELEMENTS, model_in, model_out, model_sums);
 
-    void'(nsd_obs_fe(
-      fe_pair,
-      fe_first,
-      fe_last,
-      fe_clip,
-      fe_rail_hit,
-      fe_abort,
-      fe_abort_cause,
-      fe_tag,
-      fe_x_re,
-      fe_x_im,
-      fe_y_re,
-      fe_y_im,
-      fe_x_pow,
-      fe_y_pow
-    ));
-    fe_service = nsd_obs_service();
-    tail_valid = nsd_obs_tail(tail_ok, tail_halt, tail_tag);
-    v_valid = nsd_obs_verdict(v_accept, v_cause, v_mask, v_tag);
-    v_block_step = nsd_obs_block_step();
-    nsd_obs_stats(s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3,
-                  s_clip_pair, s_occ_count, s_gain_dev);
-    s_block_dev = nsd_obs_block_dev_max();
-    c_valid = nsd_obs_close(c_overrun, c_tag);
-    c_phi_sat = nsd_obs_phi_sat();
-    c_phi_low = nsd_obs_phi_low();
-    nsd_obs_busy(b_fe, b_qual, b_corr);
-    foreach (st_phi_store[elem]) st_phi_store[elem] = nsd_obs_phi_store(elem);
-    nsd_obs_status(st_dc_ref_i, st_dc_ref_q, st_dc_obs_i, st_dc_obs_q, st_open, st_tail,
-                   st_next_seq);
-    n_valid =
-        nsd_obs_snap(n_tag, n_a, n_b_re, n_b_im, n_c, n_c1_re, n_c1_im, n_c2_re, n_c2_im, n_py);
+    fe_pair        = model_out[0];
+    fe_first       = model_out[1];
+    fe_last        = model_out[2];
+    fe_clip        = model_out[3];
+    fe_rail_hit    = model_out[4];
+    fe_abort       = model_out[5];
+    fe_abort_cause = model_out[6];
+    fe_tag         = model_out[7];
+    fe_x_re        = model_out[8];
+    fe_x_im        = model_out[9];
+    fe_y_re        = model_out[10];
+    fe_y_im        = model_out[11];
+    fe_x_pow       = model_out[12];
+    fe_y_pow       = model_out[13];
+    fe_service     = model_out[14];
+    tail_valid     = model_out[15];
+    tail_ok        = model_out[16];
+    tail_halt      = model_out[17];
+    tail_tag       = model_out[18];
+    v_valid        = model_out[19];
+    v_accept       = model_out[20];
+    v_cause        = model_out[21];
+    v_mask         = model_out[22];
+    v_tag          = model_out[23];
+    v_block_step   = model_out[24];
+    s_tag          = model_out[25];
+    s_pwr_x        = model_out[26];
+    s_pwr_y        = model_out[27];
+    s_peak_x       = model_out[28];
+    s_clip0        = model_out[29];
+    s_clip1        = model_out[30];
+    s_clip2        = model_out[31];
+    s_clip3        = model_out[32];
+    s_clip_pair    = model_out[33];
+    s_occ_count    = model_out[34];
+    s_gain_dev     = model_out[35];
+    s_block_dev    = model_out[36];
+    c_valid        = model_out[37];
+    c_overrun      = model_out[38];
+    c_tag          = model_out[39];
+    c_phi_sat      = model_out[40];
+    c_phi_low      = model_out[41];
+    b_fe           = model_out[42];
+    b_qual         = model_out[43];
+    b_corr         = model_out[44];
+    st_dc_ref_i    = model_out[45];
+    st_dc_ref_q    = model_out[46];
+    st_dc_obs_i    = model_out[47];
+    st_dc_obs_q    = model_out[48];
+    st_open        = model_out[49];
+    st_tail        = model_out[50];
+    st_next_seq    = model_out[51];
+    n_valid        = model_out[52];
+    n_tag          = model_out[53];
+    foreach (st_phi_store[elem]) st_phi_store[elem] = model_out[MODEL_PHI_STORE+elem];
+    n_a            = model_sums[0];
+    n_b_re         = model_sums[1];
+    n_b_im         = model_sums[2];
+    n_c            = model_sums[3];
+    n_c1_re        = model_sums[4];
+    n_c1_im        = model_sums[5];
+    n_c2_re        = model_sums[6];
+    n_c2_im        = model_sums[7];
+    n_py           = model_sums[8];
 
     // From a random initial state a reset that is low from time zero has no
     // edge, so the flops clear only at the first clock. Compare from then on.

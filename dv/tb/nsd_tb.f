@@ -23,6 +23,7 @@ nsd_tb_spi_timed.sv
 ../model/nsd_model_obs.c
 ../model/nsd_model_loop.c
 ../model/nsd_random.c
+../model/nsd_model_cycle.c
 nsd_tb_pkg.sv
 nsd_tb_spi.sv
 nsd_obs_checker.sv

@@ -125,17 +125,35 @@ module nsd_tb;
   bit     plant_ready;
   longint cycle;
 
+  int     plant_dac  [3*ELEMENTS];
+  int     plant_words[4];
+
+  // One DPI call a cycle, because each argument of a call costs more than the
+  // plant's own step
+  import "DPI-C" function void nsd_plant_cycle(
+    input  int elements,
+    input  int dac     [3*ELEMENTS],
+    input  int obs_sel,
+    input  int obs_skew,
+    output int words   [4]
+  );
+
   // The plant takes no load or switch move while rst_n is low. From a random
   // start state the reset synchronizer may already read low, so the core's
   // flops see no reset edge and hold random values up to the first clock edge.
   always @(posedge clk) begin
     if (plant_ready) begin
       for (int element = 0; element < ELEMENTS; element++) begin
-        nsd_plant_dac(element, int'(dac_i[element]), int'(dac_q[element]),
-                      int'(dac_load[element] === 1'b1 && rst_n === 1'b1));
+        plant_dac[3*element]   = int'(dac_i[element]);
+        plant_dac[3*element+1] = int'(dac_q[element]);
+        plant_dac[3*element+2] = int'(dac_load[element] === 1'b1 && rst_n === 1'b1);
       end
-      nsd_plant_step(rst_n === 1'b1 ? int'(obs_sel) : 0, int'(obs_skew), plant_ref_i,
-                     plant_ref_q, plant_obs_i, plant_obs_q);
+      nsd_plant_cycle(ELEMENTS, plant_dac, rst_n === 1'b1 ? int'(obs_sel) : 0, int'(obs_skew),
+                      plant_words);
+      plant_ref_i = plant_words[0];
+      plant_ref_q = plant_words[1];
+      plant_obs_i = plant_words[2];
+      plant_obs_q = plant_words[3];
     end
     ref_i <= sample_t'(plant_ref_i);
     ref_q <= sample_t'(plant_ref_q);

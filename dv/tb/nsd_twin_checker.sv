@@ -13,36 +13,11 @@ package nsd_twin_pkg;
     input real    value,
     input longint twin_length
   );
-  import "DPI-C" function void nsd_plant_twin_words(
-    output int ref_i,
-    output int ref_q,
-    output int obs_i,
-    output int obs_q,
-    output int twin_ref_i,
-    output int twin_ref_q,
-    output int twin_obs_i,
-    output int twin_obs_q
-  );
+  // Per-cycle calls with their arguments in arrays, which the simulator passes
+  // far faster than single arguments
+  import "DPI-C" function void nsd_plant_twin_block(output int words[8]);
+  import "DPI-C" function void nsd_obs_twin_block(input int inputs[17]);
   import "DPI-C" function void nsd_plant_cancel_from(input longint start);
-  import "DPI-C" function void nsd_obs_twin_cycle(
-    input int rst_n,
-    input int adc_valid,
-    input int ref_i,
-    input int ref_q,
-    input int obs_i,
-    input int obs_q,
-    input int tx_en,
-    input int win_en,
-    input int elem,
-    input int blank_start,
-    input int dac_load,
-    input int snap_release,
-    input int look_en,
-    input int twin_ref_i,
-    input int twin_ref_q,
-    input int twin_obs_i,
-    input int twin_obs_q
-  );
   import "DPI-C" function int nsd_obs_twin_result(
     input  int     seq,
     output int     diverged,
@@ -357,17 +332,15 @@ module nsd_twin_checker
   // The observation checker steps its model at the rising edge, so the twins
   // follow at the falling edge, once the plant has stepped as well.
   always @(negedge clk) begin
-    int words[4];
-    int twin[4];
+    int both[8];
 
     for (int age = HISTORY - 1; age > 0; age--) begin
       plant_words[age] = plant_words[age-1];
       plant_twin[age]  = plant_twin[age-1];
     end
-    nsd_plant_twin_words(words[0], words[1], words[2], words[3], twin[0], twin[1], twin[2],
-                         twin[3]);
-    plant_words[0] = words;
-    plant_twin[0]  = twin;
+    nsd_plant_twin_block(both);
+    plant_words[0] = '{both[0], both[1], both[2], both[3]};
+    plant_twin[0]  = '{both[4], both[5], both[6], both[7]};
 
     if (twin_on && !twin_was_on) nsd_obs_twin_reset();
     twin_was_on = twin_on;
@@ -377,11 +350,12 @@ module nsd_twin_checker
           if (10'(plant_words[PORT_DELAY][rail]) != 10'(inputs.words[rail]))
             error($sformatf("port word %0d is %0d, the plant gave %0d", rail,
                             inputs.words[rail], plant_words[PORT_DELAY][rail]));
-      nsd_obs_twin_cycle(inputs.rst_n, inputs.adc_valid, inputs.words[0], inputs.words[1],
-                         inputs.words[2], inputs.words[3], inputs.tx_en, inputs.win_en,
-                         inputs.elem, inputs.blank_start, inputs.dac_load, inputs.snap_release,
-                         inputs.look, plant_twin[PORT_DELAY][0], plant_twin[PORT_DELAY][1],
-                         plant_twin[PORT_DELAY][2], plant_twin[PORT_DELAY][3]);
+      nsd_obs_twin_block('{inputs.rst_n, inputs.adc_valid, inputs.words[0], inputs.words[1],
+                           inputs.words[2], inputs.words[3], inputs.tx_en, inputs.win_en,
+                           inputs.elem, inputs.blank_start, inputs.dac_load,
+                           inputs.snap_release, inputs.look, plant_twin[PORT_DELAY][0],
+                           plant_twin[PORT_DELAY][1], plant_twin[PORT_DELAY][2],
+                           plant_twin[PORT_DELAY][3]});
     end
   end
 
