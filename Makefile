@@ -9,6 +9,12 @@ PYTHON    ?= python3
 BUILD     := build
 BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
+
+# Runners started at once share JOBS processor slots in this folder, so two
+# targets of make ci together run at most JOBS simulations and proofs
+export NSD_SLOTS      := $(CURDIR)/$(BUILD)/slots
+export NSD_SLOT_COUNT := $(JOBS)
+
 TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
               dv/tests/targets.list dv/tests/elem_targets.list dv/tests/upkeep.list dv/tests/obs2.list \
               dv/tests/operating.list dv/tests/operating_nightly.list dv/tests/reject2.list dv/tests/reject3.list dv/tests/reject4.list dv/tests/cover.list
@@ -23,12 +29,13 @@ SLANG     ?= slang
 
 all: ci
 
-# The per-landing run. Two targets run at once (.ci/run), each spreading its
-# own jobs over every core, so the proofs and mutants fill the cores beside
-# the test runs. The nightly tests stay outside it. The Verilator run of the
-# lists and the coverage gate (make test, make coverage) stay outside it too,
-# because the Verilator build of the present testbench ends in an internal
-# fault of the tool.
+# The per-landing run. Two targets run at once (.ci/run), and the test runs,
+# proofs and mutants of both draw on the same JOBS slots, so the proofs and
+# mutants fill the cores beside the test runs without oversubscribing them.
+# The nightly tests stay outside it. The Verilator run of the lists and the
+# coverage gate (make test, make coverage) stay outside it too, because the
+# Verilator build of the present testbench ends in an internal fault of the
+# tool.
 ci: test-sim formal mutants lint docs elab
 
 # -----------------------------------------------------------------------------
@@ -155,7 +162,8 @@ formal: | $(BUILD)
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c ' \
 	  file=$$0; task=$$1; name=$$(basename $$file .sby); [ "$$task" = - ] && task=""; \
 	  label="$$file$${task:+ $$task}"; log=$(CURDIR)/$(BUILD)/formal/$$name$${task:+_$$task}.log; \
-	  if ( cd $$(dirname $$file) && /usr/bin/time -f "%e s, %U s processor" -o $$log.time \
+	  if ( cd $$(dirname $$file) && $(PYTHON) $(CURDIR)/dv/run_tests.py --hold-slot \
+	       /usr/bin/time -f "%e s, %U s processor" -o $$log.time \
 	       timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$file) $$task ) \
 	       > $$log 2>&1; \
 	  then echo "PASS   $$label $$(tail -1 $$log.time)"; \

@@ -20,17 +20,26 @@ defines and parameters) is made first by the simulator command with
 --build-only, so a test's time-out covers its run alone. A simulator command
 that answers --build-key with one word names the model that it would build,
 and option sets with the same model are built once. The simulator command
-may hold {seed}, which becomes the test's seed. Tests start longest time-out
-first, so the long runs do not end the list alone on a few cores, and
---timeout-scale stretches every time-out for a slower simulator. Each run
-writes results.tsv (name, result, wall-clock and processor seconds) into
-its output folder, and
+may hold {seed}, which becomes the test's seed. Tests start longest first,
+by the processor seconds recorded in dv/tests/test_times.tsv (a test not
+recorded there counts a tenth of its time-out), so the long runs do not end
+the list alone on a few cores, and --timeout-scale stretches every time-out
+for a slower simulator. Each run writes results.tsv (name, result,
+wall-clock and processor seconds) into its output folder, --save-times
+writes its processor seconds (or with --from-results those of an earlier
+results.tsv) into the table of recorded times, and
 --compare takes two of these files and fails when a test ended differently in
 the two runs.
+
+When NSD_SLOTS names a folder, every process started here first takes one of
+NSD_SLOT_COUNT slots there (the cores by default) and holds it while it runs,
+so several runners started at once by make share the cores instead of each
+filling them. --hold-slot runs one command under a slot in the same way.
 """
 
 import argparse
 import concurrent.futures
+import fcntl
 import os
 import re
 import shlex
@@ -42,7 +51,9 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+TIMES = ROOT / "dv" / "tests" / "test_times.tsv"
 BUILD_TIMEOUT = 3600
+SLOT_POLL = 0.2
 BAD_LINE = re.compile(r"(TEST FAILED|%Error|Error:|\$error|Assertion failed|assertion .* failed|FATAL)",
                       re.IGNORECASE)
 
@@ -145,11 +156,57 @@ def prebuild(tests, args):
     return failed
 
 
+# -----------------------------------------------------------------------------
+# Processor slots shared by concurrent runners
+# -----------------------------------------------------------------------------
+def slot_count():
+    count = os.environ.get("NSD_SLOT_COUNT", "")
+    return int(count) if count else len(os.sched_getaffinity(0))
+
+
+class Slot:
+    """One of the slots in the folder that NSD_SLOTS names, held from entry to
+    exit. A slot is a lock on a file, so the kernel frees it when its holder
+    dies. Without NSD_SLOTS nothing is held."""
+
+    def __init__(self):
+        self.handle = None
+
+    def __enter__(self):
+        folder = os.environ.get("NSD_SLOTS", "")
+        if not folder:
+            return self
+        Path(folder).mkdir(parents=True, exist_ok=True)
+        while True:
+            for index in range(slot_count()):
+                handle = open(Path(folder) / f"slot{index}", "a")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    handle.close()
+                    continue
+                self.handle = handle
+                return self
+            time.sleep(SLOT_POLL)
+
+    def __exit__(self, *exc):
+        if self.handle is not None:
+            self.handle.close()
+            self.handle = None
+        return False
+
+
+def hold_slot(cmd):
+    """Runs cmd under a slot and exits with its status."""
+    with Slot():
+        sys.exit(subprocess.run(cmd).returncode)
+
+
 def run_timed(cmd, cwd, timeout):
-    """Runs cmd and returns its exit code, its output and the processor
-    seconds of it and its children. On a time-out the whole process group is
-    stopped and subprocess.TimeoutExpired is raised."""
-    with tempfile.TemporaryFile() as output:
+    """Runs cmd under a slot and returns its exit code, its output and the
+    processor seconds of it and its children. On a time-out the whole process
+    group is stopped and subprocess.TimeoutExpired is raised."""
+    with Slot(), tempfile.TemporaryFile() as output:
         proc = subprocess.Popen(cmd, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
         deadline = time.time() + timeout
         while True:
@@ -194,6 +251,33 @@ def run_one(test, args, root=ROOT):
     return test["name"], ok, why, time.time() - start, cpu
 
 
+# -----------------------------------------------------------------------------
+# Recorded run times
+# -----------------------------------------------------------------------------
+def read_times(path):
+    times = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def save_times(path, results):
+    """Merges the processor seconds of this run into the table at path."""
+    times = read_times(path)
+    times.update({name: cpu for name, _, _, cpu in results})
+    Path(path).write_text(
+        "# Processor seconds of each test on its last recorded run, for the longest-first\n"
+        "# order of dv/run_tests.py. Generated by dv/run_tests.py --save-times; do not edit.\n"
+        + "".join(f"{name}\t{secs:.1f}\n" for name, secs in sorted(times.items())))
+
+
+def expected_seconds(test, times):
+    return times.get(test["name"], test["timeout"] / 10)
+
+
 def compare(first, second):
     runs = []
     for path in (first, second):
@@ -232,7 +316,19 @@ def main():
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
     parser.add_argument("--prebuild", action="store_true", help="build every model before the runs")
     parser.add_argument("--nightly", action="store_true", help="run only the tests marked nightly")
+    parser.add_argument("--times", default=str(TIMES), help="table of recorded processor seconds")
+    parser.add_argument("--save-times", metavar="TABLE", help="write this run's processor seconds into TABLE")
+    parser.add_argument("--from-results", metavar="RESULTS",
+                        help="with --save-times, take the seconds of an earlier run's results.tsv instead of running")
+    parser.add_argument("--hold-slot", nargs=argparse.REMAINDER, metavar="COMMAND",
+                        help="run COMMAND under a slot and exit with its status")
     args = parser.parse_args()
+    if args.hold_slot:
+        hold_slot(args.hold_slot)
+    if args.save_times and args.from_results:
+        rows = [line.split("\t") for line in Path(args.from_results).read_text().splitlines()]
+        save_times(args.save_times, [(r[0], r[1] == "pass", float(r[2]), float(r[3])) for r in rows])
+        sys.exit(0)
     if args.compare:
         compare(*args.compare)
     if not (args.list and args.sim and args.out):
@@ -257,8 +353,9 @@ def main():
     if args.prebuild and prebuild(tests, args):
         sys.exit("a build failed")
 
-    # Longest time-out first
-    order = sorted(tests, key=lambda t: -t["timeout"])
+    # Longest first
+    times = read_times(args.times)
+    order = sorted(tests, key=lambda t: -expected_seconds(t, times))
 
     results = []
     start = time.time()
@@ -276,6 +373,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if ok else 'fail'}\t{secs:.1f}\t{cpu:.1f}\n"
                                              for name, ok, secs, cpu in sorted(results)))
+
+    if args.save_times:
+        save_times(args.save_times, results)
 
     failed = [n for n, ok, _, _ in results if not ok and n not in known]
     print(f"{len(results)} tests, {sum(ok for _, ok, _, _ in results)} passed, "
