@@ -392,6 +392,10 @@ in make nightly and are not counted here.
      - 8
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
+   * - cover2.list
+     - 7
+     - 7
+     - none
 
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
@@ -1363,9 +1367,14 @@ step runs at N = 16,384 pass in both.
 
 The tests of dv/tests/cover.list run the review cases of findings 14 and 16
 at the top level and reach cover points that the other lists leave unhit.
-The loop checker compares every result, code, mode and load with the loop
-model throughout. Table 20 lists them with the cycle counts of the
-simulator run.
+The tests of dv/tests/cover2.list reach, each by a directed stimulus and a
+check of its own, the cover points that among the tests of
+dv/tests/coverage_tests.list were hit only by the random observation tests,
+or by none (c_phi_block_before_open), as counted under the simulator. The
+random tests draw their stimulus from $urandom, so they hit different points
+under Verilator. The loop checker compares every result, code, mode
+and load with the loop model throughout. Table 20 lists them with the cycle
+counts of the simulator run.
 
 .. list-table:: Table 20. Review case and coverage gap tests
    :header-rows: 1
@@ -1422,6 +1431,50 @@ simulator run.
        event (Interface Specification, section 7). A CODE_MIN_I write
        while enabled is then dropped and sets ERROR.LOCKED_WRITE
      - 138,970
+   * - cover_phi_clamp_dpd1
+     - x at 0.005 of full scale rms with the power, gap and occupancy limits
+       off. The first window opens at p = 0 and is refused by PHI_SCALE.
+       Every later window takes p = 15, the clamp, is not refused by
+       PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
+       (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
+     - 30,771
+   * - cover_guard_zero_dpd1
+     - guard_off = 0, so the tail event comes in the close slot. tx_en falls
+       right after a close three times, and each closed window is accepted.
+       CNT_CAUSE(TAIL) reads 0 (tail_with_last_pair, c_tail_at_close)
+     - 30,440
+   * - cover_singular_dpd1
+     - A tone of 0.625 of full scale, 2.5 times the rms of the block before
+       the open, replaces x from a window's first pair, with the PAPR, crest
+       and occupancy limits off. The window is accepted and solved as
+       ill-conditioned, and CNT_STATUS(SINGULAR) counts it
+       (result_cg.status ill-conditioned)
+     - 23,223
+   * - cover_dc_odd_dpd1
+     - N = 2,048. An offset of 60 counts on obs_i over 256 pairs exceeds the
+       segment limit D(8) = 11,584 and not the window limit. The window is
+       refused by DC alone, its neighbours are accepted, VERDICT and
+       CAUSE_MASK_HI read under TLM_HOLD give cause DC, and CNT_CAUSE(DC)
+       counts it (DC cause bins, window length 2,048)
+     - 26,032
+   * - cover_n32_dpd1r
+     - WIN_LOG2 = 5 in the reduced build. Every verdict carries L = 5 in its
+       tag and in VERDICT, and windows of 32 pairs are accepted
+       (verdict_cg.length n32)
+     - 20,200
+   * - cover_release_phase_dpd1r
+     - N = 16 with the limits opened. One-cycle drops of adc_valid at
+       seeded random gaps of 16 to 300 cycles move the closes against the
+       solver's release until a close is captured in the cycle after a
+       release and a close report meets a release (release_and_capture,
+       close with release)
+     - 23,158
+   * - cover_switch_open_dpd4
+     - settle_cycles = 0 and dwells of two windows. The slots of a switch
+       drain are in service without a pair, so the first window of the next
+       element opens in the slot after one. Six switches reach every
+       element (c_phi_block_before_open)
+     - 25,826
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

@@ -1,0 +1,500 @@
+// =============================================================================
+// nsd_tests_cover2.svh
+// Directed tests of cover points and revised logic
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam real COVER2_STIM_RMS    = 0.2512;  // -12 dBFS of the generated stream
+  localparam int  COVER2_PHI_MAX     = 15;
+  localparam int  COVER2_TONE_PAIRS  = 4096;
+  localparam real COVER2_TONE_LEVEL  = 0.625;  // 2.5 times the stimulus rms
+  localparam int  COVER2_DC_LOG2N    = 11;
+  localparam real COVER2_DC_COUNTS   = 60.0;
+  localparam int  COVER2_DC_PAIRS    = 256;
+  localparam int  COVER2_PHASE_DROPS = 400;
+  localparam int  COVER2_DROP_SPACING = 300;
+
+  // ---------------------------------------------------------------------------
+  // Core signals watched by the tests
+  // ---------------------------------------------------------------------------
+  sample_bus_t cover2_fe_bus;
+  tail_event_t cover2_fe_tail;
+  verdict_t    cover2_verdict;
+  corr_close_t cover2_close;
+  logic        cover2_release;
+  logic        cover2_snap_valid;
+
+  if (ELEMENTS == 4) begin : g_cover2_dpd4
+    assign cover2_fe_bus     = g_dpd4.u_dut.u_core.fe_bus;
+    assign cover2_fe_tail    = g_dpd4.u_dut.u_core.fe_tail;
+    assign cover2_verdict    = g_dpd4.u_dut.u_core.qual_verdict;
+    assign cover2_close      = g_dpd4.u_dut.u_core.corr_close;
+    assign cover2_release    = g_dpd4.u_dut.u_core.solver_corr_release;
+    assign cover2_snap_valid = g_dpd4.u_dut.u_core.corr_snap_valid;
+  end else begin : g_cover2_dpd1
+    assign cover2_fe_bus     = g_dpd1.u_dut.u_core.fe_bus;
+    assign cover2_fe_tail    = g_dpd1.u_dut.u_core.fe_tail;
+    assign cover2_verdict    = g_dpd1.u_dut.u_core.qual_verdict;
+    assign cover2_close      = g_dpd1.u_dut.u_core.corr_close;
+    assign cover2_release    = g_dpd1.u_dut.u_core.solver_corr_release;
+    assign cover2_snap_valid = g_dpd1.u_dut.u_core.corr_snap_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window records and event counts
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit          seen;
+    win_tag_t    tag;
+    bit          accept;
+    cause_e      cause;
+    cause_mask_t mask;
+  } cover2_verdict_t;
+
+  cover2_verdict_t cover2_verdicts[256];
+  int              cover2_order[$];
+  int unsigned     cover2_open_after_service;
+  int unsigned     cover2_tail_at_close;
+  int unsigned     cover2_capture_at_release;
+  int unsigned     cover2_close_with_release;
+  logic            cover2_service_before;
+  logic            cover2_snap_before;
+
+  function automatic void cover2_clear();
+    foreach (cover2_verdicts[seq]) cover2_verdicts[seq] = '{cause: cause_e'(0), default: 0};
+    cover2_order.delete();
+    cover2_open_after_service = 0;
+    cover2_tail_at_close      = 0;
+    cover2_capture_at_release = 0;
+    cover2_close_with_release = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (core_rst_n_sync === 1'b1) begin
+      if (cover2_verdict.valid === 1'b1) begin
+        automatic int seq = int'(cover2_verdict.tag.seq);
+        cover2_verdicts[seq] = '{seen: 1'b1, tag: cover2_verdict.tag,
+                                 accept: cover2_verdict.accept, cause: cover2_verdict.cause,
+                                 mask: cover2_verdict.cause_mask};
+        cover2_order.push_back(seq);
+      end
+      if (cover2_service_before === 1'b1 && cover2_fe_bus.first === 1'b1)
+        cover2_open_after_service++;
+      if (cover2_fe_tail.valid === 1'b1 && cover2_fe_bus.last === 1'b1) cover2_tail_at_close++;
+      if (cover2_close.valid === 1'b1 && !cover2_close.overrun && cover2_snap_before === 1'b1)
+        cover2_capture_at_release++;
+      if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
+      cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
+      cover2_snap_before    = cover2_snap_valid;
+    end else begin
+      cover2_service_before = 1'b0;
+      cover2_snap_before    = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  task automatic cover2_wait_seq(input int seq, input longint limit);
+    longint stop = cycle + limit;
+    while (!cover2_verdicts[seq&8'hFF].seen && cycle < stop) @(posedge clk);
+    if (!cover2_verdicts[seq&8'hFF].seen)
+      fail($sformatf("no verdict of window %0d within %0d cycles", seq, limit));
+  endtask
+
+  function automatic void cover2_report(input int seq);
+    cover2_verdict_t record = cover2_verdicts[seq&8'hFF];
+    $display("%s: window %0d, L %0d, p %0d, %s, mask 0x%05h", test_name, seq, record.tag.log2n,
+             record.tag.phi_shift, cause_name(int'(record.cause)), record.mask);
+  endfunction
+
+  function automatic void cover2_expect_alone(input int seq, input cause_e cause);
+    cover2_verdict_t record = cover2_verdicts[seq&8'hFF];
+    expect_true(record.seen && record.cause == cause && record.mask == cause_mask_t'(1) << cause,
+                $sformatf("window %0d ended with %s, mask 0x%05h, expected %s alone", seq,
+                          cause_name(int'(record.cause)), record.mask, cause.name()));
+  endfunction
+
+  task automatic cover2_expect_counter(input cause_e cause);
+    int unsigned value;
+    reg_read(reg_cause_counter(int'(cause)), value);
+    $display("%s: CNT_CAUSE(%s) reads %0d", test_name, cause.name(), value);
+    expect_true(value != 0 && value == obs_cause_count[cause], $sformatf(
+                "CNT_CAUSE(%s) reads %0d, %0d verdicts", cause.name(), value,
+                obs_cause_count[cause]));
+  endtask
+
+  // Fields of the last verdict, read under TLM_HOLD so that they belong together
+  task automatic cover2_read_verdict(output int unsigned verdict, output int unsigned verdict_seq,
+                                     output int unsigned mask_high);
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_VERDICT, verdict);
+    reg_read(REG_VERDICT_SEQ, verdict_seq);
+    reg_read(REG_CAUSE_MASK_HI, mask_high);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+  endtask
+
+  // Observation tests run with the engine disabled, one element observed
+  task automatic cover2_observe();
+    write_config();
+    set_tx(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phi scale at its upper clamp
+  // ---------------------------------------------------------------------------
+  // At 0.005 of full scale rms the level block asks for p above 15, so every
+  // window after the first takes p = 15. Such a window never sets phi_low,
+  // so it is not refused by PHI_SCALE. The first window opens at the reset
+  // scale of 0, where its peak phi lies far below 2^9, and PHI_SCALE refuses
+  // it. The power, gap and occupancy limits are off so that the windows reach
+  // the solver.
+  task automatic test_cover2_phi_clamp(input real rms_fs, input int windows);
+    int          closed;
+    int          clamped;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int unsigned stored;
+
+    void'(nsd_plant_set("x_gain", rms_fs / COVER2_STIM_RMS));
+    cfg.pwr_min   = '0;
+    cfg.occ_min   = '0;
+    cfg.gap_floor = '0;
+    cfg.gap_run   = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(windows, longint'(windows + 2) * (window_cycles() + 200) + 20_000);
+
+    closed  = 0;
+    clamped = 0;
+    foreach (cover2_order[index]) begin
+      cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
+      cover2_report(int'(record.tag.seq));
+      if (record.cause == CAUSE_ABORT) continue;
+      closed++;
+      if (closed == 1) begin
+        expect_true(int'(record.tag.phi_shift) == 0 && record.cause == CAUSE_PHI_SCALE,
+                    $sformatf("first window has p %0d and %s, expected p 0 and PHI_SCALE",
+                              record.tag.phi_shift, cause_name(int'(record.cause))));
+        continue;
+      end
+      if (int'(record.tag.phi_shift) == COVER2_PHI_MAX) clamped++;
+      expect_true(int'(record.tag.phi_shift) == COVER2_PHI_MAX, $sformatf(
+                  "window %0d has p %0d, expected the clamp %0d", record.tag.seq,
+                  record.tag.phi_shift, COVER2_PHI_MAX));
+      expect_true(!record.mask[CAUSE_PHI_SCALE] && !record.mask[CAUSE_PHI_SAT], $sformatf(
+                  "window %0d at p 15 refused by the phi scale, mask 0x%05h", record.tag.seq,
+                  record.mask));
+    end
+    expect_true(clamped >= windows - 3, $sformatf("only %0d windows at p 15", clamped));
+
+    // Registers agree with the last verdict and the stored scale
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    reg_read(elem_addr(0, ELEM_PHI_SHIFT_OFFSET), stored);
+    $display("%s: %0d windows at p 15 of %0d closed, VERDICT_SEQ 0x%03h, PHI_SHIFT %0d", test_name,
+             clamped, closed, verdict_seq, stored);
+    expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == COVER2_PHI_MAX, $sformatf(
+                "VERDICT_SEQ reads p %0d", verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
+    expect_true(stored == COVER2_PHI_MAX, $sformatf("PHI_SHIFT(0) reads %0d", stored));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tail guard of zero slots
+  // ---------------------------------------------------------------------------
+  // With guard_off = 0 the tail event of a window is issued in its close slot.
+  // tx_en then falls right after a close, so the next window aborts and the
+  // closed one is accepted, because no tail guard is left to reject it and
+  // the look-ahead holds fewer than 16 pairs.
+  task automatic test_cover2_guard_zero(input int bursts);
+    int unsigned tail;
+
+    cfg.guard_off = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 3 * window_cycles() + 20_000);
+
+    for (int burst = 0; burst < bursts && !test_failed; burst++) begin
+      int     seq;
+      longint stop = cycle + 3 * window_cycles();
+
+      while (cover2_fe_bus.last !== 1'b1 && cycle < stop) @(posedge clk);
+      seq = int'(cover2_fe_bus.tag.seq);
+      #1 tx_en = 1'b0;
+      cover2_wait_seq(seq, 4000);
+      cycles(400);
+      cover2_report(seq);
+      expect_true(cover2_verdicts[seq].accept, $sformatf(
+                  "window %0d closed before the burst ended was rejected with %s", seq,
+                  cause_name(int'(cover2_verdicts[seq].cause))));
+      set_tx(1'b1);
+      wait_verdicts(2, 3 * window_cycles() + 20_000);
+    end
+
+    reg_read(reg_cause_counter(int'(CAUSE_TAIL)), tail);
+    $display("%s: %0d tail events at a close, CNT_CAUSE(TAIL) %0d", test_name,
+             cover2_tail_at_close, tail);
+    expect_true(cover2_tail_at_close >= bursts, "no tail event in the cycle of a close");
+    expect_true(tail == 0, $sformatf("CNT_CAUSE(TAIL) reads %0d with guard_off 0", tail));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Windows of 32 pairs, reduced build
+  // ---------------------------------------------------------------------------
+  // Every verdict carries L = 5 in its tag and in VERDICT. The limits are
+  // opened as for the other reduced-build tests, so that windows reach the
+  // solver and some close while the snapshot is held.
+  task automatic test_cover2_n32(input int windows);
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int          wrong;
+
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    cfg.win_log2  = 5'd5;
+    cfg.guard_off = 8'd4;
+    cfg.occ_min   = '0;
+    cfg.papr_min  = '0;
+    cfg.papr_max  = '1;
+    cfg.gain_tol  = '1;
+    cfg.clip_frac = '1;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(windows, longint'(windows) * 400 + 4000);
+
+    wrong = 0;
+    foreach (cover2_order[index])
+      if (int'(cover2_verdicts[cover2_order[index]].tag.log2n) != 5) wrong++;
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    $display("%s: %0d verdicts, %0d accepted, %0d overruns, VERDICT 0x%04h", test_name,
+             obs_verdicts, obs_accepts, obs_overruns, verdict);
+    expect_true(wrong == 0, $sformatf("%0d verdicts without L = 5", wrong));
+    expect_true(int'((verdict >> VERDICT_LOG2N_LSB) & ((1 << VERDICT_LOG2N_W) - 1)) == 5,
+                $sformatf("VERDICT reads L %0d", verdict >> VERDICT_LOG2N_LSB));
+    expect_true(obs_accepts != 0, "no window of 32 pairs accepted");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snapshot release against the close, reduced build
+  // ---------------------------------------------------------------------------
+  // At N = 16 the solver keeps the snapshot longer than a window, and with
+  // windows back to back the release falls at a fixed offset from the closes.
+  // One-cycle drops of adc_valid at seeded random times move the closes
+  // against the release, until a close meets the release in the cycle before
+  // its report (captured, not an overrun) and in the cycle of its report.
+  task automatic test_cover2_release_phase(input int drops);
+    int made;
+
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    nsd_random_seed(seed);
+    cfg.win_log2  = 5'(LOG2N_MIN_SMALL);
+    cfg.guard_off = 8'd4;
+    cfg.occ_min   = '0;
+    cfg.papr_min  = '0;
+    cfg.papr_max  = '1;
+    cfg.gain_tol  = '1;
+    cfg.clip_frac = '1;
+    cfg.level_tol = '0;
+    cfg.block_tol = '1;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(20, 4000);
+
+    made = 0;
+    while (made < drops && (cover2_capture_at_release == 0 || cover2_close_with_release == 0)) begin
+      cycles(int'(nsd_random_range(COVER2_DROP_SPACING, 16)));
+      adc_valid <= 1'b0;
+      @(posedge clk);
+      adc_valid <= 1'b1;
+      made++;
+    end
+    cycles(500);
+    $display("%s: %0d drops, %0d captures at a release, %0d closes with a release, %0d verdicts, %0d overruns",
+             test_name, made, cover2_capture_at_release, cover2_close_with_release, obs_verdicts,
+             obs_overruns);
+    expect_true(cover2_capture_at_release != 0, "no capture in the cycle after a release");
+    expect_true(cover2_close_with_release != 0, "no close report in the cycle of a release");
+    expect_true(obs_overruns != 0 && obs_snapshots != 0, "no mix of captures and overruns");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ill-conditioned window at the top level
+  // ---------------------------------------------------------------------------
+  // A tone replaces x from the first pair of a window to past its close, so
+  // phi is x times a constant and the Gram matrix is singular. The tone is
+  // 2.5 times the rms of the block before the open, which keeps its peak phi
+  // inside the two octaves of headroom and above the PHI_SCALE threshold. The
+  // PAPR, crest and occupancy limits are off, because they refuse a tone
+  // first.
+  task automatic test_cover2_singular();
+    framer_t     state;
+    longint      n = window_cycles();
+    longint      plant_at;
+    int          seq;
+    int          first;
+    int unsigned info;
+    int unsigned tlm_seq;
+    int unsigned counter;
+    bit          found;
+
+    cfg.papr_min  = '0;
+    cfg.crest_min = '0;
+    cfg.occ_min   = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    wait_open_window(int'(n) - 300, int'(n) - 200, state, 4 * n);
+    seq      = state.seq + 1;
+    plant_at = plant_cycle() + longint'(int'(n) - state.count) - 3;
+    first    = nsd_loop_pkg::loop_results.size();
+    void'(nsd_plant_fault("const_env", 0, plant_at, COVER2_TONE_PAIRS, COVER2_TONE_LEVEL));
+    cover2_wait_seq(seq, 3 * n + 20_000);
+    cycles(1000);
+    cover2_report(seq - 1);
+    cover2_report(seq);
+
+    // The qualifier passes the window and the solver finds it ill-conditioned
+    expect_true(cover2_verdicts[seq].accept, $sformatf("tone window %0d rejected with %s", seq,
+                cause_name(int'(cover2_verdicts[seq].cause))));
+    found = 1'b0;
+    for (int i = first; i < nsd_loop_pkg::loop_results.size(); i++) begin
+      if (nsd_loop_pkg::loop_results[i].seq != seq) continue;
+      found = 1'b1;
+      expect_true(nsd_loop_pkg::loop_results[i].status == int'(RES_SINGULAR), $sformatf(
+                  "tone window %0d solved with status %0d", seq,
+                  nsd_loop_pkg::loop_results[i].status));
+    end
+    expect_true(found, $sformatf("no solver result of tone window %0d", seq));
+
+    // Telemetry and the status counter
+    reg_read(REG_TLM_INFO, info);
+    reg_read(REG_TLM_SEQ, tlm_seq);
+    reg_read(REG_CNT_STATUS_BASE + reg_addr_t'(2 * int'(RES_SINGULAR)), counter);
+    $display("%s: TLM_INFO 0x%04h, TLM_SEQ %0d, CNT_STATUS(SINGULAR) %0d", test_name, info,
+             tlm_seq, counter);
+    expect_true(counter != 0, "CNT_STATUS(SINGULAR) reads 0");
+    if (int'(tlm_seq) == (seq & 8'hFF))
+      expect_true(int'(info & ((1 << TLM_STATUS_W) - 1)) == int'(RES_SINGULAR), $sformatf(
+                  "TLM_INFO reads status %0d for the tone window", info & 7));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DC sum of one segment at an odd window exponent
+  // ---------------------------------------------------------------------------
+  // N = 2,048, so the segment limit D(8) takes the factor 181/128. An offset of
+  // 60 counts on obs_i over 256 pairs puts about 15,000 into one segment sum,
+  // above D(8) = 11,584 and below the window limit D(11) = 23,168. The other
+  // short-fault tests are off, and the window is refused by DC alone.
+  task automatic test_cover2_dc_odd();
+    framer_t     state;
+    longint      plant_at;
+    longint      n;
+    int          seq;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+
+    cfg.win_log2  = 5'(COVER2_DC_LOG2N);
+    cfg.gap_run   = '0;
+    cfg.crest_min = '0;
+    cfg.level_tol = '0;
+    n             = window_cycles();
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    wait_open_window(int'(n / 4), int'(n / 4) + 100, state, 4 * n);
+    seq      = state.seq;
+    plant_at = plant_cycle() + longint'(int'(n / 2) - state.count);
+    void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_at, COVER2_DC_PAIRS, COVER2_DC_COUNTS));
+    cover2_wait_seq(seq, 2 * n + 20_000);
+
+    // Verdict registers while the faulty window is the last one judged
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    cover2_wait_seq(seq + 1, 2 * n + 20_000);
+    cover2_report(seq - 1);
+    cover2_report(seq);
+    cover2_report(seq + 1);
+    cover2_expect_alone(seq, CAUSE_DC);
+    expect_true(cover2_verdicts[(seq - 1) & 8'hFF].accept, "window before the offset rejected");
+    expect_true(cover2_verdicts[(seq + 1) & 8'hFF].accept, "window after the offset rejected");
+    $display("%s: VERDICT 0x%04h, VERDICT_SEQ 0x%03h, CAUSE_MASK_HI 0x%0h", test_name, verdict,
+             verdict_seq, mask_high);
+    if (int'(verdict_seq & 8'hFF) == (seq & 8'hFF)) begin
+      expect_true(int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1)) ==
+                  int'(CAUSE_DC), "VERDICT does not hold cause DC");
+      expect_true(mask_high == 1 << (int'(CAUSE_DC) - CAUSE_MASK_LOW_W), $sformatf(
+                  "CAUSE_MASK_HI reads 0x%0h", mask_high));
+    end else begin
+      fail($sformatf("VERDICT_SEQ reads %0d under hold, the faulty window is %0d", verdict_seq & 8'hFF,
+                     seq & 8'hFF));
+    end
+    cover2_expect_counter(CAUSE_DC);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window opened right after a service slot, four elements
+  // ---------------------------------------------------------------------------
+  // With settle_cycles = 0 no blank follows a switch. The slots of a switch
+  // drain are in service but carry no pair, because the framer is stopped,
+  // so the first window of the next element opens in the slot after one.
+  // Short dwells make a switch every few windows.
+  task automatic test_cover2_switch_open(input int switches);
+    int     start;
+    bit     visited[MAX_ELEMENTS];
+    longint stop;
+
+    if (!elem_build_ok()) return;
+    loop_cfg(10);
+    cfg.settle_cycles = '0;
+    cfg.dwell_results = 8'd2;
+    cfg.dwell_windows = 8'd2;
+    loop_strobe_on    = 1'b1;
+    cover2_clear();
+    start_engine();
+    start = int'(nsd_elem_pkg::elem_switches);
+    stop  = cycle + longint'(switches) * 8 * (window_cycles() + 500);
+    visited = '{default: 0};
+    while (int'(nsd_elem_pkg::elem_switches) - start < switches && cycle < stop) begin
+      @(posedge clk);
+      visited[obs_sel] = 1'b1;
+    end
+    $display("%s: %0d switches, %0d windows opened after a service slot", test_name,
+             int'(nsd_elem_pkg::elem_switches) - start, cover2_open_after_service);
+    expect_true(int'(nsd_elem_pkg::elem_switches) - start >= switches, "too few switches");
+    expect_true(cover2_open_after_service != 0, "no window opened after a service slot");
+    for (int e = 0; e < ELEMENTS; e++)
+      expect_true(visited[e], $sformatf("element %0d never observed", e));
+    elem_report(test_name);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests by name
+  // ---------------------------------------------------------------------------
+  task automatic run_cover2_test(input string name, output bit known);
+    known = 1'b1;
+    if (!$value$plusargs("repo=%s", loop_repo)) loop_repo = repo_root(`__FILE__);
+    nsd_loop_pkg::loop_clear();
+    case (name)
+      "cover_phi_clamp":     test_cover2_phi_clamp(0.005, 12);
+      "cover_guard_zero":    test_cover2_guard_zero(3);
+      "cover_n32":           test_cover2_n32(60);
+      "cover_release_phase": test_cover2_release_phase(COVER2_PHASE_DROPS);
+      "cover_singular":      test_cover2_singular();
+      "cover_dc_odd":        test_cover2_dc_odd();
+      "cover_switch_open":   test_cover2_switch_open(6);
+      default:               known = 1'b0;
+    endcase
+  endtask
