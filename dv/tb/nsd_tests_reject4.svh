@@ -574,11 +574,319 @@
              test_name, 1 << log2n, any_new, closed, obs_accepts);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed sizes per fault kind
+  // ---------------------------------------------------------------------------
+  // Each kind of the fault size table of the Qualifier Specification at the
+  // size by the half-noise rule and at the size refused at the reset values,
+  // placed as the table places it, and one size below. A second form, where
+  // the table gives one, takes every other window at the size. A cause of
+  // CAUSE_NONE stands for the solver's block step.
+  typedef enum int {
+    PLACE_ANY,
+    PLACE_BLOCK,
+    PLACE_IN_BLOCK,
+    PLACE_SEGMENT,
+    PLACE_AFTER_FIRST,
+    PLACE_LASTING
+  } reject4_place_e;
+
+  typedef struct {
+    real            size;
+    int             pairs;
+    reject4_place_e place;
+  } reject4_form_t;
+
+  typedef struct {
+    string         name;
+    string         unit;
+    cause_e        cause;
+    reject4_form_t form;
+    reject4_form_t second;
+    reject4_form_t below;
+  } reject4_directed_t;
+
+  localparam int REJECT4_AT_SIZE = 4;
+  localparam int REJECT4_BELOW   = 2;
+  localparam int REJECT4_DIP     = 10;
+
+  // pairs = 0 takes the size as the pair count. second.size = 0 has no second
+  // form.
+  function automatic reject4_directed_t reject4_directed(input string kind, input bit at_reset);
+    reject4_directed_t rule;
+    reject4_directed_t reset;
+
+    case (kind)
+      "gap": begin
+        rule  = '{"x gap", "pairs", CAUSE_GAP_RUN, '{128.0, 0, PLACE_ANY}, '{0.0, 0, PLACE_ANY},
+                  '{64.0, 0, PLACE_ANY}};
+        reset = '{"x gap", "pairs", CAUSE_GAP_RUN, '{16.0, 0, PLACE_ANY}, '{0.0, 0, PLACE_ANY},
+                  '{15.0, 0, PLACE_ANY}};
+      end
+      "idle": begin
+        rule  = '{"x at 0.1", "pairs", CAUSE_BLOCK_LEVEL, '{128.0, 0, PLACE_ANY},
+                  '{0.0, 0, PLACE_ANY}, '{64.0, 0, PLACE_ANY}};
+        reset = '{"x at 0.1", "pairs", CAUSE_BLOCK_LEVEL, '{127.0, 0, PLACE_ANY},
+                  '{64.0, 0, PLACE_BLOCK}, '{63.0, 0, PLACE_ANY}};
+      end
+      "tone": begin
+        rule  = '{"tone", "pairs", CAUSE_CREST, '{256.0, 0, PLACE_ANY}, '{0.0, 0, PLACE_ANY},
+                  '{128.0, 0, PLACE_ANY}};
+        reset = '{"tone", "pairs", CAUSE_CREST, '{255.0, 0, PLACE_ANY},
+                  '{128.0, 0, PLACE_SEGMENT}, '{127.0, 0, PLACE_ANY}};
+      end
+      "raise64": begin
+        rule  = '{"x raised over 64 pairs", "dB", CAUSE_BLOCK_LEVEL, '{2.0, 64, PLACE_ANY},
+                  '{0.0, 0, PLACE_ANY}, '{1.0, 64, PLACE_ANY}};
+        reset = '{"x raised over a whole block", "dB", CAUSE_BLOCK_LEVEL,
+                  '{6.0, 64, PLACE_BLOCK}, '{0.0, 0, PLACE_ANY}, '{4.0, 64, PLACE_BLOCK}};
+      end
+      "raise16": begin
+        rule  = '{"x raised over 16 pairs", "dB", CAUSE_BLOCK_LEVEL, '{4.0, 16, PLACE_ANY},
+                  '{0.0, 0, PLACE_ANY}, '{3.0, 16, PLACE_ANY}};
+        reset = '{"x raised over 16 pairs inside a block", "dB", CAUSE_BLOCK_LEVEL,
+                  '{11.0, 16, PLACE_IN_BLOCK}, '{0.0, 0, PLACE_ANY},
+                  '{9.54, 16, PLACE_IN_BLOCK}};
+      end
+      "dc_step": begin
+        rule  = '{"offset step on one rail", "counts", CAUSE_DC, '{8.0, 64, PLACE_ANY},
+                  '{4.0, 256, PLACE_ANY}, '{4.0, 64, PLACE_ANY}};
+        reset = '{"offset step on one rail", "counts", CAUSE_DC, '{50.0, 128, PLACE_SEGMENT},
+                  '{0.0, 0, PLACE_ANY}, '{32.0, 128, PLACE_SEGMENT}};
+      end
+      "dc_lasting": begin
+        rule  = '{"lasting offset on one rail", "counts", CAUSE_DC, '{1.0, 0, PLACE_LASTING},
+                  '{0.0, 0, PLACE_ANY}, '{0.5, 0, PLACE_LASTING}};
+        reset = '{"lasting offset on one rail", "counts", CAUSE_DC, '{18.0, 0, PLACE_LASTING},
+                  '{0.0, 0, PLACE_ANY}, '{16.0, 0, PLACE_LASTING}};
+      end
+      default: begin
+        rule  = '{"receiver dip of 10 pairs", "dB", CAUSE_NONE,
+                  '{1.0, REJECT4_DIP, PLACE_AFTER_FIRST}, '{0.0, 0, PLACE_ANY},
+                  '{0.5, REJECT4_DIP, PLACE_AFTER_FIRST}};
+        reset = '{"receiver dip of 10 pairs", "dB", CAUSE_NONE,
+                  '{4.0, REJECT4_DIP, PLACE_AFTER_FIRST}, '{0.0, 0, PLACE_ANY},
+                  '{3.0, REJECT4_DIP, PLACE_AFTER_FIRST}};
+      end
+    endcase
+    return at_reset ? reset : rule;
+  endfunction
+
+  // First pair of a fault of the given length in the open window
+  function automatic int reject4_place(input reject4_place_e place, input int pairs);
+    int n;
+    int now;
+
+    n   = int'(window_cycles());
+    now = nsd_defence_pkg::defence_open_count + 24;
+    case (place)
+      PLACE_BLOCK:
+        return REJECT4_BLOCK * nsd_random_range(n / REJECT4_BLOCK - 1,
+                                                (now + REJECT4_BLOCK - 1) / REJECT4_BLOCK);
+      PLACE_IN_BLOCK:
+        return REJECT4_BLOCK * nsd_random_range(n / REJECT4_BLOCK - 1,
+                                                (now + REJECT4_BLOCK - 1) / REJECT4_BLOCK) +
+               nsd_random_range(REJECT4_BLOCK - pairs, 0);
+      PLACE_SEGMENT:
+        return REJECT4_SEGMENT * nsd_random_range(n / REJECT4_SEGMENT - 1,
+                                                  (now + REJECT4_SEGMENT - 1) / REJECT4_SEGMENT);
+      PLACE_AFTER_FIRST:
+        return nsd_random_range(n - pairs - 8, now > REJECT4_BLOCK + 8 ? now : REJECT4_BLOCK + 8);
+      default:
+        return nsd_random_range(n - pairs - 8, now);
+    endcase
+  endfunction
+
+  // One fault of a kind and form in the open window, or, for a lasting
+  // offset, from pair 1 of the window after it, which sets next. The third
+  // and fourth tones at the size are the weak ones.
+  task automatic reject4_inject_directed(input string kind, input reject4_directed_t entry,
+                                         input reject4_form_t form, input int index,
+                                         input bit judged, output bit next);
+    longint n;
+    longint first;
+    int     pairs;
+    int     pair;
+    int     rail;
+    real    value;
+    string  note;
+
+    n     = window_cycles();
+    next  = 1'b0;
+    pairs = form.pairs != 0 ? form.pairs : int'(form.size);
+    note  = $sformatf("%s, %.3g %s", entry.name, form.size, entry.unit);
+    if (form.place == PLACE_LASTING) begin
+      rail  = nsd_random_range(RAILS - 1, 0);
+      value = reject4_sign(form.size);
+      first = defence_sample(int'(n) + 1);
+      void'(nsd_plant_fault("dc_jump", rail, first, n + REJECT3_KEEP_MARGIN, value));
+      nsd_twin_pkg::twin_add_span(first, REJECT3_FOREVER, nsd_twin_pkg::TWIN_DC_OFFSET,
+                                  int'(n) - 1, 1'b1,
+                                  $sformatf("%s, %.3g counts on rail %0d", entry.name, value,
+                                            rail), judged);
+      next = 1'b1;
+      return;
+    end
+
+    pair = reject4_place(form.place, pairs);
+    note = $sformatf("%s from pair %0d", note, pair);
+    case (kind)
+      "gap":
+        reject3_fault_x("gap", pair, pairs, 0.0, nsd_twin_pkg::TWIN_GAP, note, first);
+      "idle":
+        reject3_fault_x("idle", pair, pairs, REJECT4_IDLE, nsd_twin_pkg::TWIN_IDLE, note, first);
+      "tone":
+        if ((index / 2) % 2 == 0)
+          reject3_fault_x("const_env", pair, pairs, REJECT4_TONE_RMS,
+                          nsd_twin_pkg::TWIN_CONST_ENV, note, first);
+        else
+          reject3_fault_x("const_env", pair, pairs, REJECT4_TONE_WEAK, nsd_twin_pkg::TWIN_TONE,
+                          {note, ", weak"}, first);
+      "raise64", "raise16":
+        reject3_fault_x("x_gain", pair, pairs, $pow(10.0, form.size / 20.0),
+                        nsd_twin_pkg::TWIN_X_RAISE, note, first);
+      "dc_step": begin
+        rail = nsd_random_range(RAILS - 1, 0);
+        reject3_fault_y("dc_jump", rail, pair, pairs, reject4_sign(form.size),
+                        nsd_twin_pkg::TWIN_DC_JUMP, $sformatf("%s on rail %0d", note, rail),
+                        first);
+      end
+      default:
+        reject3_fault_y("gain_step", 0, pair, pairs, -form.size, nsd_twin_pkg::TWIN_GAIN_PULSE,
+                        note, first);
+    endcase
+    nsd_twin_pkg::twin_spans[$].judged = judged;
+  endtask
+
+  // Windows at the size must be refused with the cause of their test in the
+  // cause mask, or, for the dip, solved as a block step. Windows one size
+  // below are reported against their twins. Clean windows lie between the
+  // faults, so that no twin holds the fault before it.
+  task automatic test_reject4_directed(input string kind, input bit at_reset);
+    reject4_directed_t entry;
+    int                last_seq;
+    int                refused;
+    int                placed;
+    int                attempts;
+    int                below_differ;
+    int                below_accepted;
+    bit                found;
+    string             outcome;
+
+    entry = reject4_directed(kind, at_reset);
+    reject4_clear();
+    reject3_start(10);
+    for (int e = 0; e < ELEMENTS; e++)
+      defence_wait_mode(e, MODE_ADAPT, 200 * ELEMENTS * window_cycles());
+    last_seq       = -1;
+    refused        = 0;
+    placed         = 0;
+    attempts       = 0;
+    below_differ   = 0;
+    below_accepted = 0;
+    for (int index = 0; index < REJECT4_AT_SIZE + REJECT4_BELOW; index++) begin
+      reject4_form_t form;
+      bit            below;
+      bit            next;
+      bit            hit;
+      int            seq;
+      int            spans;
+
+      below = index >= REJECT4_AT_SIZE;
+      form  = below ? entry.below :
+              (entry.second.size != 0.0 && index % 2 == 1) ? entry.second : entry.form;
+      for (int clean = 0; clean <= REJECT3_CLEAN_AFTER; clean++) begin
+        defence_next_window(last_seq, 2, 4 * window_cycles(), found);
+        if (!found) break;
+        last_seq = nsd_defence_pkg::defence_open_seq;
+      end
+      if (!found) begin
+        fail("no window opened");
+        break;
+      end
+
+      seq = nsd_defence_pkg::defence_open_seq;
+      reject4_inject_directed(kind, entry, form, index, !below, next);
+      if (next) begin
+        while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
+          @(posedge clk);
+        defence_next_window(seq, 2, 4 * window_cycles(), found);
+        seq      = nsd_defence_pkg::defence_open_seq;
+        last_seq = seq;
+      end
+      while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
+        @(posedge clk);
+      #1;
+      if (nsd_defence_pkg::defence_pairs[seq] < int'(window_cycles()) ||
+          nsd_twin_pkg::twin_span_of(nsd_defence_pkg::defence_first[seq],
+                                     nsd_defence_pkg::defence_first[seq] + window_cycles() - 1) < 0) begin
+        // A fault that had started runs on into the next window, which then
+        // holds only part of it and is reported without being judged
+        spans = nsd_twin_pkg::twin_spans.size();
+        nsd_twin_pkg::twin_cut(longint'(nsd_plant_get(0, "cycle")));
+        if (nsd_twin_pkg::twin_spans.size() == spans && spans > 0)
+          nsd_twin_pkg::twin_spans[$].judged = 1'b0;
+        attempts++;
+        if (attempts > 16) begin
+          fail("faults cut short 16 times");
+          break;
+        end
+        index--;
+        continue;
+      end
+      defence_wait_outcome(seq, 3 * window_cycles());
+      reject4_wait_twin(seq);
+      outcome = defence_outcome(seq);
+      if (below) begin
+        if (nsd_defence_pkg::defence_cause[seq] == int'(CAUSE_NONE) &&
+            nsd_defence_pkg::defence_status[seq] == int'(RES_OK)) below_accepted++;
+        if (nsd_twin_pkg::twin_seq_differ[seq] > 0) below_differ++;
+        $display("%s: %s at %.3g %s (one size below): %s, cause mask 0x%05x, %s", test_name,
+                 entry.name, form.size, entry.unit, outcome, nsd_twin_pkg::twin_seq_mask[seq],
+                 nsd_twin_pkg::twin_seq_differ[seq] < 0 ? "no code against the twin" :
+                 nsd_twin_pkg::twin_seq_differ[seq] != 0 ? "code differs from the twin's" :
+                 "twin's code");
+        continue;
+      end
+      placed++;
+      if (entry.cause == CAUSE_NONE)
+        hit = nsd_defence_pkg::defence_cause[seq] == int'(CAUSE_NONE) &&
+              nsd_defence_pkg::defence_status[seq] == int'(RES_BLOCK_STEP);
+      else
+        hit = nsd_twin_pkg::twin_seq_mask[seq][int'(entry.cause)];
+      $display("%s: %s at %.3g %s (%s): %s, cause mask 0x%05x", test_name, entry.name,
+               form.size, entry.unit, at_reset ? "refused at reset" : "rule", outcome,
+               nsd_twin_pkg::twin_seq_mask[seq]);
+      if (hit) refused++;
+      else fail($sformatf("%s at %.3g %s not refused by %s (%s)", entry.name, form.size,
+                          entry.unit, entry.cause == CAUSE_NONE ? "a block step" :
+                          entry.cause.name(), outcome));
+    end
+    loop_strobe_on = 1'b0;
+    cycles(4000);
+    $display("%s: %s, %s size: %0d of %0d windows refused by %s; one size below: %0d of %0d accepted, %0d lead to another code than their twins",
+             test_name, entry.name, at_reset ? "reset" : "rule", refused, placed,
+             entry.cause == CAUSE_NONE ? "a block step" : entry.cause.name(), below_accepted,
+             REJECT4_BELOW, below_differ);
+    if (placed < REJECT4_AT_SIZE)
+      fail($sformatf("only %0d of %0d faulty windows placed", placed, REJECT4_AT_SIZE));
+    reject3_counts(nsd_twin_pkg::TWIN_KINDS);
+    reject3_final_error(1'b0);
+  endtask
+
   task automatic run_reject4_test(input string name, output bit known);
     known = 1'b1;
     case (name)
       "reject4_target_1k": test_reject4_target(10, 2000);
       "reject4_sizes_1k":  test_reject4_sizes(10);
+      "reject4_rule_gap_1k", "reject4_rule_idle_1k", "reject4_rule_tone_1k",
+      "reject4_rule_raise64_1k", "reject4_rule_raise16_1k", "reject4_rule_dc_step_1k",
+      "reject4_rule_dc_lasting_1k", "reject4_rule_dip10_1k":
+        test_reject4_directed(name.substr(13, name.len() - 4), 1'b0);
+      "reject4_reset_gap_1k", "reject4_reset_idle_1k", "reject4_reset_tone_1k",
+      "reject4_reset_raise64_1k", "reject4_reset_raise16_1k", "reject4_reset_dc_step_1k",
+      "reject4_reset_dc_lasting_1k", "reject4_reset_dip10_1k":
+        test_reject4_directed(name.substr(14, name.len() - 4), 1'b1);
       // The level of the clean runs is set by the list's stimulus
       "reject4_clean_1k_m15", "reject4_clean_1k_m12", "reject4_clean_1k_m9":
         test_reject4_clean(10, 2000);
