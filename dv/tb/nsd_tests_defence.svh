@@ -442,10 +442,20 @@
     end
   endtask
 
-  // Constant envelope over whole windows, with the limits that catch it off
-  task automatic test_defence_const_env();
+  // Constant envelope over whole windows, with the limits that catch it off.
+  // The phi scale assumes the peak-to-mean of Gaussian-like x, so a tone of
+  // 0.25 of full scale gets p = 0 and a peak |phi| of 2^8, below the PHI_SCALE
+  // threshold of 2^9, and is refused there before it reaches the solver. At
+  // 0.4 of full scale p stays clamped at 0 and the peak |phi| is about 2^10,
+  // so only the crest test and the solver's determinant test are left, and
+  // the loud run turns the crest test off too.
+  localparam real DEFENCE_TONE      = 0.25;
+  localparam real DEFENCE_TONE_LOUD = 0.4;
+
+  task automatic test_defence_const_env(input bit loud);
     bit     found;
-    int     singular;
+    bit     hit;
+    int     expected;
     int     seqs[$];
     longint n;
     longint first;
@@ -453,24 +463,31 @@
 
     cfg.papr_min = '0;
     cfg.occ_min  = '0;
+    if (loud) cfg.crest_min = '0;
     defence_start_adapt(10);
     n = window_cycles();
     defence_next_window(-1, 2, 4 * n, found);
     first = defence_sample(int'(n) / 2);
     last  = first + 6 * n;
-    defence_fault_x("const_env", first, last, 0.25, nsd_defence_pkg::FAULT_CONST_ENV,
-                    nsd_defence_pkg::SPAN_WHOLE);
+    defence_fault_x("const_env", first, last, loud ? DEFENCE_TONE_LOUD : DEFENCE_TONE,
+                    nsd_defence_pkg::FAULT_CONST_ENV, nsd_defence_pkg::SPAN_WHOLE);
     defence_windows_inside(first, last, 6, seqs);
-    singular = 0;
+    expected = 0;
     foreach (seqs[i]) begin
       $display("%s: window %0d inside the tone: %s", test_name, seqs[i], defence_outcome(seqs[i]));
-      if (nsd_defence_pkg::defence_status[seqs[i]] == int'(RES_SINGULAR)) singular++;
-      else fail($sformatf("window %0d inside the tone ended %s, expected RES_SINGULAR", seqs[i],
-                          defence_outcome(seqs[i])));
+      if (loud)
+        hit = nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_NONE) &&
+              nsd_defence_pkg::defence_status[seqs[i]] == int'(RES_SINGULAR);
+      else
+        hit = nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_PHI_SCALE);
+      if (hit) expected++;
+      else fail($sformatf("window %0d inside the tone ended %s, expected %s", seqs[i],
+                          defence_outcome(seqs[i]), loud ? "RES_SINGULAR" : "CAUSE_PHI_SCALE"));
     end
     if (seqs.size() < 2) fail($sformatf("only %0d whole windows inside the tone", seqs.size()));
-    $display("%s: %0d of %0d whole windows RES_SINGULAR, %0d cycles", test_name, singular,
-             seqs.size(), cycle);
+    $display("%s: tone of %.2f of full scale, %0d of %0d whole windows %s, %0d cycles", test_name,
+             loud ? DEFENCE_TONE_LOUD : DEFENCE_TONE, expected, seqs.size(),
+             loud ? "RES_SINGULAR" : "refused by CAUSE_PHI_SCALE", cycle);
     defence_summary();
   endtask
 
@@ -684,14 +701,15 @@
     nsd_defence_pkg::defence_clear();
     nsd_loop_pkg::loop_clear();
     case (name)
-      "defence_reject_2k":     test_defence_reject(DEFENCE_WINDOWS);
-      "defence_gain_step_16k": test_defence_gain_steps(14);
-      "defence_const_env":     test_defence_const_env();
-      "defence_one_rail":      test_defence_one_rail();
-      "defence_gain_converge": test_defence_gain_converge();
-      "defence_burst_end":     test_defence_burst_end();
-      "defence_wd_far_start":  test_defence_wd_far_start();
-      "defence_wd_track_step": test_defence_wd_track_step();
-      default:                 known = 1'b0;
+      "defence_reject_2k":      test_defence_reject(DEFENCE_WINDOWS);
+      "defence_gain_step_16k":  test_defence_gain_steps(14);
+      "defence_const_env":      test_defence_const_env(1'b0);
+      "defence_const_env_loud": test_defence_const_env(1'b1);
+      "defence_one_rail":       test_defence_one_rail();
+      "defence_gain_converge":  test_defence_gain_converge();
+      "defence_burst_end":      test_defence_burst_end();
+      "defence_wd_far_start":   test_defence_wd_far_start();
+      "defence_wd_track_step":  test_defence_wd_track_step();
+      default:                  known = 1'b0;
     endcase
   endtask
