@@ -11,7 +11,8 @@ BUILDS    := dpd1 dpd4
 JOBS      ?= $(shell nproc)
 TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
               dv/tests/targets.list dv/tests/elem_targets.list dv/tests/upkeep.list dv/tests/obs2.list \
-              dv/tests/operating.list dv/tests/operating_nightly.list dv/tests/reject2.list dv/tests/reject3.list dv/tests/reject4.list dv/tests/cover.list
+              dv/tests/operating.list dv/tests/operating_nightly.list dv/tests/reject2.list dv/tests/reject3.list dv/tests/reject4.list dv/tests/cover.list \
+              dv/tests/audit.list
 KNOWN     := dv/tests/known_failures.list
 VSIM      := $(CURDIR)/dv/tests/vsim.sh
 

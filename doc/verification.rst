@@ -799,8 +799,17 @@ residual. Table 11 lists them.
        close, each rejected, bank unchanged
      - 2,314,721
    * - defence_const_env_dpd1
-     - A tone for six windows, every whole window RES_SINGULAR, no update
-     - 40,935
+     - A tone of 0.25 of full scale for six windows, with the PAPR and
+       occupancy limits off. The phi scale taken from the tone's own level
+       leaves its peak \|phi\| at 2^8, below the PHI_SCALE threshold, so
+       every whole window is refused with PHI_SCALE, no update
+     - 62,694
+   * - defence_const_env_loud_dpd1
+     - As above at 0.4 of full scale with the crest limit off too. p stays
+       clamped at 0 and the peak \|phi\| of about 2^10 lies above the
+       threshold, so the phi scale test cannot refuse the windows, and every
+       whole window ends RES_SINGULAR, no update
+     - 60,644
    * - defence_one_rail_dpd1
      - Observation I rail held at full scale for five windows, all rejected
      - 40,714
@@ -1018,6 +1027,16 @@ counts are those of one run under the simulator.
      - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
        window is refused by BLOCK_LEVEL alone, as above.
      - 23,000 to 24,500
+   * - short_fault_priority_dpd1, short_fault_priority_dpd4
+     - At the reset short-fault limits, with the segment gain test widened,
+       three windows carry two short faults each (a 24-pair gap and a
+       100-count offset over a segment, the offset and a tone over two
+       segments, the tone and x at 0.3 over a segment) and a fourth carries
+       x at 0.3 alone. Each window's cause is the lower cause value with the
+       other in the mask, the windows after them are accepted, and each of
+       the four cause counters reads exactly the one window whose primary
+       cause it is
+     - 34,100 to 35,400
    * - operating_accuracy_{4k,64k}_fs0032_{dpd1,dpd4}
      - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
        scale rms), the lowest whole dB above the reset power limit
@@ -1121,7 +1140,8 @@ in make nightly.
        100 accepted windows at N = 1,024 and 48 at N = 16,384 with no
        rollback, park or new identification
      - 0.26 to 0.41 M (dpd1, 1k), 1.6 M (dpd1, 16k), 1.5 M (dpd4, 1k)
-   * - wd_wrong_sign_q15_{1k,16k,64k}_{dpd1,dpd4}, wd_wrong_sign_1k_dpd1
+   * - wd_wrong_sign_q15_{1k,16k,64k}_{dpd1,dpd4},
+       wd_wrong_sign_{1k,16k,64k}_{dpd1,dpd4}
      - Element 0 starts delta codes inside code_max_i = 200. A b3 step of
        0.1 between its plus and minus I points turns the measured I column,
        and the fit optimum after the step lies 4 codes below the centre,
@@ -1129,10 +1149,12 @@ in make nightly.
        ADAPT run drives the I code into the bound and ends in one trip by
        TRIP_GROWTH or TRIP_BOUND with no TRACK entry and no save, and the
        second identification converges within one code of the optimum.
-       The dpd4 run at N = 16,384 and the N = 65,536 runs are in
-       operating_nightly.list
+       The dpd4 runs at N = 16,384 and the N = 65,536 runs are marked
+       nightly. The runs with the Q optimum at the centre other than
+       wd_wrong_sign_1k_dpd1 are those of dv/tests/audit.list
      - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
-       16k), 0.20 M (wd_wrong_sign_1k_dpd1)
+       16k), 0.20 M (wd_wrong_sign_1k_dpd1), 1.0 M (wd_wrong_sign_1k_dpd4),
+       1.7 M (wd_wrong_sign_16k_dpd1)
    * - wd_exclusion_1k_{dpd1,dpd4}
      - As wd_wrong_sign_q15_1k. At the bound f rises through zero toward
        the outward error, and at least one update there has both axes within
@@ -1589,6 +1611,23 @@ test. Table 22 lists the tests.
        dip is solved as a block step, and every window below it is printed
        with its outcome and its code against its twin's
      - 0.13 M (DPD-1), 0.25 M (DPD-4)
+   * - reject4_rule_{gap,idle,tone,raise64,raise16,dc_step,dc_lasting,dip10}_1k_{dpd1,dpd4},
+       reject4_reset_{gap,idle,tone,raise64,raise16,dc_step,dc_lasting,dip10}_1k_{dpd1,dpd4}
+     - Once every element adapts, four windows carry one fault kind of the
+       Qualifier Specification's fault size table, at the size by the
+       half-noise rule (rule) or at the size refused at the reset values
+       (reset), placed as the table places it: anywhere in the window, over
+       a whole block or segment after the first, 16 pairs inside one block,
+       after the first block, or from the window's second pair on for a
+       lasting offset. Where the table gives two forms, every other window
+       takes the second, and tones alternate between 0.25 and 0.088 of full
+       scale. Two windows follow one size below. Every window at the size
+       carries the cause of the table's test in its mask, or for the dip is
+       solved as a block step, and every window below is printed with its
+       outcome and its code against its twin's. The rule runs of raised x,
+       offsets and the dip are expected to fail, because the table states
+       that their tests do not meet the rule
+     - 71,400 to 109,500 (DPD-1), 176,600 to 224,300 (DPD-4)
    * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
      - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
        other faulty window takes the next kind of section 17, and the rest

@@ -632,6 +632,9 @@ module nsd_tb;
 `ifdef NSD_TB_COVER_TESTS
   `include "nsd_tests_cover.svh"
 `endif
+`ifdef NSD_TB_AUDIT_TESTS
+  `include "nsd_tests_audit.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Start-up and dispatch
@@ -706,6 +709,9 @@ module nsd_tb;
 `endif
 `ifdef NSD_TB_COVER_TESTS
     if (!known) run_cover_test(test_name, known);
+`endif
+`ifdef NSD_TB_AUDIT_TESTS
+    if (!known) run_audit_test(test_name, known);
 `endif
     if (!known) fail("unknown test");
     finish_test();
