@@ -1696,6 +1696,70 @@ draws refused the 8.1 dB raise by the level test or by PAPR_HIGH and the
 segment offset by the DC test, so these outcomes depend on where the fault
 falls.
 
+Table 25 gives the directed runs of each kind at the size by the half-noise
+rule and at the size that the Qualifier Specification states as refused at
+the reset values (make test-sim, reject4_rule and reject4_reset tests). Each
+cell counts the four windows at the size that carried the cause of the
+table's test in their mask, or for the dip were solved as a block step, in
+Nisida-DPD-1 and Nisida-DPD-4. The gap, x at 0.1, tone, whole-block raise
+and dip runs at the reset sizes pass. x raised 11 dB over 16 pairs was
+refused in every window, but in three of the eight by CLIP or PAPR_HIGH
+without BLOCK_LEVEL. The 50-count segment offsets not refused by DC were
+solved as block steps, and the 18-count lasting offsets not refused by DC
+ended as poor fits or block steps, so no window at a reset size was applied. At the rule
+sizes the block level, DC and span tests refused none of the raised x,
+offset and dip windows, as the fault size table states.
+
+.. list-table:: Table 25. Directed fault sizes, windows refused by their own test
+   :header-rows: 1
+   :widths: 28 18 14 22 18
+
+   * - Fault
+     - Rule size
+     - Refused (DPD-1, DPD-4)
+     - Reset size
+     - Refused (DPD-1, DPD-4)
+   * - x gap
+     - 128 pairs
+     - 4, 4
+     - 16 pairs
+     - 4, 4
+   * - x at 0.1
+     - 128 pairs
+     - 4, 4
+     - 127 pairs, 64 over a block
+     - 4, 4
+   * - Tone of 0.25 or 0.088
+     - 256 pairs
+     - 4, 4
+     - 255 pairs, 128 over a segment
+     - 4, 4
+   * - x raised over 64 pairs
+     - 2 dB
+     - 0, 0
+     - 6 dB over a block
+     - 4, 4
+   * - x raised over 16 pairs
+     - 4 dB
+     - 0, 0
+     - 11 dB inside a block
+     - 3, 2
+   * - Offset step on one rail
+     - 8 counts for 64 pairs, 4 for 256
+     - 0, 0
+     - 50 counts over a segment
+     - 2, 3
+   * - Lasting offset on one rail
+     - 1 count
+     - 0, 0
+     - 18 counts
+     - 1, 1
+   * - Receiver dip of 10 pairs
+     - 1 dB
+     - 0, 0
+     - 4 dB after the first block
+     - 4, 4
+
 Table 24 gives the counts of the rejection target per kind. The final error
 was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the
 target of 1 LSB. Both runs fail on their twin comparison.
