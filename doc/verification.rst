@@ -808,7 +808,8 @@ residual. Table 11 lists them.
      - As above at 0.4 of full scale with the crest limit off too. p stays
        clamped at 0 and the peak \|phi\| of about 2^10 lies above the
        threshold, so the phi scale test cannot refuse the windows, and every
-       whole window ends RES_SINGULAR, no update
+       whole window ends RES_SINGULAR, no update. The run is listed in
+       dv/tests/audit.list
      - 60,644
    * - defence_one_rail_dpd1
      - Observation I rail held at full scale for five windows, all rejected
@@ -1028,7 +1029,7 @@ counts are those of one run under the simulator.
        window is refused by BLOCK_LEVEL alone, as above.
      - 23,000 to 24,500
    * - short_fault_priority_dpd1, short_fault_priority_dpd4
-     - At the reset short-fault limits, with the segment gain test widened,
+     - Listed in dv/tests/audit.list. At the reset short-fault limits, with the segment gain test widened,
        three windows carry two short faults each (a 24-pair gap and a
        100-count offset over a segment, the offset and a tone over two
        segments, the tone and x at 0.3 over a segment) and a fourth carries
