@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 7
-     - 7
+     - 12
+     - 12
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1395,7 +1395,9 @@ check of its own, the cover points that among the tests of
 dv/tests/coverage_tests.list were hit only by the random observation tests,
 or by none (c_phi_block_before_open), as counted under the simulator. The
 random tests draw their stimulus from $urandom, so they hit different points
-under Verilator. The loop checker compares every result, code, mode
+under Verilator. The watchdog tests of the same list trip each test of the
+Controller Specification (section 11.2) in a short run and read the trip
+cause, centre error and held flags through the registers. The loop checker compares every result, code, mode
 and load with the loop model throughout. Table 20 lists them with the cycle
 counts of the simulator run.
 
@@ -1498,6 +1500,39 @@ counts of the simulator run.
        element opens in the slot after one. Six switches reach every
        element (c_phi_block_before_open)
      - 25,826
+   * - cover_trip_limit_dpd1
+     - −9 dBFS, identification from two windows per point, optimum 30 codes
+       away, adapt_limit = 3 and trip_limit = 2. The ADAPT limit trips
+       twice: one rollback, a second identification, then parking. TRIP_CAUSE
+       reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
+       IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
+     - 46,819
+   * - cover_trip_metric_dpd1
+     - Optimum 3 codes from the centre, ADAPT step 1/64, growth floor at 16
+       codes. A b3 step moves the optimum 40 codes in ADAPT, the one-window
+       test trips, TRIP_CAUSE reads 1 and the trip commits the start codes
+     - 32,827
+   * - cover_trip_growth_dpd1
+     - k = 0, ADAPT step 1/64, one-window test off, optimum 3 codes from the
+       centre and then moved to 12 codes. No trip in eight updates with
+       WD_FLOOR_F at 16 codes. After WD_FLOOR_F is written to 2 codes the
+       growth test trips within W + 2 updates, and TRIP_CAUSE reads 3
+     - 41,313
+   * - cover_trip_bound_dpd1
+     - k = 0, code_max_i = 140, optimum 4 codes below the centre, so
+       CENTRE_ERR_I is negative. A b3 step at ADAPT entry puts the optimum
+       10 codes beyond the bound. The I code reaches the bound with f
+       outward against the centre error, HELD_I stays clear, the bound test
+       trips, TRIP_CAUSE reads 4 and the trip commits the start codes
+     - 32,441
+   * - cover_held_track_dpd1
+     - k = 3, code_max_i = 140, I optimum 5 codes beyond it. The I axis is
+       held at the bound, the element enters TRACK and saves 140 as last
+       good. STATE shows TRACK with HELD_I, CENTRE_ERR_I reads about 15
+       codes and GOOD_I 140. A b3 step then moves the optimum 25 codes
+       inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
+       commits I code 140
+     - 111,111
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

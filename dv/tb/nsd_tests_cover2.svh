@@ -15,6 +15,11 @@
   localparam int  COVER2_DC_PAIRS    = 256;
   localparam int  COVER2_PHASE_DROPS = 400;
   localparam int  COVER2_DROP_SPACING = 300;
+  localparam int  COVER2_BOUND_I     = 140;
+  localparam int  COVER2_START       = 128;
+  localparam int  COVER2_CODE_ONE    = 1 << CODE_FRAC;
+  localparam int  COVER2_FLOOR_F_LOW = 'h2000;  // 2 codes
+  localparam int  COVER2_FLOOR_F_MAX = 'hFFFF;  // 16 codes
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -142,6 +147,88 @@
   task automatic cover2_observe();
     write_config();
     set_tx(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Controller helpers
+  // ---------------------------------------------------------------------------
+  // Identification from two windows per point, so that a trip and the
+  // identification after it fit in a short run. The one-window watchdog test
+  // is off unless a test turns it on, because a plant step would trip it
+  // before the test under study.
+  function automatic void cover2_loop_cfg(input int filter_log2);
+    loop_cfg(10);
+    cfg.ident_avg_log2 = 3'd1;
+    cfg.conv_filt_log2 = 3'(filter_log2);
+    cfg.wd_floor       = '1;
+    loop_strobe_on     = 1'b1;
+    nsd_loop_pkg::loop_update_log_on = 1'b1;
+  endfunction
+
+  // b3 is moved until the plant's least-squares optimum of element 0 lands on
+  // the target codes
+  function automatic void cover2_place(input real target_i, input real target_q);
+    for (int pass = 0; pass < 8; pass++) begin
+      void'(nsd_plant_set_elem(0, "b3_re", nsd_plant_get(0, "b3_re") +
+                               (nsd_plant_get(0, "lsq_opt_i") - target_i) * LOOP_A3_LSB));
+      void'(nsd_plant_set_elem(0, "b3_im", nsd_plant_get(0, "b3_im") +
+                               (nsd_plant_get(0, "lsq_opt_q") - target_q) * LOOP_A3_LSB));
+    end
+  endfunction
+
+  // Signed fields are taken from their own width
+  task automatic cover2_read_elem(input int offset, output int value, input int width = 32);
+    int unsigned word;
+    reg_read(elem_addr(0, offset), word);
+    value = int'(word << (32 - width)) >>> (32 - width);
+  endtask
+
+  // Codes committed by the last tripping update of element 0
+  function automatic void cover2_trip_codes(output int code_i, output int code_q);
+    code_i = -1;
+    code_q = -1;
+    foreach (nsd_loop_pkg::loop_update_log[index]) begin
+      nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[index];
+      if (item.elem != 0 || !(item.events[9] || item.events[10])) continue;
+      code_i = item.code_after[0];
+      code_q = item.code_after[1];
+    end
+  endfunction
+
+  task automatic cover2_wait_updates(input int count, input longint limit);
+    int unsigned target = nsd_loop_pkg::loop_updates + count;
+    longint      stop = cycle + limit;
+    while (nsd_loop_pkg::loop_updates < target && cover2_trips() == 0 && cycle < stop)
+      @(posedge clk);
+  endtask
+
+  task automatic cover2_wait_trip(input int trips, input longint limit);
+    longint stop = cycle + limit;
+    while (cover2_trips() < trips && cycle < stop) @(posedge clk);
+    if (cover2_trips() < trips) fail($sformatf("no trip %0d within %0d cycles", trips, limit));
+    cycles(4);
+  endtask
+
+  task automatic cover2_wait_save(input longint limit);
+    longint stop = cycle + limit;
+    while (nsd_loop_pkg::loop_saves[0] == 0 && cycle < stop) @(posedge clk);
+    if (nsd_loop_pkg::loop_saves[0] == 0) fail($sformatf("no save within %0d cycles", limit));
+    cycles(4);
+  endtask
+
+  function automatic int cover2_trips();
+    return int'(nsd_loop_pkg::loop_rollbacks[0] + nsd_loop_pkg::loop_parks[0]);
+  endfunction
+
+  task automatic cover2_expect_trip_cause(input trip_cause_e cause);
+    int value;
+    cover2_read_elem(ELEM_TRIP_CAUSE_OFFSET, value);
+    $display("%s: TRIP_CAUSE reads %0d, last trip cause %0d, trips by cause %0d %0d %0d %0d",
+             test_name, value, nsd_loop_pkg::loop_last_trip_cause[0],
+             nsd_loop_pkg::loop_trip_causes[0][1], nsd_loop_pkg::loop_trip_causes[0][2],
+             nsd_loop_pkg::loop_trip_causes[0][3], nsd_loop_pkg::loop_trip_causes[0][4]);
+    expect_true(value == int'(cause), $sformatf("TRIP_CAUSE reads %0d, expected %s", value,
+                                                cause.name()));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -481,6 +568,218 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // ADAPT limit, rollback and parking
+  // ---------------------------------------------------------------------------
+  // With the optimum 30 codes away, adapt_limit = 3 trips at the third ADAPT
+  // update, long before TRACK can be entered. The first trip rolls back to
+  // the start codes and identifies again, and the second parks the element
+  // with trip_limit = 2.
+  task automatic test_cover2_trip_limit();
+    longint      n;
+    int          value;
+    int unsigned irq_status;
+    int unsigned rollbacks;
+
+    cover2_loop_cfg(6);
+    cfg.wd_floor    = METRIC_W'(RESET_WD_FLOOR);
+    cfg.adapt_limit = 8'd3;
+    cfg.trip_limit  = 4'd2;
+    cover2_place(real'(COVER2_START + 30) + 0.3, real'(COVER2_START - 20) + 0.4);
+    start_engine();
+    n = window_cycles();
+    cover2_wait_trip(2, 120 * n);
+    if (test_failed) return;
+    cycles(2000);
+
+    cover2_expect_trip_cause(TRIP_LIMIT);
+    cover2_read_elem(ELEM_STATE_OFFSET, value);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CNT_ROLLBACKS, rollbacks);
+    $display("%s: STATE 0x%04h, DAC %0d %0d, IRQ_STATUS 0x%02h, CNT_ROLLBACKS %0d", test_name,
+             value, dac_i[0], dac_q[0], irq_status, rollbacks);
+    expect_true(nsd_loop_pkg::loop_rollbacks[0] == 1 && nsd_loop_pkg::loop_parks[0] == 1,
+                "expected one rollback and then parking");
+    expect_true(nsd_loop_pkg::loop_trip_causes[0][int'(TRIP_LIMIT)] == 2,
+                "both trips were not by the ADAPT limit");
+    expect_true((value & 7) == int'(MODE_PARKED) && value[STATE_ALARM_BIT],
+                "STATE does not show PARKED with ALARM");
+    expect_true(int'(dac_i[0]) == COVER2_START && int'(dac_q[0]) == COVER2_START,
+                "DAC not restored to the start codes");
+    expect_true(irq_status[IRQ_ROLLBACK_BIT] && irq_status[IRQ_ALARM_BIT],
+                "IRQ_STATUS lacks ROLLBACK or ALARM");
+    expect_true(rollbacks == 2, $sformatf("CNT_ROLLBACKS reads %0d after two trips", rollbacks));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One-window metric test in ADAPT
+  // ---------------------------------------------------------------------------
+  // The optimum lies 3 codes from the centre, and the ADAPT step is 1/64, so
+  // the code creeps. A b3 step then moves the optimum 40 codes, and the
+  // metric exceeds four times its reference at every update. The growth
+  // floor is at its largest, so the one-window test trips alone.
+  task automatic test_cover2_trip_metric();
+    longint n;
+    int     code_i;
+    int     code_q;
+
+    cover2_loop_cfg(3);
+    cfg.wd_floor      = METRIC_W'(RESET_WD_FLOOR);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_wait_updates(2, 8 * n);
+    expect_true(cover2_trips() == 0, "tripped before the step");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_START + 40) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 12 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_METRIC);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
+                "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Growth floor WD_FLOOR_F in ADAPT
+  // ---------------------------------------------------------------------------
+  // k = 0, so f is one window's error. The centre error is about 3 codes, and
+  // a b3 step moves the optimum to 12 codes from the creeping code. The
+  // growth threshold is max(floor_f, 6 codes). With WD_FLOOR_F at 16 codes
+  // nothing trips over eight updates. WD_FLOOR_F is then written to 2 codes,
+  // and the growth test trips within W updates.
+  task automatic test_cover2_trip_growth();
+    longint      n;
+    int unsigned updates_before;
+    int          value;
+
+    cover2_loop_cfg(0);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_wait_updates(2, 8 * n);
+    cover2_place(real'(COVER2_START + 12) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_updates(8, 16 * n);
+    cover2_read_elem(ELEM_FILT_I_OFFSET, value, 21);
+    $display("%s: FILT_I %.2f codes after the step, %0d trips", test_name,
+             real'(value) / COVER2_CODE_ONE, cover2_trips());
+    expect_true(cover2_trips() == 0, "tripped with the growth floor at 16 codes");
+    if (test_failed) return;
+
+    updates_before = nsd_loop_pkg::loop_updates;
+    reg_write(REG_WD_FLOOR_F, COVER2_FLOOR_F_LOW);
+    cover2_wait_trip(1, 8 * n);
+    if (test_failed) return;
+    $display("%s: trip %0d updates after the floor write", test_name,
+             nsd_loop_pkg::loop_updates - updates_before);
+    expect_true(nsd_loop_pkg::loop_updates - updates_before <= int'(cfg.wd_count) + 2,
+                "the growth test took too many updates after the floor write");
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bound test
+  // ---------------------------------------------------------------------------
+  // code_max_i = 140 and the optimum lies 4 codes below the centre, so the
+  // centre error points down. A b3 step at ADAPT entry moves the optimum to
+  // 10 codes beyond the bound. ADAPT drives the I code into the bound, where
+  // f points outward against the sign of the centre error, so the axis is
+  // not held and the bound test trips after W updates there.
+  task automatic test_cover2_trip_bound();
+    longint n;
+    int     value;
+    int     code_i;
+    int     code_q;
+    bit     pinned;
+
+    cover2_loop_cfg(0);
+    cfg.wd_floor_f = 16'(COVER2_FLOOR_F_MAX);
+    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
+    cover2_place(real'(COVER2_START - 4) + 0.3, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_place(real'(COVER2_BOUND_I + 10) + 0.3, real'(COVER2_START) + 0.3);
+
+    pinned = 1'b0;
+    for (longint stop = cycle + 40 * n; cover2_trips() == 0 && cycle < stop;) begin
+      @(posedge clk);
+      if (nsd_loop_pkg::loop_code[0][0] == COVER2_BOUND_I) pinned = 1'b1;
+    end
+    cycles(4);
+    expect_true(pinned, "the I code never reached its bound");
+    expect_true(cover2_trips() == 1, "no trip at the bound");
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_BOUND);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
+                "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
+    cover2_read_elem(ELEM_STATE_OFFSET, value);
+    expect_true(!value[STATE_HELD_I_BIT], "HELD_I set at the tripping update");
+    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, value, 21);
+    $display("%s: CENTRE_ERR_I %.2f codes", test_name, real'(value) / COVER2_CODE_ONE);
+    expect_true(value < 0, "CENTRE_ERR_I does not point down");
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Held at a bound, TRACK and the TRACK growth test
+  // ---------------------------------------------------------------------------
+  // The I optimum lies 5 codes beyond code_max_i = 140, with the centre at
+  // 128. The axis reaches its bound with f well below the centre error and
+  // the same sign, so it is held, and the element enters TRACK and saves the
+  // bound as last good. A b3 step then moves the optimum 25 codes inward. f
+  // grows past twice its value at the save, and the TRACK growth test trips
+  // and restores the saved codes.
+  task automatic test_cover2_held_track();
+    longint n;
+    int     state;
+    int     centre;
+    int     good;
+    int     code_i;
+    int     code_q;
+
+    cover2_loop_cfg(3);
+    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
+    cover2_place(real'(COVER2_BOUND_I + 5) + 0.3, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_TRACK, 120 * n);
+    cover2_wait_save(80 * n);
+    if (test_failed) return;
+
+    cover2_read_elem(ELEM_STATE_OFFSET, state);
+    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, centre, 21);
+    cover2_read_elem(ELEM_GOOD_I_OFFSET, good);
+    $display("%s: STATE 0x%04h, CENTRE_ERR_I %.2f codes, GOOD_I %0d, DAC %0d %0d", test_name,
+             state, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
+    expect_true((state & 7) == int'(MODE_TRACK) && state[STATE_HELD_I_BIT],
+                "not in TRACK with HELD_I set");
+    expect_true(centre > 10 * COVER2_CODE_ONE, "CENTRE_ERR_I not 10 codes or more upward");
+    expect_true(good == COVER2_BOUND_I, $sformatf("GOOD_I reads %0d", good));
+    expect_true(cover2_trips() == 0, "tripped before the step");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_BOUND_I - 25) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 40 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_BOUND_I, $sformatf("the trip committed I code %0d, last good %0d",
+                                                    code_i, good));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   task automatic run_cover2_test(input string name, output bit known);
@@ -495,6 +794,11 @@
       "cover_singular":      test_cover2_singular();
       "cover_dc_odd":        test_cover2_dc_odd();
       "cover_switch_open":   test_cover2_switch_open(6);
+      "cover_trip_limit":    test_cover2_trip_limit();
+      "cover_trip_metric":   test_cover2_trip_metric();
+      "cover_trip_growth":   test_cover2_trip_growth();
+      "cover_trip_bound":    test_cover2_trip_bound();
+      "cover_held_track":    test_cover2_held_track();
       default:               known = 1'b0;
     endcase
   endtask
