@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 12
-     - 12
+     - 14
+     - 14
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1533,6 +1533,19 @@ counts of the simulator run.
        inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
        commits I code 140
      - 111,111
+   * - cover_short_4k_dpd1
+     - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
+       gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and
+       a tone of 0.25 of full scale over 700 pairs covers a whole 512-pair
+       segment of the third window and fails CREST alone. CAUSE_MASK_HI and
+       both cause counters agree
+     - 39,370
+   * - cover_floor_4k_dpd1
+     - N = 4,096 and k = 0, so the square of the growth floor falls by 2^-2
+       and WD_FLOOR_F of 16 codes acts as 8 codes. An optimum 6 codes away
+       does not trip in eight ADAPT updates, one 12 codes away trips the
+       growth test, and TRIP_CAUSE reads 3
+     - 101,441
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

@@ -20,6 +20,12 @@
   localparam int  COVER2_CODE_ONE    = 1 << CODE_FRAC;
   localparam int  COVER2_FLOOR_F_LOW = 'h2000;  // 2 codes
   localparam int  COVER2_FLOOR_F_MAX = 'hFFFF;  // 16 codes
+  localparam int  COVER2_SHORT_LOG2N = 12;
+  localparam int  COVER2_GAP_SHORT   = 24;
+  localparam int  COVER2_GAP_LONG    = 40;
+  localparam real COVER2_TONE_SHORT  = 0.25;
+  localparam int  COVER2_TONE_SPAN   = 700;
+  localparam int  COVER2_TONE_LEAD   = 32;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -531,6 +537,95 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Gap run and segment crest at N = 4,096
+  // ---------------------------------------------------------------------------
+  // At L = 12 the run limit is gap_run * 2 = 32 pairs. A 24-pair gap in one
+  // window passes, a 40-pair gap in the next fails GAP_RUN alone, and a tone
+  // over 700 pairs of the third, from 32 pairs before its second segment,
+  // covers that segment whatever the capture delay and fails CREST alone. The block level test is off, because a 40-pair gap lowers
+  // its block by about its tolerance.
+  task automatic cover2_fault_at(input int pair, input string kind, input int length,
+                                 input real value, output int seq);
+    framer_t state;
+    longint  n = window_cycles();
+    longint  plant_at;
+
+    wait_open_window(pair - 300, pair - 200, state, 4 * n);
+    seq      = state.seq;
+    plant_at = plant_cycle() + longint'(pair - state.count);
+    void'(nsd_plant_fault(kind, 0, plant_at, length, value));
+    cover2_wait_seq(seq, 2 * n + 20_000);
+    cover2_report(seq);
+  endtask
+
+  task automatic test_cover2_short_4k();
+    longint      n;
+    int          seq[3];
+    int unsigned mask;
+    int unsigned mask_high;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+
+    cfg.win_log2  = 5'(COVER2_SHORT_LOG2N);
+    cfg.level_tol = '0;
+    n             = window_cycles();
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_SHORT, 0.0, seq[0]);
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_LONG, 0.0, seq[1]);
+    cover2_fault_at(int'(n / 4) - COVER2_TONE_LEAD, "const_env", COVER2_TONE_SPAN,
+                    COVER2_TONE_SHORT, seq[2]);
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    reg_read(REG_CAUSE_MASK, mask);
+
+    expect_true(cover2_verdicts[seq[0]].accept, $sformatf(
+                "window %0d with a %0d-pair gap rejected with %s", seq[0], COVER2_GAP_SHORT,
+                cause_name(int'(cover2_verdicts[seq[0]].cause))));
+    cover2_expect_alone(seq[1], CAUSE_GAP_RUN);
+    cover2_expect_alone(seq[2], CAUSE_CREST);
+    $display("%s: VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%04h, CAUSE_MASK_HI 0x%0h", test_name,
+             verdict_seq, mask, mask_high);
+    if (int'(verdict_seq & 8'hFF) == (seq[2] & 8'hFF))
+      expect_true(mask == 0 && mask_high == 1 << (int'(CAUSE_CREST) - CAUSE_MASK_LOW_W),
+                  "CAUSE_MASK and CAUSE_MASK_HI do not show CREST alone");
+    cover2_expect_counter(CAUSE_GAP_RUN);
+    cover2_expect_counter(CAUSE_CREST);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Growth floor at N = 4,096 with k = 0
+  // ---------------------------------------------------------------------------
+  // With keff = 0 the square of the floor falls by 2^-(L - 10 - k), so
+  // WD_FLOOR_F of 16 codes acts as 8 codes at L = 12. An optimum 6 codes from
+  // the creeping code does not trip over eight updates, and one moved to 12
+  // codes trips the growth test, which at L = 10 it would not.
+  task automatic test_cover2_floor_4k();
+    longint n;
+
+    cover2_loop_cfg(0);
+    cfg.win_log2      = 5'(COVER2_SHORT_LOG2N);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 2) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 40 * n);
+    cover2_wait_updates(1, 4 * n);
+    cover2_place(real'(COVER2_START + 6) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_updates(8, 12 * n);
+    expect_true(cover2_trips() == 0, "tripped with the optimum 6 codes away");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_START + 12) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 8 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Window opened right after a service slot, four elements
   // ---------------------------------------------------------------------------
   // With settle_cycles = 0 no blank follows a switch. The slots of a switch
@@ -799,6 +894,8 @@
       "cover_trip_growth":   test_cover2_trip_growth();
       "cover_trip_bound":    test_cover2_trip_bound();
       "cover_held_track":    test_cover2_held_track();
+      "cover_short_4k":      test_cover2_short_4k();
+      "cover_floor_4k":      test_cover2_floor_4k();
       default:               known = 1'b0;
     endcase
   endtask
