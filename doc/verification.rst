@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 14
-     - 14
+     - 15
+     - 15
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1533,6 +1533,12 @@ counts of the simulator run.
        inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
        commits I code 140
      - 111,111
+   * - cover_held_lost_dpd1
+     - As cover_held_track_dpd1, with the b3 step moving the optimum 25
+       codes further beyond the bound. The I axis stays at its bound with f
+       outward, loses its held flag at the first update above the TRACK
+       growth threshold, and the growth test trips and commits I code 140
+     - 66,643
    * - cover_short_4k_dpd1
      - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
        gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and

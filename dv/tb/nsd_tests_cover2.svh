@@ -832,16 +832,19 @@
   // The I optimum lies 5 codes beyond code_max_i = 140, with the centre at
   // 128. The axis reaches its bound with f well below the centre error and
   // the same sign, so it is held, and the element enters TRACK and saves the
-  // bound as last good. A b3 step then moves the optimum 25 codes inward. f
+  // bound as last good. A b3 step then moves the optimum by step codes. f
   // grows past twice its value at the save, and the TRACK growth test trips
-  // and restores the saved codes.
-  task automatic test_cover2_held_track();
+  // and restores the saved codes. When the optimum moves further outward the
+  // axis stays at its bound with f outward, and it must lose its held flag
+  // at the first update above the growth threshold, before the trip.
+  task automatic test_cover2_held_track(input int step);
     longint n;
     int     state;
     int     centre;
     int     good;
     int     code_i;
     int     code_q;
+    int     first;
 
     cover2_loop_cfg(3);
     cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
@@ -864,13 +867,27 @@
     expect_true(cover2_trips() == 0, "tripped before the step");
     if (test_failed) return;
 
-    cover2_place(real'(COVER2_BOUND_I - 25) + 0.3, real'(COVER2_START) + 0.3);
+    first = nsd_loop_pkg::loop_update_log.size();
+    cover2_place(real'(COVER2_BOUND_I + 5 + step) + 0.3, real'(COVER2_START) + 0.3);
     cover2_wait_trip(1, 40 * n);
     if (test_failed) return;
     cover2_expect_trip_cause(TRIP_GROWTH);
     cover2_trip_codes(code_i, code_q);
     expect_true(code_i == COVER2_BOUND_I, $sformatf("the trip committed I code %0d, last good %0d",
                                                     code_i, good));
+
+    // Held flags of the updates between the step and the trip
+    if (step > 0) begin
+      int lost = 0;
+      for (int i = first; i < nsd_loop_pkg::loop_update_log.size(); i++) begin
+        nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[i];
+        if (item.elem != 0) continue;
+        $display("%s: update at %0d, I code %0d, f %.2f codes, held %0d", test_name, item.cycle,
+                 item.code_before[0], real'(item.filt[0]) / COVER2_CODE_ONE, item.held[0]);
+        if (item.code_before[0] == COVER2_BOUND_I && !item.held[0]) lost++;
+      end
+      expect_true(lost != 0, "the I axis kept its held flag up to the trip");
+    end
     loop_summary(test_name);
   endtask
 
@@ -893,7 +910,8 @@
       "cover_trip_metric":   test_cover2_trip_metric();
       "cover_trip_growth":   test_cover2_trip_growth();
       "cover_trip_bound":    test_cover2_trip_bound();
-      "cover_held_track":    test_cover2_held_track();
+      "cover_held_track":    test_cover2_held_track(-30);
+      "cover_held_lost":     test_cover2_held_track(25);
       "cover_short_4k":      test_cover2_short_4k();
       "cover_floor_4k":      test_cover2_floor_4k();
       default:               known = 1'b0;
