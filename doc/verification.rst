@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 15
-     - 15
+     - 17
+     - 17
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1525,6 +1525,12 @@ counts of the simulator run.
        outward against the centre error, HELD_I stays clear, the bound test
        trips, TRIP_CAUSE reads 4 and the trip commits the start codes
      - 32,441
+   * - cover_trip_bound_q_dpd1
+     - As cover_trip_bound_dpd1 on the Q axis against code_min_q = 116, with
+       the optimum 4 codes above the centre and then 10 codes below the
+       bound. HELD_Q stays clear, CENTRE_ERR_Q is positive and TRIP_CAUSE
+       reads 4
+     - 32,739
    * - cover_held_track_dpd1
      - k = 3, code_max_i = 140, I optimum 5 codes beyond it. The I axis is
        held at the bound, the element enters TRACK and saves 140 as last
@@ -1533,6 +1539,12 @@ counts of the simulator run.
        inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
        commits I code 140
      - 111,111
+   * - cover_held_q_dpd1
+     - As cover_held_track_dpd1 on the Q axis against code_min_q = 116, with
+       the Q optimum 5 codes below it. STATE shows TRACK with HELD_Q,
+       CENTRE_ERR_Q reads about −17 codes and GOOD_Q 116, and the TRACK
+       growth test trips after the optimum moves 30 codes inward
+     - 113,178
    * - cover_held_lost_dpd1
      - As cover_held_track_dpd1, with the b3 step moving the optimum 25
        codes further beyond the bound. The I axis stays at its bound with f

@@ -782,36 +782,62 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bound cases
+  // ---------------------------------------------------------------------------
+  // An upper bound of 140 or a lower bound of 116 on the I or the Q axis,
+  // 12 codes from the centre. The other axis keeps its optimum near 128.
+  function automatic int cover2_bound(input bit upper);
+    return upper ? COVER2_BOUND_I : 2 * COVER2_START - COVER2_BOUND_I;
+  endfunction
+
+  function automatic void cover2_set_bound(input int axis, input bit upper);
+    if (axis == 0 && upper) cfg.code_max_i = CODE_W'(cover2_bound(upper));
+    if (axis == 0 && !upper) cfg.code_min_i = CODE_W'(cover2_bound(upper));
+    if (axis == 1 && upper) cfg.code_max_q = CODE_W'(cover2_bound(upper));
+    if (axis == 1 && !upper) cfg.code_min_q = CODE_W'(cover2_bound(upper));
+  endfunction
+
+  // Optimum of one axis at a code, the other axis 0.3 code above the centre
+  function automatic void cover2_place_axis(input int axis, input real code);
+    real other = real'(COVER2_START) + 0.3;
+    if (axis == 0) cover2_place(code, other);
+    else cover2_place(other, code);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Bound test
   // ---------------------------------------------------------------------------
-  // code_max_i = 140 and the optimum lies 4 codes below the centre, so the
-  // centre error points down. A b3 step at ADAPT entry moves the optimum to
-  // 10 codes beyond the bound. ADAPT drives the I code into the bound, where
-  // f points outward against the sign of the centre error, so the axis is
-  // not held and the bound test trips after W updates there.
-  task automatic test_cover2_trip_bound();
+  // The optimum of the axis lies 4 codes from the centre away from its
+  // bound, so the centre error points away from it. A b3 step at ADAPT entry
+  // moves the optimum to 10 codes beyond the bound. ADAPT drives the code
+  // into the bound, where f points outward against the sign of the centre
+  // error, so the axis is not held and the bound test trips after W updates
+  // there.
+  task automatic test_cover2_trip_bound(input int axis, input bit upper);
     longint n;
     int     value;
     int     code_i;
     int     code_q;
+    int     bound = cover2_bound(upper);
+    int     side = upper ? 1 : -1;
     bit     pinned;
 
     cover2_loop_cfg(0);
     cfg.wd_floor_f = 16'(COVER2_FLOOR_F_MAX);
-    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
-    cover2_place(real'(COVER2_START - 4) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_set_bound(axis, upper);
+    cover2_place_axis(axis, real'(COVER2_START - 4 * side) + 0.3);
     start_engine();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 60 * n);
-    cover2_place(real'(COVER2_BOUND_I + 10) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_place_axis(axis, real'(bound + 10 * side) + 0.3);
 
     pinned = 1'b0;
     for (longint stop = cycle + 40 * n; cover2_trips() == 0 && cycle < stop;) begin
       @(posedge clk);
-      if (nsd_loop_pkg::loop_code[0][0] == COVER2_BOUND_I) pinned = 1'b1;
+      if (nsd_loop_pkg::loop_code[0][axis] == bound) pinned = 1'b1;
     end
     cycles(4);
-    expect_true(pinned, "the I code never reached its bound");
+    expect_true(pinned, $sformatf("axis %0d never reached its bound %0d", axis, bound));
     expect_true(cover2_trips() == 1, "no trip at the bound");
     if (test_failed) return;
     cover2_expect_trip_cause(TRIP_BOUND);
@@ -819,25 +845,28 @@
     expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
                 "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
     cover2_read_elem(ELEM_STATE_OFFSET, value);
-    expect_true(!value[STATE_HELD_I_BIT], "HELD_I set at the tripping update");
-    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, value, 21);
-    $display("%s: CENTRE_ERR_I %.2f codes", test_name, real'(value) / COVER2_CODE_ONE);
-    expect_true(value < 0, "CENTRE_ERR_I does not point down");
+    expect_true(!value[axis == 0 ? STATE_HELD_I_BIT : STATE_HELD_Q_BIT],
+                "held flag set at the tripping update");
+    cover2_read_elem(axis == 0 ? ELEM_CENTRE_ERR_I_OFFSET : ELEM_CENTRE_ERR_Q_OFFSET, value, 21);
+    $display("%s: centre error of axis %0d %.2f codes", test_name, axis,
+             real'(value) / COVER2_CODE_ONE);
+    expect_true(value * side < 0, "the centre error does not point away from the bound");
     loop_summary(test_name);
   endtask
 
   // ---------------------------------------------------------------------------
   // Held at a bound, TRACK and the TRACK growth test
   // ---------------------------------------------------------------------------
-  // The I optimum lies 5 codes beyond code_max_i = 140, with the centre at
-  // 128. The axis reaches its bound with f well below the centre error and
-  // the same sign, so it is held, and the element enters TRACK and saves the
-  // bound as last good. A b3 step then moves the optimum by step codes. f
-  // grows past twice its value at the save, and the TRACK growth test trips
-  // and restores the saved codes. When the optimum moves further outward the
-  // axis stays at its bound with f outward, and it must lose its held flag
-  // at the first update above the growth threshold, before the trip.
-  task automatic test_cover2_held_track(input int step);
+  // The optimum of the axis lies 5 codes beyond its bound, 12 codes from the
+  // centre. The axis reaches its bound with f well below the centre error
+  // and the same sign, so it is held, and the element enters TRACK and saves
+  // the bound as last good. A b3 step then moves the optimum by step codes
+  // outward (inward when negative). f grows past twice its value at the
+  // save, and the TRACK growth test trips and restores the saved codes. When
+  // the optimum moves further outward the axis stays at its bound with f
+  // outward, and it must lose its held flag at the first update above the
+  // growth threshold, before the trip.
+  task automatic test_cover2_held_track(input int axis, input bit upper, input int step);
     longint n;
     int     state;
     int     centre;
@@ -845,10 +874,13 @@
     int     code_i;
     int     code_q;
     int     first;
+    int     bound = cover2_bound(upper);
+    int     side = upper ? 1 : -1;
+    int     held_bit = axis == 0 ? STATE_HELD_I_BIT : STATE_HELD_Q_BIT;
 
     cover2_loop_cfg(3);
-    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
-    cover2_place(real'(COVER2_BOUND_I + 5) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_set_bound(axis, upper);
+    cover2_place_axis(axis, real'(bound + 5 * side) + 0.3);
     start_engine();
     n = window_cycles();
     wait_mode(0, MODE_TRACK, 120 * n);
@@ -856,25 +888,26 @@
     if (test_failed) return;
 
     cover2_read_elem(ELEM_STATE_OFFSET, state);
-    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, centre, 21);
-    cover2_read_elem(ELEM_GOOD_I_OFFSET, good);
-    $display("%s: STATE 0x%04h, CENTRE_ERR_I %.2f codes, GOOD_I %0d, DAC %0d %0d", test_name,
-             state, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
-    expect_true((state & 7) == int'(MODE_TRACK) && state[STATE_HELD_I_BIT],
-                "not in TRACK with HELD_I set");
-    expect_true(centre > 10 * COVER2_CODE_ONE, "CENTRE_ERR_I not 10 codes or more upward");
-    expect_true(good == COVER2_BOUND_I, $sformatf("GOOD_I reads %0d", good));
+    cover2_read_elem(axis == 0 ? ELEM_CENTRE_ERR_I_OFFSET : ELEM_CENTRE_ERR_Q_OFFSET, centre, 21);
+    cover2_read_elem(axis == 0 ? ELEM_GOOD_I_OFFSET : ELEM_GOOD_Q_OFFSET, good);
+    $display("%s: STATE 0x%04h, centre error of axis %0d %.2f codes, last good %0d, DAC %0d %0d",
+             test_name, state, axis, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
+    expect_true((state & 7) == int'(MODE_TRACK) && state[held_bit],
+                "not in TRACK with the held flag set");
+    expect_true(centre * side > 10 * COVER2_CODE_ONE,
+                "the centre error is not 10 codes or more toward the bound");
+    expect_true(good == bound, $sformatf("last good reads %0d, bound %0d", good, bound));
     expect_true(cover2_trips() == 0, "tripped before the step");
     if (test_failed) return;
 
     first = nsd_loop_pkg::loop_update_log.size();
-    cover2_place(real'(COVER2_BOUND_I + 5 + step) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_place_axis(axis, real'(bound + (5 + step) * side) + 0.3);
     cover2_wait_trip(1, 40 * n);
     if (test_failed) return;
     cover2_expect_trip_cause(TRIP_GROWTH);
     cover2_trip_codes(code_i, code_q);
-    expect_true(code_i == COVER2_BOUND_I, $sformatf("the trip committed I code %0d, last good %0d",
-                                                    code_i, good));
+    expect_true((axis == 0 ? code_i : code_q) == bound, $sformatf(
+                "the trip committed %0d %0d, last good %0d on axis %0d", code_i, code_q, good, axis));
 
     // Held flags of the updates between the step and the trip
     if (step > 0) begin
@@ -882,11 +915,12 @@
       for (int i = first; i < nsd_loop_pkg::loop_update_log.size(); i++) begin
         nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[i];
         if (item.elem != 0) continue;
-        $display("%s: update at %0d, I code %0d, f %.2f codes, held %0d", test_name, item.cycle,
-                 item.code_before[0], real'(item.filt[0]) / COVER2_CODE_ONE, item.held[0]);
-        if (item.code_before[0] == COVER2_BOUND_I && !item.held[0]) lost++;
+        $display("%s: update at %0d, code %0d, f %.2f codes, held %0d", test_name, item.cycle,
+                 item.code_before[axis], real'(item.filt[axis]) / COVER2_CODE_ONE,
+                 item.held[axis]);
+        if (item.code_before[axis] == bound && !item.held[axis]) lost++;
       end
-      expect_true(lost != 0, "the I axis kept its held flag up to the trip");
+      expect_true(lost != 0, "the axis kept its held flag up to the trip");
     end
     loop_summary(test_name);
   endtask
@@ -909,9 +943,11 @@
       "cover_trip_limit":    test_cover2_trip_limit();
       "cover_trip_metric":   test_cover2_trip_metric();
       "cover_trip_growth":   test_cover2_trip_growth();
-      "cover_trip_bound":    test_cover2_trip_bound();
-      "cover_held_track":    test_cover2_held_track(-30);
-      "cover_held_lost":     test_cover2_held_track(25);
+      "cover_trip_bound":    test_cover2_trip_bound(0, 1'b1);
+      "cover_trip_bound_q":  test_cover2_trip_bound(1, 1'b0);
+      "cover_held_track":    test_cover2_held_track(0, 1'b1, -30);
+      "cover_held_q":        test_cover2_held_track(1, 1'b0, -30);
+      "cover_held_lost":     test_cover2_held_track(0, 1'b1, 25);
       "cover_short_4k":      test_cover2_short_4k();
       "cover_floor_4k":      test_cover2_floor_4k();
       default:               known = 1'b0;
