@@ -1555,9 +1555,12 @@ counts of the simulator run.
      - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
        gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and
        a tone of 0.25 of full scale over 700 pairs covers a whole 512-pair
-       segment of the third window and fails CREST alone. CAUSE_MASK_HI and
-       both cause counters agree
-     - 39,370
+       segment of the third window and fails CREST alone. With the block
+       level test turned on, x at 0.3 of its level over 128 pairs of a later
+       window lowers a whole block past the tolerance of 90 at L = 12 and
+       fails BLOCK_LEVEL alone. CAUSE_MASK_HI and the three cause counters
+       agree
+     - 46,922
    * - cover_floor_4k_dpd1
      - N = 4,096 and k = 0, so the square of the growth floor falls by 2^-2
        and WD_FLOOR_F of 16 codes acts as 8 codes. An optimum 6 codes away

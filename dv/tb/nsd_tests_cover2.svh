@@ -26,6 +26,8 @@
   localparam real COVER2_TONE_SHORT  = 0.25;
   localparam int  COVER2_TONE_SPAN   = 700;
   localparam int  COVER2_TONE_LEAD   = 32;
+  localparam int  COVER2_LEVEL_PAIRS = 128;
+  localparam real COVER2_LEVEL_GAIN  = 0.3;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -537,13 +539,17 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Gap run and segment crest at N = 4,096
+  // Short-fault tests at N = 4,096
   // ---------------------------------------------------------------------------
   // At L = 12 the run limit is gap_run * 2 = 32 pairs. A 24-pair gap in one
   // window passes, a 40-pair gap in the next fails GAP_RUN alone, and a tone
   // over 700 pairs of the third, from 32 pairs before its second segment,
-  // covers that segment whatever the capture delay and fails CREST alone. The block level test is off, because a 40-pair gap lowers
-  // its block by about its tolerance.
+  // covers that segment whatever the capture delay and fails CREST alone.
+  // The block level test is off for these three windows, because a 40-pair
+  // gap lowers its block by about its tolerance. It is then turned on, and x
+  // lowered to 0.3 of its level over 128 pairs of a fourth window lowers one
+  // whole block by about 220 units, past the 90 of L = 12, and fails
+  // BLOCK_LEVEL alone.
   task automatic cover2_fault_at(input int pair, input string kind, input int length,
                                  input real value, output int seq);
     framer_t state;
@@ -560,7 +566,7 @@
 
   task automatic test_cover2_short_4k();
     longint      n;
-    int          seq[3];
+    int          seq[4];
     int unsigned mask;
     int unsigned mask_high;
     int unsigned verdict;
@@ -580,11 +586,18 @@
     cover2_read_verdict(verdict, verdict_seq, mask_high);
     reg_read(REG_CAUSE_MASK, mask);
 
+    // Block level test back on from the next window
+    cfg.level_tol = 8'(RESET_LEVEL_TOL);
+    reg_write(REG_LEVEL_TOL, cfg.level_tol);
+    wait_verdicts(1, 2 * n + 20_000);
+    cover2_fault_at(int'(n / 2), "idle", COVER2_LEVEL_PAIRS, COVER2_LEVEL_GAIN, seq[3]);
+
     expect_true(cover2_verdicts[seq[0]].accept, $sformatf(
                 "window %0d with a %0d-pair gap rejected with %s", seq[0], COVER2_GAP_SHORT,
                 cause_name(int'(cover2_verdicts[seq[0]].cause))));
     cover2_expect_alone(seq[1], CAUSE_GAP_RUN);
     cover2_expect_alone(seq[2], CAUSE_CREST);
+    cover2_expect_alone(seq[3], CAUSE_BLOCK_LEVEL);
     $display("%s: VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%04h, CAUSE_MASK_HI 0x%0h", test_name,
              verdict_seq, mask, mask_high);
     if (int'(verdict_seq & 8'hFF) == (seq[2] & 8'hFF))
@@ -592,6 +605,7 @@
                   "CAUSE_MASK and CAUSE_MASK_HI do not show CREST alone");
     cover2_expect_counter(CAUSE_GAP_RUN);
     cover2_expect_counter(CAUSE_CREST);
+    cover2_expect_counter(CAUSE_BLOCK_LEVEL);
   endtask
 
   // ---------------------------------------------------------------------------
