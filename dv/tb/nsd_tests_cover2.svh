@@ -834,6 +834,7 @@
     int     code_q;
     int     bound = cover2_bound(upper);
     int     side = upper ? 1 : -1;
+    longint stop;
     bit     pinned;
 
     cover2_loop_cfg(0);
@@ -846,7 +847,8 @@
     cover2_place_axis(axis, real'(bound + 10 * side) + 0.3);
 
     pinned = 1'b0;
-    for (longint stop = cycle + 40 * n; cover2_trips() == 0 && cycle < stop;) begin
+    stop   = cycle + 40 * n;
+    while (cover2_trips() == 0 && cycle < stop) begin
       @(posedge clk);
       if (nsd_loop_pkg::loop_code[0][axis] == bound) pinned = 1'b1;
     end
