@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 17
-     - 17
+     - 19
+     - 19
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1567,6 +1567,21 @@ counts of the simulator run.
        does not trip in eight ADAPT updates, one 12 codes away trips the
        growth test, and TRIP_CAUSE reads 3
      - 101,441
+   * - cover_alone_dpd1
+     - An offset of 1,000 counts on obs_i for 8 pairs clips only those
+       pairs, above the 4 that clip_frac allows, and the window fails CLIP
+       alone, with CLIP_PAIR and CLIP_RAIL(2) reading 8 under TLM_HOLD. With
+       the gap-run and block level tests off, a 160-pair gap covers a whole
+       block of a later window, which fails GAP alone (cause bins of CLIP
+       and GAP alone)
+     - 24,188
+   * - cover_ident_fail_dpd1
+     - The plant's Q DAC level is zero, so the Jacobian is rejected. STATE
+       shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL
+       and ALARM, and CNT_IDENT_FAIL reads 1. With the Q axis restored the
+       retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
+       (Jacobian rejected, identification failed)
+     - 40,847
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

@@ -28,6 +28,9 @@
   localparam int  COVER2_TONE_LEAD   = 32;
   localparam int  COVER2_LEVEL_PAIRS = 128;
   localparam real COVER2_LEVEL_GAIN  = 0.3;
+  localparam int  COVER2_CLIP_PAIRS  = 8;
+  localparam real COVER2_CLIP_OFFSET = 1000.0;
+  localparam int  COVER2_GAP_BLOCK   = 160;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -609,6 +612,101 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // CLIP and GAP as the only failed test
+  // ---------------------------------------------------------------------------
+  // An offset of 1,000 counts on obs_i for 8 pairs clips those pairs only,
+  // more than the 4 that clip_frac allows at N = 1,024, and the sums leave
+  // clipped pairs out, so CLIP is the only failed test. CLIP_PAIR and
+  // CLIP_RAIL(2) count the 8 pairs. With the gap-run and block level tests
+  // off, a 160-pair gap in a later window covers a whole block, which is
+  // skipped, and GAP is the only failed test.
+  task automatic test_cover2_alone();
+    longint      n = window_cycles();
+    int          seq[2];
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int unsigned clip_pair;
+    int unsigned clip_rail;
+
+    cfg.gap_run   = '0;
+    cfg.level_tol = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    begin
+      framer_t state;
+      wait_open_window(int'(n / 2) - 300, int'(n / 2) - 200, state, 4 * n);
+      seq[0] = state.seq;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_cycle() + longint'(int'(n / 2) - state.count),
+                            COVER2_CLIP_PAIRS, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[0], 2 * n + 20_000);
+    end
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_CLIP_PAIR, clip_pair);
+    reg_read(REG_CLIP_RAIL_2, clip_rail);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+    cover2_report(seq[0]);
+    cover2_expect_alone(seq[0], CAUSE_CLIP);
+    $display("%s: VERDICT_SEQ 0x%03h, CLIP_PAIR %0d, CLIP_RAIL(2) %0d", test_name, verdict_seq,
+             clip_pair, clip_rail);
+    if (int'(verdict_seq & 8'hFF) == (seq[0] & 8'hFF))
+      expect_true(clip_pair == COVER2_CLIP_PAIRS && clip_rail == COVER2_CLIP_PAIRS, $sformatf(
+                  "CLIP_PAIR reads %0d and CLIP_RAIL(2) %0d, %0d pairs clipped", clip_pair,
+                  clip_rail, COVER2_CLIP_PAIRS));
+    else fail("the verdict registers moved on before the hold");
+
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_BLOCK, 0.0, seq[1]);
+    cover2_expect_alone(seq[1], CAUSE_GAP);
+    cover2_expect_counter(CAUSE_CLIP);
+    cover2_expect_counter(CAUSE_GAP);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rejected Jacobian and the identification hold-off
+  // ---------------------------------------------------------------------------
+  // With the Q DAC level at zero the Q column is zero and the Jacobian
+  // fails its determinant test. The identification fails, raises
+  // IDENT_FAIL and ALARM and waits IDENT_HOLDOFF window results. The Q axis
+  // is then restored, and the retry identifies and enters ADAPT.
+  task automatic test_cover2_ident_fail();
+    longint      n;
+    int unsigned irq_status;
+    int unsigned fails;
+    int          state;
+
+    cover2_loop_cfg(6);
+    cfg.ident_holdoff = 8'd4;
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 0.0));
+    start_engine();
+    n = window_cycles();
+    wait_step(0, int'(IDENT_HOLDOFF), 40 * n);
+    if (test_failed) return;
+    cycles(200);
+    cover2_read_elem(ELEM_STATE_OFFSET, state);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CNT_IDENT_FAIL, fails);
+    $display("%s: STATE 0x%04h, IRQ_STATUS 0x%02h, CNT_IDENT_FAIL %0d", test_name, state,
+             irq_status, fails);
+    expect_true(((state >> STATE_IDENT_STEP_LSB) & 7) == int'(IDENT_HOLDOFF) &&
+                (state & 7) == int'(MODE_IDENTIFY) && state[STATE_ALARM_BIT],
+                "STATE does not show the hold-off of IDENTIFY with ALARM");
+    expect_true(irq_status[IRQ_IDENT_FAIL_BIT] && irq_status[IRQ_ALARM_BIT] &&
+                !irq_status[IRQ_IDENT_DONE_BIT], "IRQ_STATUS does not show a failed identification");
+    expect_true(fails == 1, $sformatf("CNT_IDENT_FAIL reads %0d", fails));
+
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 1.0));
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    expect_true(irq_status[IRQ_IDENT_DONE_BIT], "IDENT_DONE not set by the retry");
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Growth floor at N = 4,096 with k = 0
   // ---------------------------------------------------------------------------
   // With keff = 0 the square of the floor falls by 2^-(L - 10 - k), so
@@ -966,6 +1064,8 @@
       "cover_held_lost":     test_cover2_held_track(0, 1'b1, 25);
       "cover_short_4k":      test_cover2_short_4k();
       "cover_floor_4k":      test_cover2_floor_4k();
+      "cover_alone":         test_cover2_alone();
+      "cover_ident_fail":    test_cover2_ident_fail();
       default:               known = 1'b0;
     endcase
   endtask
