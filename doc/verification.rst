@@ -1572,9 +1572,11 @@ counts of the simulator run.
        pairs, above the 4 that clip_frac allows, and the window fails CLIP
        alone, with CLIP_PAIR and CLIP_RAIL(2) reading 8 under TLM_HOLD. With
        the gap-run and block level tests off, a 160-pair gap covers a whole
-       block of a later window, which fails GAP alone (cause bins of CLIP
-       and GAP alone)
-     - 24,188
+       block of a later window, which fails GAP alone. The offset from two
+       pairs before a close for 12 pairs leaves the closing window accepted
+       and clips the first pair of the next, which fails CLIP (cause bins of
+       CLIP and GAP alone, clipped_first_pair)
+     - 26,236
    * - cover_ident_fail_dpd1
      - The plant's Q DAC level is zero, so the Jacobian is rejected. STATE
        shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL

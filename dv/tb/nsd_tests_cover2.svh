@@ -31,6 +31,8 @@
   localparam int  COVER2_CLIP_PAIRS  = 8;
   localparam real COVER2_CLIP_OFFSET = 1000.0;
   localparam int  COVER2_GAP_BLOCK   = 160;
+  localparam int  COVER2_CLIP_LEAD   = 5;  // two pairs plus the capture delay
+  localparam int  COVER2_CLIP_SPAN   = 12;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -75,6 +77,7 @@
   int unsigned     cover2_tail_at_close;
   int unsigned     cover2_capture_at_release;
   int unsigned     cover2_close_with_release;
+  int unsigned     cover2_first_clipped;
   logic            cover2_service_before;
   logic            cover2_snap_before;
 
@@ -85,6 +88,7 @@
     cover2_tail_at_close      = 0;
     cover2_capture_at_release = 0;
     cover2_close_with_release = 0;
+    cover2_first_clipped      = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -102,6 +106,7 @@
       if (cover2_close.valid === 1'b1 && !cover2_close.overrun && cover2_snap_before === 1'b1)
         cover2_capture_at_release++;
       if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
+      if (cover2_fe_bus.first === 1'b1 && cover2_fe_bus.clip === 1'b1) cover2_first_clipped++;
       cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
       cover2_snap_before    = cover2_snap_valid;
     end else begin
@@ -619,10 +624,12 @@
   // clipped pairs out, so CLIP is the only failed test. CLIP_PAIR and
   // CLIP_RAIL(2) count the 8 pairs. With the gap-run and block level tests
   // off, a 160-pair gap in a later window covers a whole block, which is
-  // skipped, and GAP is the only failed test.
+  // skipped, and GAP is the only failed test. Last, the offset from two
+  // pairs before a close for 12 pairs leaves the closing window within its
+  // clip limit and clips the first pairs of the next, which fails CLIP.
   task automatic test_cover2_alone();
     longint      n = window_cycles();
-    int          seq[2];
+    int          seq[3];
     int unsigned verdict;
     int unsigned verdict_seq;
     int unsigned mask_high;
@@ -662,6 +669,23 @@
 
     cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_BLOCK, 0.0, seq[1]);
     cover2_expect_alone(seq[1], CAUSE_GAP);
+
+    // Clipped pairs from two pairs before a close into the next window
+    begin
+      framer_t state;
+      longint  plant_at;
+      wait_open_window(int'(n) - 300, int'(n) - 200, state, 4 * n);
+      seq[2]   = state.seq + 1;
+      plant_at = plant_cycle() + longint'(int'(n) - state.count) - COVER2_CLIP_LEAD;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_at, COVER2_CLIP_SPAN, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[2], 2 * n + 20_000);
+      cover2_report(seq[2] - 1);
+      cover2_report(seq[2]);
+    end
+    expect_true(cover2_first_clipped != 0, "no window opened with a clipped pair");
+    expect_true(cover2_verdicts[(seq[2] - 1) & 8'hFF].accept,
+                "the window with two clipped pairs before its close was rejected");
+    cover2_expect_alone(seq[2], CAUSE_CLIP);
     cover2_expect_counter(CAUSE_CLIP);
     cover2_expect_counter(CAUSE_GAP);
   endtask
