@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 19
-     - 19
+     - 20
+     - 20
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1463,6 +1463,13 @@ counts of the simulator run.
        PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
        (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
      - 30,771
+   * - cover_phi_gap_dpd1
+     - x at 0.05 of full scale rms, where p is about 7, with three gaps of
+       2,000 cycles in tx_en. The first closed window after each gap opens
+       before a block of the new burst ends, takes the scale that PHI_SHIFT(0)
+       read during the gap and is accepted, because HOLD and a gap leave the
+       stored scale as it is
+     - 33,570
    * - cover_guard_zero_dpd1
      - guard_off = 0, so the tail event comes in the close slot. tx_en falls
        right after a close three times, and each closed window is accepted.

@@ -33,6 +33,8 @@
   localparam int  COVER2_GAP_BLOCK   = 160;
   localparam int  COVER2_CLIP_LEAD   = 5;  // two pairs plus the capture delay
   localparam int  COVER2_CLIP_SPAN   = 12;
+  localparam real COVER2_WEAK_RMS    = 0.05;
+  localparam int  COVER2_TX_GAP      = 2000;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -304,6 +306,47 @@
     expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == COVER2_PHI_MAX, $sformatf(
                 "VERDICT_SEQ reads p %0d", verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
     expect_true(stored == COVER2_PHI_MAX, $sformatf("PHI_SHIFT(0) reads %0d", stored));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phi scale kept over TX gaps
+  // ---------------------------------------------------------------------------
+  // At 0.05 of full scale rms the scale is about 7. Each gap in tx_en takes
+  // the engine through HOLD, and the first window after it opens before any
+  // block of the new burst ends, so it takes the stored scale, which PHI_SHIFT
+  // shows during the gap. At the reset scale of 0 it would be refused by
+  // PHI_SCALE.
+  task automatic test_cover2_phi_gap(input int gaps);
+    longint n = window_cycles();
+    int     stored;
+
+    void'(nsd_plant_set("x_gain", COVER2_WEAK_RMS / COVER2_STIM_RMS));
+    cfg.occ_min = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(3, 4 * n + 20_000);
+
+    for (int gap = 0; gap < gaps && !test_failed; gap++) begin
+      int first;
+      set_tx(1'b0);
+      cycles(COVER2_TX_GAP);
+      cover2_read_elem(ELEM_PHI_SHIFT_OFFSET, stored);
+      first = cover2_order.size();
+      set_tx(1'b1);
+      wait_verdicts(2, 3 * n + 20_000);
+      for (int index = first; index < cover2_order.size(); index++) begin
+        cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
+        if (record.cause == CAUSE_ABORT) continue;
+        cover2_report(int'(record.tag.seq));
+        expect_true(int'(record.tag.phi_shift) == stored, $sformatf(
+                    "first window after gap %0d has p %0d, PHI_SHIFT read %0d in the gap", gap,
+                    record.tag.phi_shift, stored));
+        expect_true(stored >= 5 && record.accept, $sformatf(
+                    "first window after gap %0d at p %0d ended with %s", gap, record.tag.phi_shift,
+                    cause_name(int'(record.cause))));
+        break;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1090,6 +1133,7 @@
       "cover_floor_4k":      test_cover2_floor_4k();
       "cover_alone":         test_cover2_alone();
       "cover_ident_fail":    test_cover2_ident_fail();
+      "cover_phi_gap":       test_cover2_phi_gap(3);
       default:               known = 1'b0;
     endcase
   endtask
