@@ -534,7 +534,12 @@ hold:
   the latest such block.
 
 The comparison is ds = lg(sy[m]) - lg(sx[m]) - r[j], and it fails when
-abs(ds) > 2 block_tol. The block j is the one before the block that holds
+abs(ds) > S, with
+
+    S = T + floor(T * max(0, L - 10) / 16), T = block_tol + floor(block_tol / 4),
+
+so S is 10 at the reset block_tol of 8 for L up to 11, 12 at L = 14 and 13
+at L = 16. The block j is the one before the block that holds
 e, or an earlier one when that block is skipped, so a span that ends with a
 block is compared with the block before it and not with its own. A failed
 span comparison fails the window's block test like any other comparison
@@ -548,8 +553,13 @@ block. A dip inside the first block of a window is judged by the block
 comparisons alone, because no earlier block exists to compare a span with.
 
 The clean spread of ds at 35 dB SNR is about 1.2 units rms, from the four
-table roundings and the noise over 16 pairs, and the tolerance of
-2 block_tol (16 at reset) keeps the spans from marking clean windows.
+table roundings and the noise over 16 pairs, so S lies about eight times
+that spread above zero at L = 10. A span inside a receiver step of 0.5 dB
+gives 10.6 units and one inside a step of 0.6 dB gives 12.8, so a step of
+0.6 dB over the last 20 pairs of a window, which changes the ratio of the
+last block by only 4 units, is marked. S widens with L as V of section 9.4
+does, because a window makes 2^(L-3) span comparisons and a fault of fixed
+size moves r3 as 1 / sqrt(N).
 
 The spans have a logarithm pair of their own. The result of a span that
 ends with the last pair of a window, in cycle t, is ready in cycle t + 5,
@@ -747,13 +757,13 @@ nearly all.
      - DC
    * - Receiver dip of 10 pairs
      - 1 dB (1.16)
-     - About 4 dB after the first block, 1.3 to 1.5 dB for pairs of
-       average power
+     - About 2 dB after the first block, 0.9 dB for pairs of average
+       power
      - Spans (block step)
 
-The gap-run and crest limits meet the rule. The spans refuse a 10-pair
-dip of average pairs from slightly above the rule's size, but a dip on weak
-pairs needs about 4 dB. The block level and DC tests do not meet the
+The gap-run and crest limits meet the rule. The spans mark a 10-pair dip
+of average pairs from below the rule's size, but a dip on weak pairs needs
+about 2 dB. The block level and DC tests do not meet the
 rule, because a clean window of this stimulus already varies by
 more than the rule's sizes. A block's x power moves by up to 3.6 dB between
 neighbouring blocks, and the segment sums carry the lowest subcarriers of
@@ -852,7 +862,12 @@ qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
 
 With the short-fault tests the budgets of the verdict path are those of the
-block gain test. Table 9 restates them in cycles at B = 64.
+block gain test. Table 9 restates them in cycles at B = 64. The solve, update
+and job latencies are those of the Solver Specification and the Controller
+Specification (section 10 of each). The turnaround lies below the 1,024
+cycles of the shortest legal window, so the verdict and result of a window
+are complete before the next window closes. The 8 cycles of the hold bound
+lie within the front-end term of the Sequencer Specification (section 3.3).
 
 .. list-table:: Table 9. Verdict path budgets
    :header-rows: 1
@@ -866,9 +881,11 @@ block gain test. Table 9 restates them in cycles at B = 64.
      - 71 (64 pairs and 7 cycles)
    * - Verdict after an abort
      - 8
+   * - Verdict after the last pair, longest tail guard
+     - 256 (tail event in slot t + 255 at guard_off = 255)
    * - Window turnaround
-     - The longer of guard_off (at most 255) and 71, plus the solver,
-       update and Jacobian job latencies of their specifications
+     - 469 at most: the verdict after 256, a solve of 126, a controller
+       update of 22, a Jacobian job of 43 and its centre error write of 22
    * - Added to the hold bound by the qualifier
      - 8 after the entry that ends service
 

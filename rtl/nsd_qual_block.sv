@@ -48,6 +48,7 @@ module nsd_qual_block
   localparam int HOP_SUM_W = POW_W + HOP_LOG2;
   localparam int SPAN_SUM_W = POW_W + SPAN_LOG2;
   localparam int SPAN_TOL_W = TOL_W + 1;
+  localparam int SPAN_PRODUCT_W = SPAN_TOL_W + WIDEN_W;
 
   localparam logic [LOG2N_W-1:0] SEG_LOG2N = LOG2N_W'(SEGMENT_LOG2);
   localparam logic [BL_W-1:0] BL_SPAN = 2;
@@ -90,6 +91,10 @@ module nsd_qual_block
   logic         [        WIDEN_W-1:0] widen_now;
   logic         [WIDEN_PRODUCT_W-1:0] widen_product;
   logic         [    LEVEL_TOL_W-1:0] level_tol_now;
+  logic         [     SPAN_TOL_W-1:0] span_base_now;
+  logic         [ SPAN_PRODUCT_W-1:0] span_widen_product;
+  logic         [     SPAN_TOL_W-1:0] span_tol_now;
+  logic         [     SPAN_TOL_W-1:0] window_span_tol;
   block_param_t                       window_param;
   logic         [           BL_W-1:0] bl_now;
   logic         [ BLOCK_LOG2_MAX-1:0] mask_now;
@@ -226,6 +231,11 @@ module nsd_qual_block
   assign widen_product = WIDEN_PRODUCT_W'(level_tol) * WIDEN_PRODUCT_W'(widen_now);
   assign level_tol_now = LEVEL_TOL_W'(level_tol) + LEVEL_TOL_W'(widen_product >> WIDEN_SHIFT);
 
+  // S = block_tol + floor(block_tol / 4), widened with L as V
+  assign span_base_now = SPAN_TOL_W'(block_tol) + SPAN_TOL_W'(block_tol >> 2);
+  assign span_widen_product = SPAN_PRODUCT_W'(span_base_now) * SPAN_PRODUCT_W'(widen_now);
+  assign span_tol_now = span_base_now + SPAN_TOL_W'(span_widen_product >> WIDEN_SHIFT);
+
   always_comb begin
     param_now.bl        = fe_bus.first ? bl_now : window_param.bl;
     param_now.gap_floor = fe_bus.first ? gap_floor : window_param.gap_floor;
@@ -240,13 +250,15 @@ module nsd_qual_block
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_param <= '0;
-      offset       <= '0;
-      first_block  <= 1'b0;
+      window_param    <= '0;
+      window_span_tol <= '0;
+      offset          <= '0;
+      first_block     <= 1'b0;
     end else if (fe_bus.pair) begin
       window_param <= param_now;
       offset       <= offset_now;
       first_block  <= first_block_now;
+      if (fe_bus.first) window_span_tol <= span_tol_now;
     end
   end
 
@@ -347,7 +359,7 @@ module nsd_qual_block
       span_job_x     <= span_x_next;
       span_job_y     <= span_y_next;
       span_job_floor <= SPAN_SUM_W'(window_param.gap_floor) << SPAN_LOG2;
-      span_job_tol   <= SPAN_TOL_W'(window_param.tol) << 1;
+      span_job_tol   <= window_span_tol;
     end
   end
 

@@ -83,6 +83,7 @@ typedef struct {
   int     dev;
   int     gap_floor, tol;
   int     level_tol, level_has, level_lg, level_fail;
+  int     span_tol;
   int64_t group_x, group_y, prev_group_x, prev_group_y;
 } block_test_t;
 
@@ -745,6 +746,8 @@ static void block_start(block_test_t *b, int log2n) {
   b->length = 1 << shift;
   b->gap_floor = m.qcfg.gap_floor;
   b->tol = m.qcfg.block_tol;
+  b->span_tol = m.qcfg.block_tol + m.qcfg.block_tol / 4;
+  b->span_tol += b->span_tol * (log2n > 10 ? log2n - 10 : 0) / 16;
   b->level_tol = m.qcfg.level_tol == 0
                      ? 0
                      : m.qcfg.level_tol + m.qcfg.level_tol * (log2n > 10 ? log2n - 10 : 0) / 16;
@@ -766,7 +769,7 @@ static void span_pair(block_test_t *b, const fe_entry_t *e, int index) {
     int64_t sx = b->prev_group_x + b->group_x;
     int64_t sy = b->prev_group_y + b->group_y;
     if (index >= b->length && sx >= (int64_t)b->gap_floor * 2 * SPAN_GROUP && b->has_ratio) {
-      if (abs(lg(sy) - lg(sx) - b->ratio) > 2 * b->tol) b->fail = 1;
+      if (abs(lg(sy) - lg(sx) - b->ratio) > b->span_tol) b->fail = 1;
     }
   }
   b->prev_group_x = b->group_x;
