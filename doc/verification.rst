@@ -392,6 +392,10 @@ in make nightly and are not counted here.
      - 8
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
+   * - cover2.list
+     - 14
+     - 14
+     - none
 
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
@@ -799,8 +803,18 @@ residual. Table 11 lists them.
        close, each rejected, bank unchanged
      - 2,314,721
    * - defence_const_env_dpd1
-     - A tone for six windows, every whole window RES_SINGULAR, no update
-     - 40,935
+     - A tone of 0.25 of full scale for six windows, with the PAPR and
+       occupancy limits off. The phi scale taken from the tone's own level
+       leaves its peak \|phi\| at 2^8, below the PHI_SCALE threshold, so
+       every whole window is refused with PHI_SCALE, no update
+     - 62,694
+   * - defence_const_env_loud_dpd1
+     - As above at 0.4 of full scale with the crest limit off too. p stays
+       clamped at 0 and the peak \|phi\| of about 2^10 lies above the
+       threshold, so the phi scale test cannot refuse the windows, and every
+       whole window ends RES_SINGULAR, no update. The run is listed in
+       dv/tests/audit.list
+     - 60,644
    * - defence_one_rail_dpd1
      - Observation I rail held at full scale for five windows, all rejected
      - 40,714
@@ -1018,6 +1032,16 @@ counts are those of one run under the simulator.
      - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
        window is refused by BLOCK_LEVEL alone, as above.
      - 23,000 to 24,500
+   * - short_fault_priority_dpd1, short_fault_priority_dpd4
+     - Listed in dv/tests/audit.list. At the reset short-fault limits, with the segment gain test widened,
+       three windows carry two short faults each (a 24-pair gap and a
+       100-count offset over a segment, the offset and a tone over two
+       segments, the tone and x at 0.3 over a segment) and a fourth carries
+       x at 0.3 alone. Each window's cause is the lower cause value with the
+       other in the mask, the windows after them are accepted, and each of
+       the four cause counters reads exactly the one window whose primary
+       cause it is
+     - 34,100 to 35,400
    * - operating_accuracy_{4k,64k}_fs0032_{dpd1,dpd4}
      - As operating_accuracy_* of Table 16 at -30 dBFS (0.0316 of full
        scale rms), the lowest whole dB above the reset power limit
@@ -1121,7 +1145,8 @@ in make nightly.
        100 accepted windows at N = 1,024 and 48 at N = 16,384 with no
        rollback, park or new identification
      - 0.26 to 0.41 M (dpd1, 1k), 1.6 M (dpd1, 16k), 1.5 M (dpd4, 1k)
-   * - wd_wrong_sign_q15_{1k,16k,64k}_{dpd1,dpd4}, wd_wrong_sign_1k_dpd1
+   * - wd_wrong_sign_q15_{1k,16k,64k}_{dpd1,dpd4},
+       wd_wrong_sign_{1k,16k,64k}_{dpd1,dpd4}
      - Element 0 starts delta codes inside code_max_i = 200. A b3 step of
        0.1 between its plus and minus I points turns the measured I column,
        and the fit optimum after the step lies 4 codes below the centre,
@@ -1129,10 +1154,12 @@ in make nightly.
        ADAPT run drives the I code into the bound and ends in one trip by
        TRIP_GROWTH or TRIP_BOUND with no TRACK entry and no save, and the
        second identification converges within one code of the optimum.
-       The dpd4 run at N = 16,384 and the N = 65,536 runs are in
-       operating_nightly.list
+       The dpd4 runs at N = 16,384 and the N = 65,536 runs are marked
+       nightly. The runs with the Q optimum at the centre other than
+       wd_wrong_sign_1k_dpd1 are those of dv/tests/audit.list
      - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
-       16k), 0.20 M (wd_wrong_sign_1k_dpd1)
+       16k), 0.20 M (wd_wrong_sign_1k_dpd1), 1.0 M (wd_wrong_sign_1k_dpd4),
+       1.7 M (wd_wrong_sign_16k_dpd1)
    * - wd_exclusion_1k_{dpd1,dpd4}
      - As wd_wrong_sign_q15_1k. At the bound f rises through zero toward
        the outward error, and at least one update there has both axes within
@@ -1363,9 +1390,16 @@ step runs at N = 16,384 pass in both.
 
 The tests of dv/tests/cover.list run the review cases of findings 14 and 16
 at the top level and reach cover points that the other lists leave unhit.
-The loop checker compares every result, code, mode and load with the loop
-model throughout. Table 20 lists them with the cycle counts of the
-simulator run.
+The tests of dv/tests/cover2.list reach, each by a directed stimulus and a
+check of its own, the cover points that among the tests of
+dv/tests/coverage_tests.list were hit only by the random observation tests,
+or by none (c_phi_block_before_open), as counted under the simulator. The
+random tests draw their stimulus from $urandom, so they hit different points
+under Verilator. The watchdog tests of the same list trip each test of the
+Controller Specification (section 11.2) in a short run and read the trip
+cause, centre error and held flags through the registers. The loop checker compares every result, code, mode
+and load with the loop model throughout. Table 20 lists them with the cycle
+counts of the simulator run.
 
 .. list-table:: Table 20. Review case and coverage gap tests
    :header-rows: 1
@@ -1422,6 +1456,96 @@ simulator run.
        event (Interface Specification, section 7). A CODE_MIN_I write
        while enabled is then dropped and sets ERROR.LOCKED_WRITE
      - 138,970
+   * - cover_phi_clamp_dpd1
+     - x at 0.005 of full scale rms with the power, gap and occupancy limits
+       off. The first window opens at p = 0 and is refused by PHI_SCALE.
+       Every later window takes p = 15, the clamp, is not refused by
+       PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
+       (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
+     - 30,771
+   * - cover_guard_zero_dpd1
+     - guard_off = 0, so the tail event comes in the close slot. tx_en falls
+       right after a close three times, and each closed window is accepted.
+       CNT_CAUSE(TAIL) reads 0 (tail_with_last_pair, c_tail_at_close)
+     - 30,440
+   * - cover_singular_dpd1
+     - A tone of 0.625 of full scale, 2.5 times the rms of the block before
+       the open, replaces x from a window's first pair, with the PAPR, crest
+       and occupancy limits off. The window is accepted and solved as
+       ill-conditioned, and CNT_STATUS(SINGULAR) counts it
+       (result_cg.status ill-conditioned)
+     - 23,223
+   * - cover_dc_odd_dpd1
+     - N = 2,048. An offset of 60 counts on obs_i over 256 pairs exceeds the
+       segment limit D(8) = 11,584 and not the window limit. The window is
+       refused by DC alone, its neighbours are accepted, VERDICT and
+       CAUSE_MASK_HI read under TLM_HOLD give cause DC, and CNT_CAUSE(DC)
+       counts it (DC cause bins, window length 2,048)
+     - 26,032
+   * - cover_n32_dpd1r
+     - WIN_LOG2 = 5 in the reduced build. Every verdict carries L = 5 in its
+       tag and in VERDICT, and windows of 32 pairs are accepted
+       (verdict_cg.length n32)
+     - 20,200
+   * - cover_release_phase_dpd1r
+     - N = 16 with the limits opened. One-cycle drops of adc_valid at
+       seeded random gaps of 16 to 300 cycles move the closes against the
+       solver's release until a close is captured in the cycle after a
+       release and a close report meets a release (release_and_capture,
+       close with release)
+     - 23,158
+   * - cover_switch_open_dpd4
+     - settle_cycles = 0 and dwells of two windows. The slots of a switch
+       drain are in service without a pair, so the first window of the next
+       element opens in the slot after one. Six switches reach every
+       element (c_phi_block_before_open)
+     - 25,826
+   * - cover_trip_limit_dpd1
+     - −9 dBFS, identification from two windows per point, optimum 30 codes
+       away, adapt_limit = 3 and trip_limit = 2. The ADAPT limit trips
+       twice: one rollback, a second identification, then parking. TRIP_CAUSE
+       reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
+       IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
+     - 46,819
+   * - cover_trip_metric_dpd1
+     - Optimum 3 codes from the centre, ADAPT step 1/64, growth floor at 16
+       codes. A b3 step moves the optimum 40 codes in ADAPT, the one-window
+       test trips, TRIP_CAUSE reads 1 and the trip commits the start codes
+     - 32,827
+   * - cover_trip_growth_dpd1
+     - k = 0, ADAPT step 1/64, one-window test off, optimum 3 codes from the
+       centre and then moved to 12 codes. No trip in eight updates with
+       WD_FLOOR_F at 16 codes. After WD_FLOOR_F is written to 2 codes the
+       growth test trips within W + 2 updates, and TRIP_CAUSE reads 3
+     - 41,313
+   * - cover_trip_bound_dpd1
+     - k = 0, code_max_i = 140, optimum 4 codes below the centre, so
+       CENTRE_ERR_I is negative. A b3 step at ADAPT entry puts the optimum
+       10 codes beyond the bound. The I code reaches the bound with f
+       outward against the centre error, HELD_I stays clear, the bound test
+       trips, TRIP_CAUSE reads 4 and the trip commits the start codes
+     - 32,441
+   * - cover_held_track_dpd1
+     - k = 3, code_max_i = 140, I optimum 5 codes beyond it. The I axis is
+       held at the bound, the element enters TRACK and saves 140 as last
+       good. STATE shows TRACK with HELD_I, CENTRE_ERR_I reads about 15
+       codes and GOOD_I 140. A b3 step then moves the optimum 25 codes
+       inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
+       commits I code 140
+     - 111,111
+   * - cover_short_4k_dpd1
+     - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
+       gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and
+       a tone of 0.25 of full scale over 700 pairs covers a whole 512-pair
+       segment of the third window and fails CREST alone. CAUSE_MASK_HI and
+       both cause counters agree
+     - 39,370
+   * - cover_floor_4k_dpd1
+     - N = 4,096 and k = 0, so the square of the growth floor falls by 2^-2
+       and WD_FLOOR_F of 16 codes acts as 8 codes. An optimum 6 codes away
+       does not trip in eight ADAPT updates, one 12 codes away trips the
+       growth test, and TRIP_CAUSE reads 3
+     - 101,441
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre
@@ -1589,6 +1713,23 @@ test. Table 22 lists the tests.
        dip is solved as a block step, and every window below it is printed
        with its outcome and its code against its twin's
      - 0.13 M (DPD-1), 0.25 M (DPD-4)
+   * - reject4_rule_{gap,idle,tone,raise64,raise16,dc_step,dc_lasting,dip10}_1k_{dpd1,dpd4},
+       reject4_reset_{gap,idle,tone,raise64,raise16,dc_step,dc_lasting,dip10}_1k_{dpd1,dpd4}
+     - Once every element adapts, four windows carry one fault kind of the
+       Qualifier Specification's fault size table, at the size by the
+       half-noise rule (rule) or at the size refused at the reset values
+       (reset), placed as the table places it: anywhere in the window, over
+       a whole block or segment after the first, 16 pairs inside one block,
+       after the first block, or from the window's second pair on for a
+       lasting offset. Where the table gives two forms, every other window
+       takes the second, and tones alternate between 0.25 and 0.088 of full
+       scale. Two windows follow one size below. Every window at the size
+       carries the cause of the table's test in its mask, or for the dip is
+       solved as a block step, and every window below is printed with its
+       outcome and its code against its twin's. The rule runs of raised x,
+       offsets and the dip are expected to fail, because the table states
+       that their tests do not meet the rule
+     - 71,400 to 109,500 (DPD-1), 176,600 to 224,300 (DPD-4)
    * - reject4_target_1k_dpd1, reject4_target_1k_dpd4
      - 2,000 windows at N = 1,024 with a quarter of them faulty. Every
        other faulty window takes the next kind of section 17, and the rest
@@ -1656,6 +1797,70 @@ and three did in Nisida-DPD-4. Earlier runs on the same RTL with other fault
 draws refused the 8.1 dB raise by the level test or by PAPR_HIGH and the
 segment offset by the DC test, so these outcomes depend on where the fault
 falls.
+
+Table 25 gives the directed runs of each kind at the size by the half-noise
+rule and at the size that the Qualifier Specification states as refused at
+the reset values (make test-sim, reject4_rule and reject4_reset tests). Each
+cell counts the four windows at the size that carried the cause of the
+table's test in their mask, or for the dip were solved as a block step, in
+Nisida-DPD-1 and Nisida-DPD-4. The gap, x at 0.1, tone, whole-block raise
+and dip runs at the reset sizes pass. x raised 11 dB over 16 pairs was
+refused in every window, but in three of the eight by CLIP or PAPR_HIGH
+without BLOCK_LEVEL. The 50-count segment offsets not refused by DC were
+solved as block steps, and the 18-count lasting offsets not refused by DC
+ended as poor fits or block steps, so no window at a reset size was applied. At the rule
+sizes the block level, DC and span tests refused none of the raised x,
+offset and dip windows, as the fault size table states.
+
+.. list-table:: Table 25. Directed fault sizes, windows refused by their own test
+   :header-rows: 1
+   :widths: 28 18 14 22 18
+
+   * - Fault
+     - Rule size
+     - Refused (DPD-1, DPD-4)
+     - Reset size
+     - Refused (DPD-1, DPD-4)
+   * - x gap
+     - 128 pairs
+     - 4, 4
+     - 16 pairs
+     - 4, 4
+   * - x at 0.1
+     - 128 pairs
+     - 4, 4
+     - 127 pairs, 64 over a block
+     - 4, 4
+   * - Tone of 0.25 or 0.088
+     - 256 pairs
+     - 4, 4
+     - 255 pairs, 128 over a segment
+     - 4, 4
+   * - x raised over 64 pairs
+     - 2 dB
+     - 0, 0
+     - 6 dB over a block
+     - 4, 4
+   * - x raised over 16 pairs
+     - 4 dB
+     - 0, 0
+     - 11 dB inside a block
+     - 3, 2
+   * - Offset step on one rail
+     - 8 counts for 64 pairs, 4 for 256
+     - 0, 0
+     - 50 counts over a segment
+     - 2, 3
+   * - Lasting offset on one rail
+     - 1 count
+     - 0, 0
+     - 18 counts
+     - 1, 1
+   * - Receiver dip of 10 pairs
+     - 1 dB
+     - 0, 0
+     - 4 dB after the first block
+     - 4, 4
 
 Table 24 gives the counts of the rejection target per kind. The final error
 was at most 0.64 LSB in Nisida-DPD-1 and 0.59 LSB in Nisida-DPD-4, within the

@@ -1,0 +1,901 @@
+// =============================================================================
+// nsd_tests_cover2.svh
+// Directed tests of cover points and revised logic
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam real COVER2_STIM_RMS    = 0.2512;  // -12 dBFS of the generated stream
+  localparam int  COVER2_PHI_MAX     = 15;
+  localparam int  COVER2_TONE_PAIRS  = 4096;
+  localparam real COVER2_TONE_LEVEL  = 0.625;  // 2.5 times the stimulus rms
+  localparam int  COVER2_DC_LOG2N    = 11;
+  localparam real COVER2_DC_COUNTS   = 60.0;
+  localparam int  COVER2_DC_PAIRS    = 256;
+  localparam int  COVER2_PHASE_DROPS = 400;
+  localparam int  COVER2_DROP_SPACING = 300;
+  localparam int  COVER2_BOUND_I     = 140;
+  localparam int  COVER2_START       = 128;
+  localparam int  COVER2_CODE_ONE    = 1 << CODE_FRAC;
+  localparam int  COVER2_FLOOR_F_LOW = 'h2000;  // 2 codes
+  localparam int  COVER2_FLOOR_F_MAX = 'hFFFF;  // 16 codes
+  localparam int  COVER2_SHORT_LOG2N = 12;
+  localparam int  COVER2_GAP_SHORT   = 24;
+  localparam int  COVER2_GAP_LONG    = 40;
+  localparam real COVER2_TONE_SHORT  = 0.25;
+  localparam int  COVER2_TONE_SPAN   = 700;
+  localparam int  COVER2_TONE_LEAD   = 32;
+
+  // ---------------------------------------------------------------------------
+  // Core signals watched by the tests
+  // ---------------------------------------------------------------------------
+  sample_bus_t cover2_fe_bus;
+  tail_event_t cover2_fe_tail;
+  verdict_t    cover2_verdict;
+  corr_close_t cover2_close;
+  logic        cover2_release;
+  logic        cover2_snap_valid;
+
+  if (ELEMENTS == 4) begin : g_cover2_dpd4
+    assign cover2_fe_bus     = g_dpd4.u_dut.u_core.fe_bus;
+    assign cover2_fe_tail    = g_dpd4.u_dut.u_core.fe_tail;
+    assign cover2_verdict    = g_dpd4.u_dut.u_core.qual_verdict;
+    assign cover2_close      = g_dpd4.u_dut.u_core.corr_close;
+    assign cover2_release    = g_dpd4.u_dut.u_core.solver_corr_release;
+    assign cover2_snap_valid = g_dpd4.u_dut.u_core.corr_snap_valid;
+  end else begin : g_cover2_dpd1
+    assign cover2_fe_bus     = g_dpd1.u_dut.u_core.fe_bus;
+    assign cover2_fe_tail    = g_dpd1.u_dut.u_core.fe_tail;
+    assign cover2_verdict    = g_dpd1.u_dut.u_core.qual_verdict;
+    assign cover2_close      = g_dpd1.u_dut.u_core.corr_close;
+    assign cover2_release    = g_dpd1.u_dut.u_core.solver_corr_release;
+    assign cover2_snap_valid = g_dpd1.u_dut.u_core.corr_snap_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window records and event counts
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit          seen;
+    win_tag_t    tag;
+    bit          accept;
+    cause_e      cause;
+    cause_mask_t mask;
+  } cover2_verdict_t;
+
+  cover2_verdict_t cover2_verdicts[256];
+  int              cover2_order[$];
+  int unsigned     cover2_open_after_service;
+  int unsigned     cover2_tail_at_close;
+  int unsigned     cover2_capture_at_release;
+  int unsigned     cover2_close_with_release;
+  logic            cover2_service_before;
+  logic            cover2_snap_before;
+
+  function automatic void cover2_clear();
+    foreach (cover2_verdicts[seq]) cover2_verdicts[seq] = '{cause: cause_e'(0), default: 0};
+    cover2_order.delete();
+    cover2_open_after_service = 0;
+    cover2_tail_at_close      = 0;
+    cover2_capture_at_release = 0;
+    cover2_close_with_release = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (core_rst_n_sync === 1'b1) begin
+      if (cover2_verdict.valid === 1'b1) begin
+        automatic int seq = int'(cover2_verdict.tag.seq);
+        cover2_verdicts[seq] = '{seen: 1'b1, tag: cover2_verdict.tag,
+                                 accept: cover2_verdict.accept, cause: cover2_verdict.cause,
+                                 mask: cover2_verdict.cause_mask};
+        cover2_order.push_back(seq);
+      end
+      if (cover2_service_before === 1'b1 && cover2_fe_bus.first === 1'b1)
+        cover2_open_after_service++;
+      if (cover2_fe_tail.valid === 1'b1 && cover2_fe_bus.last === 1'b1) cover2_tail_at_close++;
+      if (cover2_close.valid === 1'b1 && !cover2_close.overrun && cover2_snap_before === 1'b1)
+        cover2_capture_at_release++;
+      if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
+      cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
+      cover2_snap_before    = cover2_snap_valid;
+    end else begin
+      cover2_service_before = 1'b0;
+      cover2_snap_before    = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  task automatic cover2_wait_seq(input int seq, input longint limit);
+    longint stop = cycle + limit;
+    while (!cover2_verdicts[seq&8'hFF].seen && cycle < stop) @(posedge clk);
+    if (!cover2_verdicts[seq&8'hFF].seen)
+      fail($sformatf("no verdict of window %0d within %0d cycles", seq, limit));
+  endtask
+
+  function automatic void cover2_report(input int seq);
+    cover2_verdict_t record = cover2_verdicts[seq&8'hFF];
+    $display("%s: window %0d, L %0d, p %0d, %s, mask 0x%05h", test_name, seq, record.tag.log2n,
+             record.tag.phi_shift, cause_name(int'(record.cause)), record.mask);
+  endfunction
+
+  function automatic void cover2_expect_alone(input int seq, input cause_e cause);
+    cover2_verdict_t record = cover2_verdicts[seq&8'hFF];
+    expect_true(record.seen && record.cause == cause && record.mask == cause_mask_t'(1) << cause,
+                $sformatf("window %0d ended with %s, mask 0x%05h, expected %s alone", seq,
+                          cause_name(int'(record.cause)), record.mask, cause.name()));
+  endfunction
+
+  task automatic cover2_expect_counter(input cause_e cause);
+    int unsigned value;
+    reg_read(reg_cause_counter(int'(cause)), value);
+    $display("%s: CNT_CAUSE(%s) reads %0d", test_name, cause.name(), value);
+    expect_true(value != 0 && value == obs_cause_count[cause], $sformatf(
+                "CNT_CAUSE(%s) reads %0d, %0d verdicts", cause.name(), value,
+                obs_cause_count[cause]));
+  endtask
+
+  // Fields of the last verdict, read under TLM_HOLD so that they belong together
+  task automatic cover2_read_verdict(output int unsigned verdict, output int unsigned verdict_seq,
+                                     output int unsigned mask_high);
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_VERDICT, verdict);
+    reg_read(REG_VERDICT_SEQ, verdict_seq);
+    reg_read(REG_CAUSE_MASK_HI, mask_high);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+  endtask
+
+  // Observation tests run with the engine disabled, one element observed
+  task automatic cover2_observe();
+    write_config();
+    set_tx(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Controller helpers
+  // ---------------------------------------------------------------------------
+  // Identification from two windows per point, so that a trip and the
+  // identification after it fit in a short run. The one-window watchdog test
+  // is off unless a test turns it on, because a plant step would trip it
+  // before the test under study.
+  function automatic void cover2_loop_cfg(input int filter_log2);
+    loop_cfg(10);
+    cfg.ident_avg_log2 = 3'd1;
+    cfg.conv_filt_log2 = 3'(filter_log2);
+    cfg.wd_floor       = '1;
+    loop_strobe_on     = 1'b1;
+    nsd_loop_pkg::loop_update_log_on = 1'b1;
+  endfunction
+
+  // b3 is moved until the plant's least-squares optimum of element 0 lands on
+  // the target codes
+  function automatic void cover2_place(input real target_i, input real target_q);
+    for (int pass = 0; pass < 8; pass++) begin
+      void'(nsd_plant_set_elem(0, "b3_re", nsd_plant_get(0, "b3_re") +
+                               (nsd_plant_get(0, "lsq_opt_i") - target_i) * LOOP_A3_LSB));
+      void'(nsd_plant_set_elem(0, "b3_im", nsd_plant_get(0, "b3_im") +
+                               (nsd_plant_get(0, "lsq_opt_q") - target_q) * LOOP_A3_LSB));
+    end
+  endfunction
+
+  // Signed fields are taken from their own width
+  task automatic cover2_read_elem(input int offset, output int value, input int width = 32);
+    int unsigned word;
+    reg_read(elem_addr(0, offset), word);
+    value = int'(word << (32 - width)) >>> (32 - width);
+  endtask
+
+  // Codes committed by the last tripping update of element 0
+  function automatic void cover2_trip_codes(output int code_i, output int code_q);
+    code_i = -1;
+    code_q = -1;
+    foreach (nsd_loop_pkg::loop_update_log[index]) begin
+      nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[index];
+      if (item.elem != 0 || !(item.events[9] || item.events[10])) continue;
+      code_i = item.code_after[0];
+      code_q = item.code_after[1];
+    end
+  endfunction
+
+  task automatic cover2_wait_updates(input int count, input longint limit);
+    int unsigned target = nsd_loop_pkg::loop_updates + count;
+    longint      stop = cycle + limit;
+    while (nsd_loop_pkg::loop_updates < target && cover2_trips() == 0 && cycle < stop)
+      @(posedge clk);
+  endtask
+
+  task automatic cover2_wait_trip(input int trips, input longint limit);
+    longint stop = cycle + limit;
+    while (cover2_trips() < trips && cycle < stop) @(posedge clk);
+    if (cover2_trips() < trips) fail($sformatf("no trip %0d within %0d cycles", trips, limit));
+    cycles(4);
+  endtask
+
+  task automatic cover2_wait_save(input longint limit);
+    longint stop = cycle + limit;
+    while (nsd_loop_pkg::loop_saves[0] == 0 && cycle < stop) @(posedge clk);
+    if (nsd_loop_pkg::loop_saves[0] == 0) fail($sformatf("no save within %0d cycles", limit));
+    cycles(4);
+  endtask
+
+  function automatic int cover2_trips();
+    return int'(nsd_loop_pkg::loop_rollbacks[0] + nsd_loop_pkg::loop_parks[0]);
+  endfunction
+
+  task automatic cover2_expect_trip_cause(input trip_cause_e cause);
+    int value;
+    cover2_read_elem(ELEM_TRIP_CAUSE_OFFSET, value);
+    $display("%s: TRIP_CAUSE reads %0d, last trip cause %0d, trips by cause %0d %0d %0d %0d",
+             test_name, value, nsd_loop_pkg::loop_last_trip_cause[0],
+             nsd_loop_pkg::loop_trip_causes[0][1], nsd_loop_pkg::loop_trip_causes[0][2],
+             nsd_loop_pkg::loop_trip_causes[0][3], nsd_loop_pkg::loop_trip_causes[0][4]);
+    expect_true(value == int'(cause), $sformatf("TRIP_CAUSE reads %0d, expected %s", value,
+                                                cause.name()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phi scale at its upper clamp
+  // ---------------------------------------------------------------------------
+  // At 0.005 of full scale rms the level block asks for p above 15, so every
+  // window after the first takes p = 15. Such a window never sets phi_low,
+  // so it is not refused by PHI_SCALE. The first window opens at the reset
+  // scale of 0, where its peak phi lies far below 2^9, and PHI_SCALE refuses
+  // it. The power, gap and occupancy limits are off so that the windows reach
+  // the solver.
+  task automatic test_cover2_phi_clamp(input real rms_fs, input int windows);
+    int          closed;
+    int          clamped;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int unsigned stored;
+
+    void'(nsd_plant_set("x_gain", rms_fs / COVER2_STIM_RMS));
+    cfg.pwr_min   = '0;
+    cfg.occ_min   = '0;
+    cfg.gap_floor = '0;
+    cfg.gap_run   = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(windows, longint'(windows + 2) * (window_cycles() + 200) + 20_000);
+
+    closed  = 0;
+    clamped = 0;
+    foreach (cover2_order[index]) begin
+      cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
+      cover2_report(int'(record.tag.seq));
+      if (record.cause == CAUSE_ABORT) continue;
+      closed++;
+      if (closed == 1) begin
+        expect_true(int'(record.tag.phi_shift) == 0 && record.cause == CAUSE_PHI_SCALE,
+                    $sformatf("first window has p %0d and %s, expected p 0 and PHI_SCALE",
+                              record.tag.phi_shift, cause_name(int'(record.cause))));
+        continue;
+      end
+      if (int'(record.tag.phi_shift) == COVER2_PHI_MAX) clamped++;
+      expect_true(int'(record.tag.phi_shift) == COVER2_PHI_MAX, $sformatf(
+                  "window %0d has p %0d, expected the clamp %0d", record.tag.seq,
+                  record.tag.phi_shift, COVER2_PHI_MAX));
+      expect_true(!record.mask[CAUSE_PHI_SCALE] && !record.mask[CAUSE_PHI_SAT], $sformatf(
+                  "window %0d at p 15 refused by the phi scale, mask 0x%05h", record.tag.seq,
+                  record.mask));
+    end
+    expect_true(clamped >= windows - 3, $sformatf("only %0d windows at p 15", clamped));
+
+    // Registers agree with the last verdict and the stored scale
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    reg_read(elem_addr(0, ELEM_PHI_SHIFT_OFFSET), stored);
+    $display("%s: %0d windows at p 15 of %0d closed, VERDICT_SEQ 0x%03h, PHI_SHIFT %0d", test_name,
+             clamped, closed, verdict_seq, stored);
+    expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == COVER2_PHI_MAX, $sformatf(
+                "VERDICT_SEQ reads p %0d", verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
+    expect_true(stored == COVER2_PHI_MAX, $sformatf("PHI_SHIFT(0) reads %0d", stored));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tail guard of zero slots
+  // ---------------------------------------------------------------------------
+  // With guard_off = 0 the tail event of a window is issued in its close slot.
+  // tx_en then falls right after a close, so the next window aborts and the
+  // closed one is accepted, because no tail guard is left to reject it and
+  // the look-ahead holds fewer than 16 pairs.
+  task automatic test_cover2_guard_zero(input int bursts);
+    int unsigned tail;
+
+    cfg.guard_off = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 3 * window_cycles() + 20_000);
+
+    for (int burst = 0; burst < bursts && !test_failed; burst++) begin
+      int     seq;
+      longint stop = cycle + 3 * window_cycles();
+
+      while (cover2_fe_bus.last !== 1'b1 && cycle < stop) @(posedge clk);
+      seq = int'(cover2_fe_bus.tag.seq);
+      #1 tx_en = 1'b0;
+      cover2_wait_seq(seq, 4000);
+      cycles(400);
+      cover2_report(seq);
+      expect_true(cover2_verdicts[seq].accept, $sformatf(
+                  "window %0d closed before the burst ended was rejected with %s", seq,
+                  cause_name(int'(cover2_verdicts[seq].cause))));
+      set_tx(1'b1);
+      wait_verdicts(2, 3 * window_cycles() + 20_000);
+    end
+
+    reg_read(reg_cause_counter(int'(CAUSE_TAIL)), tail);
+    $display("%s: %0d tail events at a close, CNT_CAUSE(TAIL) %0d", test_name,
+             cover2_tail_at_close, tail);
+    expect_true(cover2_tail_at_close >= bursts, "no tail event in the cycle of a close");
+    expect_true(tail == 0, $sformatf("CNT_CAUSE(TAIL) reads %0d with guard_off 0", tail));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Windows of 32 pairs, reduced build
+  // ---------------------------------------------------------------------------
+  // Every verdict carries L = 5 in its tag and in VERDICT. The limits are
+  // opened as for the other reduced-build tests, so that windows reach the
+  // solver and some close while the snapshot is held.
+  task automatic test_cover2_n32(input int windows);
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int          wrong;
+
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    cfg.win_log2  = 5'd5;
+    cfg.guard_off = 8'd4;
+    cfg.occ_min   = '0;
+    cfg.papr_min  = '0;
+    cfg.papr_max  = '1;
+    cfg.gain_tol  = '1;
+    cfg.clip_frac = '1;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(windows, longint'(windows) * 400 + 4000);
+
+    wrong = 0;
+    foreach (cover2_order[index])
+      if (int'(cover2_verdicts[cover2_order[index]].tag.log2n) != 5) wrong++;
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    $display("%s: %0d verdicts, %0d accepted, %0d overruns, VERDICT 0x%04h", test_name,
+             obs_verdicts, obs_accepts, obs_overruns, verdict);
+    expect_true(wrong == 0, $sformatf("%0d verdicts without L = 5", wrong));
+    expect_true(int'((verdict >> VERDICT_LOG2N_LSB) & ((1 << VERDICT_LOG2N_W) - 1)) == 5,
+                $sformatf("VERDICT reads L %0d", verdict >> VERDICT_LOG2N_LSB));
+    expect_true(obs_accepts != 0, "no window of 32 pairs accepted");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snapshot release against the close, reduced build
+  // ---------------------------------------------------------------------------
+  // At N = 16 the solver keeps the snapshot longer than a window, and with
+  // windows back to back the release falls at a fixed offset from the closes.
+  // One-cycle drops of adc_valid at seeded random times move the closes
+  // against the release, until a close meets the release in the cycle before
+  // its report (captured, not an overrun) and in the cycle of its report.
+  task automatic test_cover2_release_phase(input int drops);
+    int made;
+
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    nsd_random_seed(seed);
+    cfg.win_log2  = 5'(LOG2N_MIN_SMALL);
+    cfg.guard_off = 8'd4;
+    cfg.occ_min   = '0;
+    cfg.papr_min  = '0;
+    cfg.papr_max  = '1;
+    cfg.gain_tol  = '1;
+    cfg.clip_frac = '1;
+    cfg.level_tol = '0;
+    cfg.block_tol = '1;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(20, 4000);
+
+    made = 0;
+    while (made < drops && (cover2_capture_at_release == 0 || cover2_close_with_release == 0)) begin
+      cycles(int'(nsd_random_range(COVER2_DROP_SPACING, 16)));
+      adc_valid <= 1'b0;
+      @(posedge clk);
+      adc_valid <= 1'b1;
+      made++;
+    end
+    cycles(500);
+    $display("%s: %0d drops, %0d captures at a release, %0d closes with a release, %0d verdicts, %0d overruns",
+             test_name, made, cover2_capture_at_release, cover2_close_with_release, obs_verdicts,
+             obs_overruns);
+    expect_true(cover2_capture_at_release != 0, "no capture in the cycle after a release");
+    expect_true(cover2_close_with_release != 0, "no close report in the cycle of a release");
+    expect_true(obs_overruns != 0 && obs_snapshots != 0, "no mix of captures and overruns");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ill-conditioned window at the top level
+  // ---------------------------------------------------------------------------
+  // A tone replaces x from the first pair of a window to past its close, so
+  // phi is x times a constant and the Gram matrix is singular. The tone is
+  // 2.5 times the rms of the block before the open, which keeps its peak phi
+  // inside the two octaves of headroom and above the PHI_SCALE threshold. The
+  // PAPR, crest and occupancy limits are off, because they refuse a tone
+  // first.
+  task automatic test_cover2_singular();
+    framer_t     state;
+    longint      n = window_cycles();
+    longint      plant_at;
+    int          seq;
+    int          first;
+    int unsigned info;
+    int unsigned tlm_seq;
+    int unsigned counter;
+    bit          found;
+
+    cfg.papr_min  = '0;
+    cfg.crest_min = '0;
+    cfg.occ_min   = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    wait_open_window(int'(n) - 300, int'(n) - 200, state, 4 * n);
+    seq      = state.seq + 1;
+    plant_at = plant_cycle() + longint'(int'(n) - state.count) - 3;
+    first    = nsd_loop_pkg::loop_results.size();
+    void'(nsd_plant_fault("const_env", 0, plant_at, COVER2_TONE_PAIRS, COVER2_TONE_LEVEL));
+    cover2_wait_seq(seq, 3 * n + 20_000);
+    cycles(1000);
+    cover2_report(seq - 1);
+    cover2_report(seq);
+
+    // The qualifier passes the window and the solver finds it ill-conditioned
+    expect_true(cover2_verdicts[seq].accept, $sformatf("tone window %0d rejected with %s", seq,
+                cause_name(int'(cover2_verdicts[seq].cause))));
+    found = 1'b0;
+    for (int i = first; i < nsd_loop_pkg::loop_results.size(); i++) begin
+      if (nsd_loop_pkg::loop_results[i].seq != seq) continue;
+      found = 1'b1;
+      expect_true(nsd_loop_pkg::loop_results[i].status == int'(RES_SINGULAR), $sformatf(
+                  "tone window %0d solved with status %0d", seq,
+                  nsd_loop_pkg::loop_results[i].status));
+    end
+    expect_true(found, $sformatf("no solver result of tone window %0d", seq));
+
+    // Telemetry and the status counter
+    reg_read(REG_TLM_INFO, info);
+    reg_read(REG_TLM_SEQ, tlm_seq);
+    reg_read(REG_CNT_STATUS_BASE + reg_addr_t'(2 * int'(RES_SINGULAR)), counter);
+    $display("%s: TLM_INFO 0x%04h, TLM_SEQ %0d, CNT_STATUS(SINGULAR) %0d", test_name, info,
+             tlm_seq, counter);
+    expect_true(counter != 0, "CNT_STATUS(SINGULAR) reads 0");
+    if (int'(tlm_seq) == (seq & 8'hFF))
+      expect_true(int'(info & ((1 << TLM_STATUS_W) - 1)) == int'(RES_SINGULAR), $sformatf(
+                  "TLM_INFO reads status %0d for the tone window", info & 7));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DC sum of one segment at an odd window exponent
+  // ---------------------------------------------------------------------------
+  // N = 2,048, so the segment limit D(8) takes the factor 181/128. An offset of
+  // 60 counts on obs_i over 256 pairs puts about 15,000 into one segment sum,
+  // above D(8) = 11,584 and below the window limit D(11) = 23,168. The other
+  // short-fault tests are off, and the window is refused by DC alone.
+  task automatic test_cover2_dc_odd();
+    framer_t     state;
+    longint      plant_at;
+    longint      n;
+    int          seq;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+
+    cfg.win_log2  = 5'(COVER2_DC_LOG2N);
+    cfg.gap_run   = '0;
+    cfg.crest_min = '0;
+    cfg.level_tol = '0;
+    n             = window_cycles();
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    wait_open_window(int'(n / 4), int'(n / 4) + 100, state, 4 * n);
+    seq      = state.seq;
+    plant_at = plant_cycle() + longint'(int'(n / 2) - state.count);
+    void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_at, COVER2_DC_PAIRS, COVER2_DC_COUNTS));
+    cover2_wait_seq(seq, 2 * n + 20_000);
+
+    // Verdict registers while the faulty window is the last one judged
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    cover2_wait_seq(seq + 1, 2 * n + 20_000);
+    cover2_report(seq - 1);
+    cover2_report(seq);
+    cover2_report(seq + 1);
+    cover2_expect_alone(seq, CAUSE_DC);
+    expect_true(cover2_verdicts[(seq - 1) & 8'hFF].accept, "window before the offset rejected");
+    expect_true(cover2_verdicts[(seq + 1) & 8'hFF].accept, "window after the offset rejected");
+    $display("%s: VERDICT 0x%04h, VERDICT_SEQ 0x%03h, CAUSE_MASK_HI 0x%0h", test_name, verdict,
+             verdict_seq, mask_high);
+    if (int'(verdict_seq & 8'hFF) == (seq & 8'hFF)) begin
+      expect_true(int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1)) ==
+                  int'(CAUSE_DC), "VERDICT does not hold cause DC");
+      expect_true(mask_high == 1 << (int'(CAUSE_DC) - CAUSE_MASK_LOW_W), $sformatf(
+                  "CAUSE_MASK_HI reads 0x%0h", mask_high));
+    end else begin
+      fail($sformatf("VERDICT_SEQ reads %0d under hold, the faulty window is %0d", verdict_seq & 8'hFF,
+                     seq & 8'hFF));
+    end
+    cover2_expect_counter(CAUSE_DC);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Gap run and segment crest at N = 4,096
+  // ---------------------------------------------------------------------------
+  // At L = 12 the run limit is gap_run * 2 = 32 pairs. A 24-pair gap in one
+  // window passes, a 40-pair gap in the next fails GAP_RUN alone, and a tone
+  // over 700 pairs of the third, from 32 pairs before its second segment,
+  // covers that segment whatever the capture delay and fails CREST alone. The block level test is off, because a 40-pair gap lowers
+  // its block by about its tolerance.
+  task automatic cover2_fault_at(input int pair, input string kind, input int length,
+                                 input real value, output int seq);
+    framer_t state;
+    longint  n = window_cycles();
+    longint  plant_at;
+
+    wait_open_window(pair - 300, pair - 200, state, 4 * n);
+    seq      = state.seq;
+    plant_at = plant_cycle() + longint'(pair - state.count);
+    void'(nsd_plant_fault(kind, 0, plant_at, length, value));
+    cover2_wait_seq(seq, 2 * n + 20_000);
+    cover2_report(seq);
+  endtask
+
+  task automatic test_cover2_short_4k();
+    longint      n;
+    int          seq[3];
+    int unsigned mask;
+    int unsigned mask_high;
+    int unsigned verdict;
+    int unsigned verdict_seq;
+
+    cfg.win_log2  = 5'(COVER2_SHORT_LOG2N);
+    cfg.level_tol = '0;
+    n             = window_cycles();
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_SHORT, 0.0, seq[0]);
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_LONG, 0.0, seq[1]);
+    cover2_fault_at(int'(n / 4) - COVER2_TONE_LEAD, "const_env", COVER2_TONE_SPAN,
+                    COVER2_TONE_SHORT, seq[2]);
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    reg_read(REG_CAUSE_MASK, mask);
+
+    expect_true(cover2_verdicts[seq[0]].accept, $sformatf(
+                "window %0d with a %0d-pair gap rejected with %s", seq[0], COVER2_GAP_SHORT,
+                cause_name(int'(cover2_verdicts[seq[0]].cause))));
+    cover2_expect_alone(seq[1], CAUSE_GAP_RUN);
+    cover2_expect_alone(seq[2], CAUSE_CREST);
+    $display("%s: VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%04h, CAUSE_MASK_HI 0x%0h", test_name,
+             verdict_seq, mask, mask_high);
+    if (int'(verdict_seq & 8'hFF) == (seq[2] & 8'hFF))
+      expect_true(mask == 0 && mask_high == 1 << (int'(CAUSE_CREST) - CAUSE_MASK_LOW_W),
+                  "CAUSE_MASK and CAUSE_MASK_HI do not show CREST alone");
+    cover2_expect_counter(CAUSE_GAP_RUN);
+    cover2_expect_counter(CAUSE_CREST);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Growth floor at N = 4,096 with k = 0
+  // ---------------------------------------------------------------------------
+  // With keff = 0 the square of the floor falls by 2^-(L - 10 - k), so
+  // WD_FLOOR_F of 16 codes acts as 8 codes at L = 12. An optimum 6 codes from
+  // the creeping code does not trip over eight updates, and one moved to 12
+  // codes trips the growth test, which at L = 10 it would not.
+  task automatic test_cover2_floor_4k();
+    longint n;
+
+    cover2_loop_cfg(0);
+    cfg.win_log2      = 5'(COVER2_SHORT_LOG2N);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 2) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 40 * n);
+    cover2_wait_updates(1, 4 * n);
+    cover2_place(real'(COVER2_START + 6) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_updates(8, 12 * n);
+    expect_true(cover2_trips() == 0, "tripped with the optimum 6 codes away");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_START + 12) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 8 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window opened right after a service slot, four elements
+  // ---------------------------------------------------------------------------
+  // With settle_cycles = 0 no blank follows a switch. The slots of a switch
+  // drain are in service but carry no pair, because the framer is stopped,
+  // so the first window of the next element opens in the slot after one.
+  // Short dwells make a switch every few windows.
+  task automatic test_cover2_switch_open(input int switches);
+    int     start;
+    bit     visited[MAX_ELEMENTS];
+    longint stop;
+
+    if (!elem_build_ok()) return;
+    loop_cfg(10);
+    cfg.settle_cycles = '0;
+    cfg.dwell_results = 8'd2;
+    cfg.dwell_windows = 8'd2;
+    loop_strobe_on    = 1'b1;
+    cover2_clear();
+    start_engine();
+    start = int'(nsd_elem_pkg::elem_switches);
+    stop  = cycle + longint'(switches) * 8 * (window_cycles() + 500);
+    visited = '{default: 0};
+    while (int'(nsd_elem_pkg::elem_switches) - start < switches && cycle < stop) begin
+      @(posedge clk);
+      visited[obs_sel] = 1'b1;
+    end
+    $display("%s: %0d switches, %0d windows opened after a service slot", test_name,
+             int'(nsd_elem_pkg::elem_switches) - start, cover2_open_after_service);
+    expect_true(int'(nsd_elem_pkg::elem_switches) - start >= switches, "too few switches");
+    expect_true(cover2_open_after_service != 0, "no window opened after a service slot");
+    for (int e = 0; e < ELEMENTS; e++)
+      expect_true(visited[e], $sformatf("element %0d never observed", e));
+    elem_report(test_name);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ADAPT limit, rollback and parking
+  // ---------------------------------------------------------------------------
+  // With the optimum 30 codes away, adapt_limit = 3 trips at the third ADAPT
+  // update, long before TRACK can be entered. The first trip rolls back to
+  // the start codes and identifies again, and the second parks the element
+  // with trip_limit = 2.
+  task automatic test_cover2_trip_limit();
+    longint      n;
+    int          value;
+    int unsigned irq_status;
+    int unsigned rollbacks;
+
+    cover2_loop_cfg(6);
+    cfg.wd_floor    = METRIC_W'(RESET_WD_FLOOR);
+    cfg.adapt_limit = 8'd3;
+    cfg.trip_limit  = 4'd2;
+    cover2_place(real'(COVER2_START + 30) + 0.3, real'(COVER2_START - 20) + 0.4);
+    start_engine();
+    n = window_cycles();
+    cover2_wait_trip(2, 120 * n);
+    if (test_failed) return;
+    cycles(2000);
+
+    cover2_expect_trip_cause(TRIP_LIMIT);
+    cover2_read_elem(ELEM_STATE_OFFSET, value);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CNT_ROLLBACKS, rollbacks);
+    $display("%s: STATE 0x%04h, DAC %0d %0d, IRQ_STATUS 0x%02h, CNT_ROLLBACKS %0d", test_name,
+             value, dac_i[0], dac_q[0], irq_status, rollbacks);
+    expect_true(nsd_loop_pkg::loop_rollbacks[0] == 1 && nsd_loop_pkg::loop_parks[0] == 1,
+                "expected one rollback and then parking");
+    expect_true(nsd_loop_pkg::loop_trip_causes[0][int'(TRIP_LIMIT)] == 2,
+                "both trips were not by the ADAPT limit");
+    expect_true((value & 7) == int'(MODE_PARKED) && value[STATE_ALARM_BIT],
+                "STATE does not show PARKED with ALARM");
+    expect_true(int'(dac_i[0]) == COVER2_START && int'(dac_q[0]) == COVER2_START,
+                "DAC not restored to the start codes");
+    expect_true(irq_status[IRQ_ROLLBACK_BIT] && irq_status[IRQ_ALARM_BIT],
+                "IRQ_STATUS lacks ROLLBACK or ALARM");
+    expect_true(rollbacks == 2, $sformatf("CNT_ROLLBACKS reads %0d after two trips", rollbacks));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One-window metric test in ADAPT
+  // ---------------------------------------------------------------------------
+  // The optimum lies 3 codes from the centre, and the ADAPT step is 1/64, so
+  // the code creeps. A b3 step then moves the optimum 40 codes, and the
+  // metric exceeds four times its reference at every update. The growth
+  // floor is at its largest, so the one-window test trips alone.
+  task automatic test_cover2_trip_metric();
+    longint n;
+    int     code_i;
+    int     code_q;
+
+    cover2_loop_cfg(3);
+    cfg.wd_floor      = METRIC_W'(RESET_WD_FLOOR);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_wait_updates(2, 8 * n);
+    expect_true(cover2_trips() == 0, "tripped before the step");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_START + 40) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 12 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_METRIC);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
+                "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Growth floor WD_FLOOR_F in ADAPT
+  // ---------------------------------------------------------------------------
+  // k = 0, so f is one window's error. The centre error is about 3 codes, and
+  // a b3 step moves the optimum to 12 codes from the creeping code. The
+  // growth threshold is max(floor_f, 6 codes). With WD_FLOOR_F at 16 codes
+  // nothing trips over eight updates. WD_FLOOR_F is then written to 2 codes,
+  // and the growth test trips within W updates.
+  task automatic test_cover2_trip_growth();
+    longint      n;
+    int unsigned updates_before;
+    int          value;
+
+    cover2_loop_cfg(0);
+    cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
+    cfg.mu_adapt_log2 = 3'd6;
+    cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_wait_updates(2, 8 * n);
+    cover2_place(real'(COVER2_START + 12) + 0.2, real'(COVER2_START) + 0.3);
+    cover2_wait_updates(8, 16 * n);
+    cover2_read_elem(ELEM_FILT_I_OFFSET, value, 21);
+    $display("%s: FILT_I %.2f codes after the step, %0d trips", test_name,
+             real'(value) / COVER2_CODE_ONE, cover2_trips());
+    expect_true(cover2_trips() == 0, "tripped with the growth floor at 16 codes");
+    if (test_failed) return;
+
+    updates_before = nsd_loop_pkg::loop_updates;
+    reg_write(REG_WD_FLOOR_F, COVER2_FLOOR_F_LOW);
+    cover2_wait_trip(1, 8 * n);
+    if (test_failed) return;
+    $display("%s: trip %0d updates after the floor write", test_name,
+             nsd_loop_pkg::loop_updates - updates_before);
+    expect_true(nsd_loop_pkg::loop_updates - updates_before <= int'(cfg.wd_count) + 2,
+                "the growth test took too many updates after the floor write");
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bound test
+  // ---------------------------------------------------------------------------
+  // code_max_i = 140 and the optimum lies 4 codes below the centre, so the
+  // centre error points down. A b3 step at ADAPT entry moves the optimum to
+  // 10 codes beyond the bound. ADAPT drives the I code into the bound, where
+  // f points outward against the sign of the centre error, so the axis is
+  // not held and the bound test trips after W updates there.
+  task automatic test_cover2_trip_bound();
+    longint n;
+    int     value;
+    int     code_i;
+    int     code_q;
+    bit     pinned;
+
+    cover2_loop_cfg(0);
+    cfg.wd_floor_f = 16'(COVER2_FLOOR_F_MAX);
+    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
+    cover2_place(real'(COVER2_START - 4) + 0.3, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    cover2_place(real'(COVER2_BOUND_I + 10) + 0.3, real'(COVER2_START) + 0.3);
+
+    pinned = 1'b0;
+    for (longint stop = cycle + 40 * n; cover2_trips() == 0 && cycle < stop;) begin
+      @(posedge clk);
+      if (nsd_loop_pkg::loop_code[0][0] == COVER2_BOUND_I) pinned = 1'b1;
+    end
+    cycles(4);
+    expect_true(pinned, "the I code never reached its bound");
+    expect_true(cover2_trips() == 1, "no trip at the bound");
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_BOUND);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
+                "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
+    cover2_read_elem(ELEM_STATE_OFFSET, value);
+    expect_true(!value[STATE_HELD_I_BIT], "HELD_I set at the tripping update");
+    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, value, 21);
+    $display("%s: CENTRE_ERR_I %.2f codes", test_name, real'(value) / COVER2_CODE_ONE);
+    expect_true(value < 0, "CENTRE_ERR_I does not point down");
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Held at a bound, TRACK and the TRACK growth test
+  // ---------------------------------------------------------------------------
+  // The I optimum lies 5 codes beyond code_max_i = 140, with the centre at
+  // 128. The axis reaches its bound with f well below the centre error and
+  // the same sign, so it is held, and the element enters TRACK and saves the
+  // bound as last good. A b3 step then moves the optimum 25 codes inward. f
+  // grows past twice its value at the save, and the TRACK growth test trips
+  // and restores the saved codes.
+  task automatic test_cover2_held_track();
+    longint n;
+    int     state;
+    int     centre;
+    int     good;
+    int     code_i;
+    int     code_q;
+
+    cover2_loop_cfg(3);
+    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
+    cover2_place(real'(COVER2_BOUND_I + 5) + 0.3, real'(COVER2_START) + 0.3);
+    start_engine();
+    n = window_cycles();
+    wait_mode(0, MODE_TRACK, 120 * n);
+    cover2_wait_save(80 * n);
+    if (test_failed) return;
+
+    cover2_read_elem(ELEM_STATE_OFFSET, state);
+    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, centre, 21);
+    cover2_read_elem(ELEM_GOOD_I_OFFSET, good);
+    $display("%s: STATE 0x%04h, CENTRE_ERR_I %.2f codes, GOOD_I %0d, DAC %0d %0d", test_name,
+             state, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
+    expect_true((state & 7) == int'(MODE_TRACK) && state[STATE_HELD_I_BIT],
+                "not in TRACK with HELD_I set");
+    expect_true(centre > 10 * COVER2_CODE_ONE, "CENTRE_ERR_I not 10 codes or more upward");
+    expect_true(good == COVER2_BOUND_I, $sformatf("GOOD_I reads %0d", good));
+    expect_true(cover2_trips() == 0, "tripped before the step");
+    if (test_failed) return;
+
+    cover2_place(real'(COVER2_BOUND_I - 25) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_wait_trip(1, 40 * n);
+    if (test_failed) return;
+    cover2_expect_trip_cause(TRIP_GROWTH);
+    cover2_trip_codes(code_i, code_q);
+    expect_true(code_i == COVER2_BOUND_I, $sformatf("the trip committed I code %0d, last good %0d",
+                                                    code_i, good));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests by name
+  // ---------------------------------------------------------------------------
+  task automatic run_cover2_test(input string name, output bit known);
+    known = 1'b1;
+    if (!$value$plusargs("repo=%s", loop_repo)) loop_repo = repo_root(`__FILE__);
+    nsd_loop_pkg::loop_clear();
+    case (name)
+      "cover_phi_clamp":     test_cover2_phi_clamp(0.005, 12);
+      "cover_guard_zero":    test_cover2_guard_zero(3);
+      "cover_n32":           test_cover2_n32(60);
+      "cover_release_phase": test_cover2_release_phase(COVER2_PHASE_DROPS);
+      "cover_singular":      test_cover2_singular();
+      "cover_dc_odd":        test_cover2_dc_odd();
+      "cover_switch_open":   test_cover2_switch_open(6);
+      "cover_trip_limit":    test_cover2_trip_limit();
+      "cover_trip_metric":   test_cover2_trip_metric();
+      "cover_trip_growth":   test_cover2_trip_growth();
+      "cover_trip_bound":    test_cover2_trip_bound();
+      "cover_held_track":    test_cover2_held_track();
+      "cover_short_4k":      test_cover2_short_4k();
+      "cover_floor_4k":      test_cover2_floor_4k();
+      default:               known = 1'b0;
+    endcase
+  endtask
