@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 14
-     - 14
+     - 19
+     - 19
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1525,6 +1525,12 @@ counts of the simulator run.
        outward against the centre error, HELD_I stays clear, the bound test
        trips, TRIP_CAUSE reads 4 and the trip commits the start codes
      - 32,441
+   * - cover_trip_bound_q_dpd1
+     - As cover_trip_bound_dpd1 on the Q axis against code_min_q = 116, with
+       the optimum 4 codes above the centre and then 10 codes below the
+       bound. HELD_Q stays clear, CENTRE_ERR_Q is positive and TRIP_CAUSE
+       reads 4
+     - 32,739
    * - cover_held_track_dpd1
      - k = 3, code_max_i = 140, I optimum 5 codes beyond it. The I axis is
        held at the bound, the element enters TRACK and saves 140 as last
@@ -1533,19 +1539,51 @@ counts of the simulator run.
        inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
        commits I code 140
      - 111,111
+   * - cover_held_q_dpd1
+     - As cover_held_track_dpd1 on the Q axis against code_min_q = 116, with
+       the Q optimum 5 codes below it. STATE shows TRACK with HELD_Q,
+       CENTRE_ERR_Q reads about −17 codes and GOOD_Q 116, and the TRACK
+       growth test trips after the optimum moves 30 codes inward
+     - 113,178
+   * - cover_held_lost_dpd1
+     - As cover_held_track_dpd1, with the b3 step moving the optimum 25
+       codes further beyond the bound. The I axis stays at its bound with f
+       outward, loses its held flag at the first update above the TRACK
+       growth threshold, and the growth test trips and commits I code 140
+     - 66,643
    * - cover_short_4k_dpd1
      - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
        gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and
        a tone of 0.25 of full scale over 700 pairs covers a whole 512-pair
-       segment of the third window and fails CREST alone. CAUSE_MASK_HI and
-       both cause counters agree
-     - 39,370
+       segment of the third window and fails CREST alone. With the block
+       level test turned on, x at 0.3 of its level over 128 pairs of a later
+       window lowers a whole block past the tolerance of 90 at L = 12 and
+       fails BLOCK_LEVEL alone. CAUSE_MASK_HI and the three cause counters
+       agree
+     - 46,922
    * - cover_floor_4k_dpd1
      - N = 4,096 and k = 0, so the square of the growth floor falls by 2^-2
        and WD_FLOOR_F of 16 codes acts as 8 codes. An optimum 6 codes away
        does not trip in eight ADAPT updates, one 12 codes away trips the
        growth test, and TRIP_CAUSE reads 3
      - 101,441
+   * - cover_alone_dpd1
+     - An offset of 1,000 counts on obs_i for 8 pairs clips only those
+       pairs, above the 4 that clip_frac allows, and the window fails CLIP
+       alone, with CLIP_PAIR and CLIP_RAIL(2) reading 8 under TLM_HOLD. With
+       the gap-run and block level tests off, a 160-pair gap covers a whole
+       block of a later window, which fails GAP alone. The offset from two
+       pairs before a close for 12 pairs leaves the closing window accepted
+       and clips the first pair of the next, which fails CLIP (cause bins of
+       CLIP and GAP alone, clipped_first_pair)
+     - 26,236
+   * - cover_ident_fail_dpd1
+     - The plant's Q DAC level is zero, so the Jacobian is rejected. STATE
+       shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL
+       and ALARM, and CNT_IDENT_FAIL reads 1. With the Q axis restored the
+       retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
+       (Jacobian rejected, identification failed)
+     - 40,847
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

@@ -26,6 +26,13 @@
   localparam real COVER2_TONE_SHORT  = 0.25;
   localparam int  COVER2_TONE_SPAN   = 700;
   localparam int  COVER2_TONE_LEAD   = 32;
+  localparam int  COVER2_LEVEL_PAIRS = 128;
+  localparam real COVER2_LEVEL_GAIN  = 0.3;
+  localparam int  COVER2_CLIP_PAIRS  = 8;
+  localparam real COVER2_CLIP_OFFSET = 1000.0;
+  localparam int  COVER2_GAP_BLOCK   = 160;
+  localparam int  COVER2_CLIP_LEAD   = 5;  // two pairs plus the capture delay
+  localparam int  COVER2_CLIP_SPAN   = 12;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -70,6 +77,7 @@
   int unsigned     cover2_tail_at_close;
   int unsigned     cover2_capture_at_release;
   int unsigned     cover2_close_with_release;
+  int unsigned     cover2_first_clipped;
   logic            cover2_service_before;
   logic            cover2_snap_before;
 
@@ -80,6 +88,7 @@
     cover2_tail_at_close      = 0;
     cover2_capture_at_release = 0;
     cover2_close_with_release = 0;
+    cover2_first_clipped      = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -97,6 +106,7 @@
       if (cover2_close.valid === 1'b1 && !cover2_close.overrun && cover2_snap_before === 1'b1)
         cover2_capture_at_release++;
       if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
+      if (cover2_fe_bus.first === 1'b1 && cover2_fe_bus.clip === 1'b1) cover2_first_clipped++;
       cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
       cover2_snap_before    = cover2_snap_valid;
     end else begin
@@ -537,13 +547,17 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Gap run and segment crest at N = 4,096
+  // Short-fault tests at N = 4,096
   // ---------------------------------------------------------------------------
   // At L = 12 the run limit is gap_run * 2 = 32 pairs. A 24-pair gap in one
   // window passes, a 40-pair gap in the next fails GAP_RUN alone, and a tone
   // over 700 pairs of the third, from 32 pairs before its second segment,
-  // covers that segment whatever the capture delay and fails CREST alone. The block level test is off, because a 40-pair gap lowers
-  // its block by about its tolerance.
+  // covers that segment whatever the capture delay and fails CREST alone.
+  // The block level test is off for these three windows, because a 40-pair
+  // gap lowers its block by about its tolerance. It is then turned on, and x
+  // lowered to 0.3 of its level over 128 pairs of a fourth window lowers one
+  // whole block by about 220 units, past the 90 of L = 12, and fails
+  // BLOCK_LEVEL alone.
   task automatic cover2_fault_at(input int pair, input string kind, input int length,
                                  input real value, output int seq);
     framer_t state;
@@ -560,7 +574,7 @@
 
   task automatic test_cover2_short_4k();
     longint      n;
-    int          seq[3];
+    int          seq[4];
     int unsigned mask;
     int unsigned mask_high;
     int unsigned verdict;
@@ -580,11 +594,18 @@
     cover2_read_verdict(verdict, verdict_seq, mask_high);
     reg_read(REG_CAUSE_MASK, mask);
 
+    // Block level test back on from the next window
+    cfg.level_tol = 8'(RESET_LEVEL_TOL);
+    reg_write(REG_LEVEL_TOL, cfg.level_tol);
+    wait_verdicts(1, 2 * n + 20_000);
+    cover2_fault_at(int'(n / 2), "idle", COVER2_LEVEL_PAIRS, COVER2_LEVEL_GAIN, seq[3]);
+
     expect_true(cover2_verdicts[seq[0]].accept, $sformatf(
                 "window %0d with a %0d-pair gap rejected with %s", seq[0], COVER2_GAP_SHORT,
                 cause_name(int'(cover2_verdicts[seq[0]].cause))));
     cover2_expect_alone(seq[1], CAUSE_GAP_RUN);
     cover2_expect_alone(seq[2], CAUSE_CREST);
+    cover2_expect_alone(seq[3], CAUSE_BLOCK_LEVEL);
     $display("%s: VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%04h, CAUSE_MASK_HI 0x%0h", test_name,
              verdict_seq, mask, mask_high);
     if (int'(verdict_seq & 8'hFF) == (seq[2] & 8'hFF))
@@ -592,6 +613,121 @@
                   "CAUSE_MASK and CAUSE_MASK_HI do not show CREST alone");
     cover2_expect_counter(CAUSE_GAP_RUN);
     cover2_expect_counter(CAUSE_CREST);
+    cover2_expect_counter(CAUSE_BLOCK_LEVEL);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CLIP and GAP as the only failed test
+  // ---------------------------------------------------------------------------
+  // An offset of 1,000 counts on obs_i for 8 pairs clips those pairs only,
+  // more than the 4 that clip_frac allows at N = 1,024, and the sums leave
+  // clipped pairs out, so CLIP is the only failed test. CLIP_PAIR and
+  // CLIP_RAIL(2) count the 8 pairs. With the gap-run and block level tests
+  // off, a 160-pair gap in a later window covers a whole block, which is
+  // skipped, and GAP is the only failed test. Last, the offset from two
+  // pairs before a close for 12 pairs leaves the closing window within its
+  // clip limit and clips the first pairs of the next, which fails CLIP.
+  task automatic test_cover2_alone();
+    longint      n = window_cycles();
+    int          seq[3];
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int unsigned clip_pair;
+    int unsigned clip_rail;
+
+    cfg.gap_run   = '0;
+    cfg.level_tol = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    begin
+      framer_t state;
+      wait_open_window(int'(n / 2) - 300, int'(n / 2) - 200, state, 4 * n);
+      seq[0] = state.seq;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_cycle() + longint'(int'(n / 2) - state.count),
+                            COVER2_CLIP_PAIRS, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[0], 2 * n + 20_000);
+    end
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_CLIP_PAIR, clip_pair);
+    reg_read(REG_CLIP_RAIL_2, clip_rail);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+    cover2_report(seq[0]);
+    cover2_expect_alone(seq[0], CAUSE_CLIP);
+    $display("%s: VERDICT_SEQ 0x%03h, CLIP_PAIR %0d, CLIP_RAIL(2) %0d", test_name, verdict_seq,
+             clip_pair, clip_rail);
+    if (int'(verdict_seq & 8'hFF) == (seq[0] & 8'hFF))
+      expect_true(clip_pair == COVER2_CLIP_PAIRS && clip_rail == COVER2_CLIP_PAIRS, $sformatf(
+                  "CLIP_PAIR reads %0d and CLIP_RAIL(2) %0d, %0d pairs clipped", clip_pair,
+                  clip_rail, COVER2_CLIP_PAIRS));
+    else fail("the verdict registers moved on before the hold");
+
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_BLOCK, 0.0, seq[1]);
+    cover2_expect_alone(seq[1], CAUSE_GAP);
+
+    // Clipped pairs from two pairs before a close into the next window
+    begin
+      framer_t state;
+      longint  plant_at;
+      wait_open_window(int'(n) - 300, int'(n) - 200, state, 4 * n);
+      seq[2]   = state.seq + 1;
+      plant_at = plant_cycle() + longint'(int'(n) - state.count) - COVER2_CLIP_LEAD;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_at, COVER2_CLIP_SPAN, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[2], 2 * n + 20_000);
+      cover2_report(seq[2] - 1);
+      cover2_report(seq[2]);
+    end
+    expect_true(cover2_first_clipped != 0, "no window opened with a clipped pair");
+    expect_true(cover2_verdicts[(seq[2] - 1) & 8'hFF].accept,
+                "the window with two clipped pairs before its close was rejected");
+    cover2_expect_alone(seq[2], CAUSE_CLIP);
+    cover2_expect_counter(CAUSE_CLIP);
+    cover2_expect_counter(CAUSE_GAP);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rejected Jacobian and the identification hold-off
+  // ---------------------------------------------------------------------------
+  // With the Q DAC level at zero the Q column is zero and the Jacobian
+  // fails its determinant test. The identification fails, raises
+  // IDENT_FAIL and ALARM and waits IDENT_HOLDOFF window results. The Q axis
+  // is then restored, and the retry identifies and enters ADAPT.
+  task automatic test_cover2_ident_fail();
+    longint      n;
+    int unsigned irq_status;
+    int unsigned fails;
+    int          state;
+
+    cover2_loop_cfg(6);
+    cfg.ident_holdoff = 8'd4;
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 0.0));
+    start_engine();
+    n = window_cycles();
+    wait_step(0, int'(IDENT_HOLDOFF), 40 * n);
+    if (test_failed) return;
+    cycles(200);
+    cover2_read_elem(ELEM_STATE_OFFSET, state);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CNT_IDENT_FAIL, fails);
+    $display("%s: STATE 0x%04h, IRQ_STATUS 0x%02h, CNT_IDENT_FAIL %0d", test_name, state,
+             irq_status, fails);
+    expect_true(((state >> STATE_IDENT_STEP_LSB) & 7) == int'(IDENT_HOLDOFF) &&
+                (state & 7) == int'(MODE_IDENTIFY) && state[STATE_ALARM_BIT],
+                "STATE does not show the hold-off of IDENTIFY with ALARM");
+    expect_true(irq_status[IRQ_IDENT_FAIL_BIT] && irq_status[IRQ_ALARM_BIT] &&
+                !irq_status[IRQ_IDENT_DONE_BIT], "IRQ_STATUS does not show a failed identification");
+    expect_true(fails == 1, $sformatf("CNT_IDENT_FAIL reads %0d", fails));
+
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 1.0));
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    expect_true(irq_status[IRQ_IDENT_DONE_BIT], "IDENT_DONE not set by the retry");
+    loop_summary(test_name);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -782,36 +918,64 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bound cases
+  // ---------------------------------------------------------------------------
+  // An upper bound of 140 or a lower bound of 116 on the I or the Q axis,
+  // 12 codes from the centre. The other axis keeps its optimum near 128.
+  function automatic int cover2_bound(input bit upper);
+    return upper ? COVER2_BOUND_I : 2 * COVER2_START - COVER2_BOUND_I;
+  endfunction
+
+  function automatic void cover2_set_bound(input int axis, input bit upper);
+    if (axis == 0 && upper) cfg.code_max_i = CODE_W'(cover2_bound(upper));
+    if (axis == 0 && !upper) cfg.code_min_i = CODE_W'(cover2_bound(upper));
+    if (axis == 1 && upper) cfg.code_max_q = CODE_W'(cover2_bound(upper));
+    if (axis == 1 && !upper) cfg.code_min_q = CODE_W'(cover2_bound(upper));
+  endfunction
+
+  // Optimum of one axis at a code, the other axis 0.3 code above the centre
+  function automatic void cover2_place_axis(input int axis, input real code);
+    real other = real'(COVER2_START) + 0.3;
+    if (axis == 0) cover2_place(code, other);
+    else cover2_place(other, code);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Bound test
   // ---------------------------------------------------------------------------
-  // code_max_i = 140 and the optimum lies 4 codes below the centre, so the
-  // centre error points down. A b3 step at ADAPT entry moves the optimum to
-  // 10 codes beyond the bound. ADAPT drives the I code into the bound, where
-  // f points outward against the sign of the centre error, so the axis is
-  // not held and the bound test trips after W updates there.
-  task automatic test_cover2_trip_bound();
+  // The optimum of the axis lies 4 codes from the centre away from its
+  // bound, so the centre error points away from it. A b3 step at ADAPT entry
+  // moves the optimum to 10 codes beyond the bound. ADAPT drives the code
+  // into the bound, where f points outward against the sign of the centre
+  // error, so the axis is not held and the bound test trips after W updates
+  // there.
+  task automatic test_cover2_trip_bound(input int axis, input bit upper);
     longint n;
     int     value;
     int     code_i;
     int     code_q;
+    int     bound = cover2_bound(upper);
+    int     side = upper ? 1 : -1;
+    longint stop;
     bit     pinned;
 
     cover2_loop_cfg(0);
     cfg.wd_floor_f = 16'(COVER2_FLOOR_F_MAX);
-    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
-    cover2_place(real'(COVER2_START - 4) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_set_bound(axis, upper);
+    cover2_place_axis(axis, real'(COVER2_START - 4 * side) + 0.3);
     start_engine();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 60 * n);
-    cover2_place(real'(COVER2_BOUND_I + 10) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_place_axis(axis, real'(bound + 10 * side) + 0.3);
 
     pinned = 1'b0;
-    for (longint stop = cycle + 40 * n; cover2_trips() == 0 && cycle < stop;) begin
+    stop   = cycle + 40 * n;
+    while (cover2_trips() == 0 && cycle < stop) begin
       @(posedge clk);
-      if (nsd_loop_pkg::loop_code[0][0] == COVER2_BOUND_I) pinned = 1'b1;
+      if (nsd_loop_pkg::loop_code[0][axis] == bound) pinned = 1'b1;
     end
     cycles(4);
-    expect_true(pinned, "the I code never reached its bound");
+    expect_true(pinned, $sformatf("axis %0d never reached its bound %0d", axis, bound));
     expect_true(cover2_trips() == 1, "no trip at the bound");
     if (test_failed) return;
     cover2_expect_trip_cause(TRIP_BOUND);
@@ -819,33 +983,42 @@
     expect_true(code_i == COVER2_START && code_q == COVER2_START, $sformatf(
                 "the trip committed %0d %0d, last good is the start codes", code_i, code_q));
     cover2_read_elem(ELEM_STATE_OFFSET, value);
-    expect_true(!value[STATE_HELD_I_BIT], "HELD_I set at the tripping update");
-    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, value, 21);
-    $display("%s: CENTRE_ERR_I %.2f codes", test_name, real'(value) / COVER2_CODE_ONE);
-    expect_true(value < 0, "CENTRE_ERR_I does not point down");
+    expect_true(!value[axis == 0 ? STATE_HELD_I_BIT : STATE_HELD_Q_BIT],
+                "held flag set at the tripping update");
+    cover2_read_elem(axis == 0 ? ELEM_CENTRE_ERR_I_OFFSET : ELEM_CENTRE_ERR_Q_OFFSET, value, 21);
+    $display("%s: centre error of axis %0d %.2f codes", test_name, axis,
+             real'(value) / COVER2_CODE_ONE);
+    expect_true(value * side < 0, "the centre error does not point away from the bound");
     loop_summary(test_name);
   endtask
 
   // ---------------------------------------------------------------------------
   // Held at a bound, TRACK and the TRACK growth test
   // ---------------------------------------------------------------------------
-  // The I optimum lies 5 codes beyond code_max_i = 140, with the centre at
-  // 128. The axis reaches its bound with f well below the centre error and
-  // the same sign, so it is held, and the element enters TRACK and saves the
-  // bound as last good. A b3 step then moves the optimum 25 codes inward. f
-  // grows past twice its value at the save, and the TRACK growth test trips
-  // and restores the saved codes.
-  task automatic test_cover2_held_track();
+  // The optimum of the axis lies 5 codes beyond its bound, 12 codes from the
+  // centre. The axis reaches its bound with f well below the centre error
+  // and the same sign, so it is held, and the element enters TRACK and saves
+  // the bound as last good. A b3 step then moves the optimum by step codes
+  // outward (inward when negative). f grows past twice its value at the
+  // save, and the TRACK growth test trips and restores the saved codes. When
+  // the optimum moves further outward the axis stays at its bound with f
+  // outward, and it must lose its held flag at the first update above the
+  // growth threshold, before the trip.
+  task automatic test_cover2_held_track(input int axis, input bit upper, input int step);
     longint n;
     int     state;
     int     centre;
     int     good;
     int     code_i;
     int     code_q;
+    int     first;
+    int     bound = cover2_bound(upper);
+    int     side = upper ? 1 : -1;
+    int     held_bit = axis == 0 ? STATE_HELD_I_BIT : STATE_HELD_Q_BIT;
 
     cover2_loop_cfg(3);
-    cfg.code_max_i = CODE_W'(COVER2_BOUND_I);
-    cover2_place(real'(COVER2_BOUND_I + 5) + 0.3, real'(COVER2_START) + 0.3);
+    cover2_set_bound(axis, upper);
+    cover2_place_axis(axis, real'(bound + 5 * side) + 0.3);
     start_engine();
     n = window_cycles();
     wait_mode(0, MODE_TRACK, 120 * n);
@@ -853,24 +1026,40 @@
     if (test_failed) return;
 
     cover2_read_elem(ELEM_STATE_OFFSET, state);
-    cover2_read_elem(ELEM_CENTRE_ERR_I_OFFSET, centre, 21);
-    cover2_read_elem(ELEM_GOOD_I_OFFSET, good);
-    $display("%s: STATE 0x%04h, CENTRE_ERR_I %.2f codes, GOOD_I %0d, DAC %0d %0d", test_name,
-             state, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
-    expect_true((state & 7) == int'(MODE_TRACK) && state[STATE_HELD_I_BIT],
-                "not in TRACK with HELD_I set");
-    expect_true(centre > 10 * COVER2_CODE_ONE, "CENTRE_ERR_I not 10 codes or more upward");
-    expect_true(good == COVER2_BOUND_I, $sformatf("GOOD_I reads %0d", good));
+    cover2_read_elem(axis == 0 ? ELEM_CENTRE_ERR_I_OFFSET : ELEM_CENTRE_ERR_Q_OFFSET, centre, 21);
+    cover2_read_elem(axis == 0 ? ELEM_GOOD_I_OFFSET : ELEM_GOOD_Q_OFFSET, good);
+    $display("%s: STATE 0x%04h, centre error of axis %0d %.2f codes, last good %0d, DAC %0d %0d",
+             test_name, state, axis, real'(centre) / COVER2_CODE_ONE, good, dac_i[0], dac_q[0]);
+    expect_true((state & 7) == int'(MODE_TRACK) && state[held_bit],
+                "not in TRACK with the held flag set");
+    expect_true(centre * side > 10 * COVER2_CODE_ONE,
+                "the centre error is not 10 codes or more toward the bound");
+    expect_true(good == bound, $sformatf("last good reads %0d, bound %0d", good, bound));
     expect_true(cover2_trips() == 0, "tripped before the step");
     if (test_failed) return;
 
-    cover2_place(real'(COVER2_BOUND_I - 25) + 0.3, real'(COVER2_START) + 0.3);
+    first = nsd_loop_pkg::loop_update_log.size();
+    cover2_place_axis(axis, real'(bound + (5 + step) * side) + 0.3);
     cover2_wait_trip(1, 40 * n);
     if (test_failed) return;
     cover2_expect_trip_cause(TRIP_GROWTH);
     cover2_trip_codes(code_i, code_q);
-    expect_true(code_i == COVER2_BOUND_I, $sformatf("the trip committed I code %0d, last good %0d",
-                                                    code_i, good));
+    expect_true((axis == 0 ? code_i : code_q) == bound, $sformatf(
+                "the trip committed %0d %0d, last good %0d on axis %0d", code_i, code_q, good, axis));
+
+    // Held flags of the updates between the step and the trip
+    if (step > 0) begin
+      int lost = 0;
+      for (int i = first; i < nsd_loop_pkg::loop_update_log.size(); i++) begin
+        nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[i];
+        if (item.elem != 0) continue;
+        $display("%s: update at %0d, code %0d, f %.2f codes, held %0d", test_name, item.cycle,
+                 item.code_before[axis], real'(item.filt[axis]) / COVER2_CODE_ONE,
+                 item.held[axis]);
+        if (item.code_before[axis] == bound && !item.held[axis]) lost++;
+      end
+      expect_true(lost != 0, "the axis kept its held flag up to the trip");
+    end
     loop_summary(test_name);
   endtask
 
@@ -892,10 +1081,15 @@
       "cover_trip_limit":    test_cover2_trip_limit();
       "cover_trip_metric":   test_cover2_trip_metric();
       "cover_trip_growth":   test_cover2_trip_growth();
-      "cover_trip_bound":    test_cover2_trip_bound();
-      "cover_held_track":    test_cover2_held_track();
+      "cover_trip_bound":    test_cover2_trip_bound(0, 1'b1);
+      "cover_trip_bound_q":  test_cover2_trip_bound(1, 1'b0);
+      "cover_held_track":    test_cover2_held_track(0, 1'b1, -30);
+      "cover_held_q":        test_cover2_held_track(1, 1'b0, -30);
+      "cover_held_lost":     test_cover2_held_track(0, 1'b1, 25);
       "cover_short_4k":      test_cover2_short_4k();
       "cover_floor_4k":      test_cover2_floor_4k();
+      "cover_alone":         test_cover2_alone();
+      "cover_ident_fail":    test_cover2_ident_fail();
       default:               known = 1'b0;
     endcase
   endtask
