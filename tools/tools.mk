@@ -8,6 +8,13 @@ SIM_TOOL      := poppy
 SIM_RUN       := poppy sim
 SIM_RUN_FLAGS := --timescale 1ns/1ps
 
+# The simulator builds a test's DPI C sources into a library with cc from PATH
+# at every start. cc_cache.py stands first in PATH as cc and reuses the library
+# for every test of the same sources (Makefile).
+SIM_CC_BIN    = $(CURDIR)/$(BUILD)/cc/bin
+SIM_CC_CACHE  = $(CURDIR)/$(BUILD)/cc/cache
+SIM_CC_SHIM   = $(CURDIR)/tools/cc_cache.py
+
 # Gate-level runs: cell models as a library, timing checks and paths off
 SIM_LIBRARY   := -v
 SIM_GATE_FLAGS := -nospecify --threads 2
