@@ -15,6 +15,11 @@ JOBS      ?= $(shell nproc)
 export NSD_SLOTS      := $(CURDIR)/$(BUILD)/slots
 export NSD_SLOT_COUNT := $(JOBS)
 
+# Every test of the same DPI C sources shares one build of them (tools.mk)
+export NSD_CC_CACHE := $(SIM_CC_CACHE)
+export PATH         := $(SIM_CC_BIN):$(PATH)
+$(shell mkdir -p $(SIM_CC_BIN) && ln -sf $(SIM_CC_SHIM) $(SIM_CC_BIN)/cc)
+
 TEST_LISTS ?= dv/tests/unit.list dv/tests/tests.list dv/tests/loop.list dv/tests/regs.list dv/tests/defence.list \
               dv/tests/targets.list dv/tests/elem_targets.list dv/tests/upkeep.list dv/tests/obs2.list \
               dv/tests/operating.list dv/tests/operating_nightly.list dv/tests/reject2.list dv/tests/reject3.list dv/tests/reject4.list dv/tests/cover.list \
