@@ -2014,14 +2014,20 @@ Table 21 and the size that the short-fault and block tests refuse.
 
 .ci/run installs the Debian packages that the checks use, fails when a tool
 is missing, and runs make ci, which holds the per-landing checks: lint, docs,
-elab, formal, test-sim and mutants. Two targets run at once (make -j2), and
-each spreads its own jobs over every core that nproc reports: JOBS for the
-test runners and the mutants, and FORMAL_JOBS, the same by default, for the
-proof tasks, each of which runs as its own job with a limit of
-FORMAL_TIMEOUT (3,600 s). Every proof task and test run reports its
-wall-clock and processor time, and every test run ends with its total in
-processor minutes. Tests marked nightly, synthesis, layout and the netlist
-checks stay outside make ci.
+elab, formal, test-sim and mutants. Two targets run at once (make -j2). The
+test runs, the mutant runs and the proof tasks of both draw on one pool of
+JOBS slots in build/slots, where JOBS is the number of cores that nproc
+reports, so that the two targets together never run more simulations and
+proofs than there are cores. A slot is a lock on a file, which the kernel
+releases when its holder ends. Each proof task runs as its own job with a
+limit of FORMAL_TIMEOUT (3,600 s). dv/run_tests.py starts the tests longest
+first, by the processor seconds recorded in dv/tests/test_times.tsv, and a
+test that is not recorded there counts a tenth of its time-out. The table is
+generated from the results of a run with ``dv/run_tests.py --save-times
+dv/tests/test_times.tsv --from-results build/test/results.tsv``. Every proof
+task and test run reports its wall-clock and processor time, and every test
+run ends with its total in processor minutes. Tests marked nightly,
+synthesis, layout and the netlist checks stay outside make ci.
 
 make test (the simulator and Verilator runs of the lists and their
 comparison) and make coverage are built but stay outside make ci, because
@@ -2032,14 +2038,14 @@ about one and a half processor hours.
 
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
-times are several times what an idle machine gives and Table 25 states
+times are several times what an idle machine gives and Table 26 states
 processor time where the tools report it. The whole run, .ci/run on a clean
 clone with an empty HOME on 8 cores of a quiet machine, took 1,336 s of
 wall-clock time and 170 processor minutes. It was not timed on two cores.
 It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
 ``time taskset -c 0,1 .ci/run`` on two, and the README gives the result.
 
-.. list-table:: Table 25. Processor time of the parts of make ci
+.. list-table:: Table 26. Processor time of the parts of make ci
    :header-rows: 1
    :widths: 28 22 50
 
@@ -2082,6 +2088,44 @@ It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
    * - Mutant table, 30 live rows and the baseline run of each named test
      - make mutants
      - 6.6 processor minutes
+
+Most of the processor time of a long test is spent in the testbench and not
+in the RTL. With the five checkers and the bound assertions left out, the
+first million cycles of operating_stable_16k_m9_dpd1 took 7 to 11 processor
+seconds instead of 20 to 28, both measured side by side on the loaded
+machine. Each scalar argument of a DPI call costs the simulator about 35 ns,
+more than the models spend on a cycle, so the plant, the observation model,
+the loop model and the twins are called once per cycle with their inputs and
+outputs in arrays, and the name of a compared field is built only when the
+field differs. The simulator also builds the DPI C sources at the start of
+every test, about 2 of the 3.5 processor seconds that a test spends before
+its first cycle, and tools/cc_cache.py reuses that build for every test of
+the same sources. A short test such as clean_1k_dpd1 then takes 3.9
+processor seconds instead of 5.1.
+
+Stimulus, checks and printed figures are unchanged. The logs of 30 tests, at
+least two of every list with per-landing tests, matched those of the earlier
+testbench line for line, source line numbers apart, and the logs of seven of
+them matched again with the shared C build. Table 27 gives the processor time
+of long tests before and after the change of the DPI calls, each pair run
+side by side with dv/run_tests.py and the simulator command of make test-sim.
+
+.. list-table:: Table 27. Processor seconds per test, earlier and present testbench
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Earlier
+     - Present
+     - Factor
+   * - operating_stable_16k_m9_dpd1
+     - 108.6
+     - 88.0
+     - 1.23
+   * - operating_stable_1k_m12_dpd4
+     - 88.8
+     - 73.6
+     - 1.21
 
 The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
 processor minutes, not the aim of 100 minutes on 2 cores with the lists as
