@@ -71,6 +71,17 @@ module nsd_coef_update
   // Signed shift of the error, kexp - 5, ranges over -37 to 26
   localparam int E_SHIFT_OFFSET = 5;
 
+  // Right shift with rounding half toward plus infinity
+  function automatic logic signed [DIFF_W-1:0] shift_round(input logic signed [DIFF_W-1:0] value,
+                                                            input logic [2:0] amount);
+    logic signed [DIFF_W:0] biased;
+    biased = (DIFF_W + 1)'(value);
+    if (amount != '0) begin
+      biased = biased + ((DIFF_W + 1)'(1) <<< (amount - 1'b1));
+    end
+    return DIFF_W'(biased >>> amount);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Operand capture
   // ---------------------------------------------------------------------------
@@ -473,21 +484,13 @@ module nsd_coef_update
   // ---------------------------------------------------------------------------
   logic signed [ ERR_W-1:0] filt_s7;
   logic signed [DIFF_W-1:0] filt_diff;
-  logic signed [  DIFF_W:0] filt_half;
   logic signed [ ERR_W-1:0] filt_step;
 
   assign filt_s7 = axis_q_s7 ? filt_q_q : filt_i_q;
 
   always_comb begin
     filt_diff = DIFF_W'(err_s7) - DIFF_W'(filt_s7);
-
-    if (keff_q == '0) begin
-      filt_half = (DIFF_W + 1)'(filt_diff);
-    end else begin
-      filt_half = (DIFF_W + 1)'(filt_diff) + ((DIFF_W + 1)'(1) <<< (keff_q - 1'b1));
-    end
-
-    filt_step = ERR_W'(filt_half >>> keff_q);
+    filt_step = ERR_W'(shift_round(filt_diff, keff_q));
   end
 
   logic                    valid_s8;
@@ -551,7 +554,6 @@ module nsd_coef_update
   logic signed [ RES_W-1:0] res_s9;
   logic signed [ ERR_W-1:0] drive;
   logic signed [DIFF_W-1:0] diff;
-  logic signed [  DIFF_W:0] diff_half;
   logic signed [DIFF_W-1:0] step;
 
   assign res_s9 = axis_q_s9 ? res_q_q : res_i_q;
@@ -559,14 +561,7 @@ module nsd_coef_update
 
   always_comb begin
     diff = DIFF_W'(drive) - DIFF_W'(res_s9);
-
-    if (mu_log2_q == '0) begin
-      diff_half = (DIFF_W + 1)'(diff);
-    end else begin
-      diff_half = (DIFF_W + 1)'(diff) + ((DIFF_W + 1)'(1) <<< (mu_log2_q - 1'b1));
-    end
-
-    step = DIFF_W'(diff_half >>> mu_log2_q);
+    step = shift_round(diff, mu_log2_q);
   end
 
   logic                     valid_s10;
