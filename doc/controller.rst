@@ -285,7 +285,7 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 0
      - Consecutive updates with the axis at a bound, f outward and not held
    * - adapt_count
-     - 8
+     - 10
      - 0
      - ADAPT updates since the identification start
    * - trip_count
@@ -1054,10 +1054,23 @@ Each counter increments at an update that meets its condition, saturating at
 that meets the condition and brings the counter to W or more. W = 0 turns
 these three tests off and keeps their counters at zero.
 
-Every ADAPT update increments adapt_count, which saturates at 255. With
-A = cfg.adapt_limit, the limit test fails at an ADAPT update that brings
-adapt_count to A or more, unless that update meets the TRACK entry condition
-of section 5.5. A = 0 turns the limit test off.
+Every ADAPT update increments adapt_count, which saturates at 1,023. With
+A = cfg.adapt_limit and the filter exponent keff of the update (section 5.4),
+the limit test fails at an ADAPT update that brings adapt_count to
+A * 2^s or more, where s = max(0, keff - 5), unless that update meets the
+TRACK entry condition of section 5.5. A = 0 turns the limit test off.
+
+TRACK entry waits for f to settle within good_thresh and for every axis to
+rest for 2^keff updates, and both times scale with 2^keff. The limit therefore
+scales with 2^keff where an 8-bit A would leave fewer than about four time
+constants of f. At N = 1,024 and the reset k = 6 the limit is 510 updates.
+An identification at -15 dBFS can measure a column with a gain g of two, and
+f, which every move shifts by the moved distance, then stands off the error at
+the optimum by (g - 1) times the distance the code was moved (section 5.4),
+12 codes in one such run. Decaying that offset and resting both axes took 250
+to 260 updates in such runs
+(operating_stable_1k_m15_s3_dpd1 and rollback_optimum_1k_m15_s1_dpd1 of
+make test-sim).
 
 The watchdog trips at an update where any test fails, and trip_cause records
 the first failing test of the list below, which is the order of
@@ -1261,7 +1274,9 @@ LSB squared).
        after the last walking move of each axis (section 5.6), and at
        -15 dBFS and N = 1,024 the filter's noise can hold fm above
        good_thresh for a while after that, so TRACK entry can come well
-       after the 64 updates that the minimum asks for
+       after the 64 updates that the minimum asks for. Above keff = 5 the
+       limit counts in units of 2^(keff - 5) updates (section 11.2), 510
+       updates at N = 1,024
    * - trip_limit
      - 3
      - Three trips without a save park the element

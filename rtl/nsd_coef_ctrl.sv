@@ -514,7 +514,7 @@ module nsd_coef_ctrl
   logic        [COUNTER_W-1:0] wd_bound_run_i;
   logic        [COUNTER_W-1:0] wd_bound_run_q;
   trip_cause_e                 wd_cause;
-  logic        [COUNTER_W-1:0] wd_adapt_count;
+  logic        [  ADAPT_W-1:0] wd_adapt_count;
   logic        [   TRIP_W-1:0] wd_trip_count;
   logic                        wd_converge;
   logic                        wd_save;
@@ -523,6 +523,7 @@ module nsd_coef_ctrl
 
   nsd_ctrl_watchdog #(
       .COUNTER_W(COUNTER_W),
+      .ADAPT_W  (ADAPT_W),
       .TRIP_W   (TRIP_W)
   ) u_ctrl_watchdog (
       .cfg                (cfg),

@@ -78,7 +78,7 @@ module nsd_ctrl_bank
     input logic        [COUNTER_W-1:0] wd_bound_run_i,
     input logic        [COUNTER_W-1:0] wd_bound_run_q,
     input trip_cause_e                 wd_cause,
-    input logic        [COUNTER_W-1:0] wd_adapt_count,
+    input logic        [  ADAPT_W-1:0] wd_adapt_count,
     input logic        [   TRIP_W-1:0] wd_trip_count,
     input logic                        wd_converge,
     input logic                        wd_save,

@@ -7,6 +7,7 @@ module nsd_ctrl_watchdog
   import nsd_pkg::*;
 #(
     parameter int COUNTER_W = 8,
+    parameter int ADAPT_W   = 10,
     parameter int TRIP_W    = 4
 ) (
     // Every unit takes the whole configuration and reads only its own fields.
@@ -26,7 +27,7 @@ module nsd_ctrl_watchdog
     input logic [COUNTER_W-1:0] bank_wd_growth_run,
     input logic [COUNTER_W-1:0] bank_wd_bound_run_i,
     input logic [COUNTER_W-1:0] bank_wd_bound_run_q,
-    input logic [COUNTER_W-1:0] bank_wd_adapt_count,
+    input logic [  ADAPT_W-1:0] bank_wd_adapt_count,
     input logic [   TRIP_W-1:0] bank_wd_trip_count,
 
     output logic        [COUNTER_W-1:0] wd_bank_good_run,
@@ -34,7 +35,7 @@ module nsd_ctrl_watchdog
     output logic        [COUNTER_W-1:0] wd_bank_growth_run,
     output logic        [COUNTER_W-1:0] wd_bank_bound_run_i,
     output logic        [COUNTER_W-1:0] wd_bank_bound_run_q,
-    output logic        [COUNTER_W-1:0] wd_bank_adapt_count,
+    output logic        [  ADAPT_W-1:0] wd_bank_adapt_count,
     output logic        [   TRIP_W-1:0] wd_bank_trip_count,
     output trip_cause_e                 wd_bank_cause,
     output logic                        wd_bank_converge,
@@ -43,13 +44,37 @@ module nsd_ctrl_watchdog
     output logic                        wd_bank_park
 );
 
-  function automatic logic [COUNTER_W-1:0] count_up(input logic [COUNTER_W-1:0] value);
-    return (value == '1) ? value : value + 1'b1;
+  // ---------------------------------------------------------------------------
+  // Saturating counters
+  // ---------------------------------------------------------------------------
+  localparam int SAT_W = ADAPT_W;
+
+  localparam logic [SAT_W-1:0] COUNTER_MAX = SAT_W'({COUNTER_W{1'b1}});
+  localparam logic [SAT_W-1:0] ADAPT_MAX   = '1;
+  localparam logic [SAT_W-1:0] TRIP_MAX    = SAT_W'({TRIP_W{1'b1}});
+
+  function automatic logic [SAT_W-1:0] count_up(input logic [SAT_W-1:0] value,
+                                                input logic [SAT_W-1:0] limit);
+    return (value >= limit) ? limit : value + 1'b1;
   endfunction
+
+  function automatic logic [COUNTER_W-1:0] run_up(input logic [COUNTER_W-1:0] value);
+    return COUNTER_W'(count_up(SAT_W'(value), COUNTER_MAX));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Runs, limit, entry, save and trip
+  // ---------------------------------------------------------------------------
+  // The ADAPT limit is counted in units of 2^(keff - 5) updates above
+  // keff = 5, because TRACK entry waits for f and the settle counts, whose
+  // time constant is 2^keff updates.
+  localparam logic [2:0] LIMIT_KEFF = 3'd5;
 
   logic [COUNTER_W-1:0] track_count;
   logic [COUNTER_W-1:0] good_next;
   logic [COUNTER_W-1:0] min_updates;
+  logic [          2:0] limit_shift;
+  logic [  ADAPT_W-1:0] adapt_limit;
   logic                 tests_on;
   logic                 entry;
   logic                 save_full;
@@ -61,19 +86,21 @@ module nsd_ctrl_watchdog
 
   always_comb begin
     track_count = (cfg.track_count == '0) ? COUNTER_W'(1) : cfg.track_count;
-    good_next   = count_up(bank_wd_good_run);
+    good_next   = run_up(bank_wd_good_run);
     min_updates = COUNTER_W'(1'b1) << upd_wd_keff;
+    limit_shift = (upd_wd_keff > LIMIT_KEFF) ? upd_wd_keff - LIMIT_KEFF : '0;
+    adapt_limit = ADAPT_W'(cfg.adapt_limit) << limit_shift;
     tests_on    = cfg.wd_count != '0;
 
     // ADAPT updates without TRACK entry
     wd_bank_adapt_count = bank_wd_adapt_count;
     if (!move_wd_track) begin
-      wd_bank_adapt_count = count_up(bank_wd_adapt_count);
+      wd_bank_adapt_count = count_up(bank_wd_adapt_count, ADAPT_MAX);
     end
 
     // TRACK entry and save
     entry = !move_wd_track && move_wd_good && good_next >= track_count
-         && wd_bank_adapt_count >= min_updates;
+         && wd_bank_adapt_count >= ADAPT_W'(min_updates);
     save_full = move_wd_track && move_wd_good && cfg.save_count != '0
              && good_next >= cfg.save_count;
 
@@ -84,13 +111,13 @@ module nsd_ctrl_watchdog
     end
 
     limit_full = !move_wd_track && cfg.adapt_limit != '0
-              && wd_bank_adapt_count >= cfg.adapt_limit && !entry;
+              && wd_bank_adapt_count >= adapt_limit && !entry;
 
     // Runs above the one-window and growth thresholds, and at a bound
-    wd_bank_run         = (tests_on && move_wd_above) ? count_up(bank_wd_run) : '0;
-    wd_bank_growth_run  = (tests_on && move_wd_growth) ? count_up(bank_wd_growth_run) : '0;
-    wd_bank_bound_run_i = (tests_on && move_wd_bound_i) ? count_up(bank_wd_bound_run_i) : '0;
-    wd_bank_bound_run_q = (tests_on && move_wd_bound_q) ? count_up(bank_wd_bound_run_q) : '0;
+    wd_bank_run         = (tests_on && move_wd_above) ? run_up(bank_wd_run) : '0;
+    wd_bank_growth_run  = (tests_on && move_wd_growth) ? run_up(bank_wd_growth_run) : '0;
+    wd_bank_bound_run_i = (tests_on && move_wd_bound_i) ? run_up(bank_wd_bound_run_i) : '0;
+    wd_bank_bound_run_q = (tests_on && move_wd_bound_q) ? run_up(bank_wd_bound_run_q) : '0;
 
     run_full    = tests_on && move_wd_above && wd_bank_run >= cfg.wd_count;
     growth_full = tests_on && move_wd_growth && wd_bank_growth_run >= cfg.wd_count;
@@ -112,7 +139,7 @@ module nsd_ctrl_watchdog
 
     // Trip and parking
     wd_bank_trip     = run_full || limit_full || growth_full || bound_full;
-    trips            = (bank_wd_trip_count == '1) ? bank_wd_trip_count : bank_wd_trip_count + 1'b1;
+    trips            = TRIP_W'(count_up(SAT_W'(bank_wd_trip_count), TRIP_MAX));
     wd_bank_park     = wd_bank_trip && cfg.trip_limit != '0 && trips >= cfg.trip_limit;
     wd_bank_converge = entry && !wd_bank_trip;
     wd_bank_save     = save_full && !wd_bank_trip;

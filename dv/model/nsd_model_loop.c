@@ -1263,10 +1263,13 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
   limit_fail = 0;
   if (mode == NSD_MODE_ADAPT) {
     int needed = cfg("track_count") == 0 ? 1 : (int)cfg("track_count");
+    /* the limit counts in units of 2^(keff - 5) updates above keff = 5 */
+    long long limit = cfg("adapt_limit") << max_int(0, keff - 5);
+
     b->good_run = good_both ? min_int(b->good_run + 1, 255) : 0;
-    b->adapt_count = min_int(b->adapt_count + 1, 255);
+    b->adapt_count = min_int(b->adapt_count + 1, 1023);
     entry = b->good_run >= needed && b->adapt_count >= (1 << keff);
-    limit_fail = cfg("adapt_limit") != 0 && b->adapt_count >= cfg("adapt_limit") && !entry;
+    limit_fail = limit != 0 && b->adapt_count >= limit && !entry;
   }
   cause = metric_fail ? TRIP_CAUSE_METRIC
         : limit_fail  ? TRIP_CAUSE_LIMIT

@@ -1116,6 +1116,22 @@ module nsd_coef_ctrl_tb;
     if (ctrl_bank_status[0].code_i != 8'd128 || ctrl_bank_status[0].code_q != 8'd128)
       fail("limit trip did not restore the start codes");
 
+    // limit in units of 2^(keff - 5) updates, keff = 7 at N = 1,024
+    start_test();
+    watchdog_cfg();
+    cfg.wd_count       = 8'd0;
+    cfg.adapt_limit    = 8'd12;
+    cfg.good_thresh    = 16'd0;
+    cfg.conv_filt_log2 = 3'd7;
+    sync_cfg();
+    plant_set(real'(1 << 14), 10.0, 1'b0, 140.0, 110.0, 400);
+    enable_element(0);
+    identify(0);
+    first = updates_of(0);
+    run_until_trip(0, 200);
+    if (updates_of(0) - first != 48)
+      fail($sformatf("limit trip after %0d updates, limit 12 in units of 4", updates_of(0) - first));
+
     // identified J, then the plant's J changes sign
     start_test();
     watchdog_cfg();
