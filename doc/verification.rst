@@ -2103,12 +2103,13 @@ its first cycle, and tools/cc_cache.py reuses that build for every test of
 the same sources. A short test such as clean_1k_dpd1 then takes 3.9
 processor seconds instead of 5.1.
 
-Stimulus, checks and printed figures are unchanged. The logs of 30 tests, at
+Stimulus, checks and printed figures are unchanged. The logs of 34 tests, at
 least two of every list with per-landing tests, matched those of the earlier
 testbench line for line, source line numbers apart, and the logs of seven of
 them matched again with the shared C build. Table 27 gives the processor time
-of long tests before and after the change of the DPI calls, each pair run
-side by side with dv/run_tests.py and the simulator command of make test-sim.
+of four long tests before and after the change of the DPI calls, each pair
+run side by side with dv/run_tests.py and the simulator command of make
+test-sim.
 
 .. list-table:: Table 27. Processor seconds per test, earlier and present testbench
    :header-rows: 1
@@ -2126,6 +2127,14 @@ side by side with dv/run_tests.py and the simulator command of make test-sim.
      - 88.8
      - 73.6
      - 1.21
+   * - operating_converge_16k_s2_dpd4
+     - 131.2
+     - 80.4
+     - 1.63
+   * - reject3_target_1k_dpd4
+     - 64.5
+     - 50.9
+     - 1.27
 
 The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
 processor minutes, not the aim of 100 minutes on 2 cores with the lists as
