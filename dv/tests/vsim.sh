@@ -91,23 +91,21 @@ mkdir -p "$obj"
       -newer "$obj/stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' \
       -o -name '*.f' \) -print -quit)" ]; then
     touch "$obj/stamp.next"
+    # Tasks and functions stay separate C++ functions. Inlined at every call,
+    # the test program grew into one coroutine of hundreds of thousands of
+    # lines, which took Verilator a quarter of an hour and, with every test
+    # group compiled in, ended in an internal fault. The IMPURE check only
+    # flags that such functions read module variables, which Verilator
+    # then accesses through the module as usual.
     "$verilator" --main --exe --timing --assert --x-assign unique --x-initial unique \
+      -fno-inline-funcs -Wno-IMPURE \
       -Wno-fatal -Wno-lint -Wno-style --error-limit 20 -O2 --Mdir "$obj" --top-module "$top" \
       -LDFLAGS -lm "${coverage[@]+"${coverage[@]}"}" "${group_defines[@]+"${group_defines[@]}"}" \
       "${defines[@]+"${defines[@]}"}" "${params[@]+"${params[@]}"}" -F "$list" \
       > "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
-    # The test program becomes one coroutine of several megabytes, and the
-    # coverage set-up one function of megabytes, which the compiler takes many
-    # minutes to optimize. Such files and every run-once (Slow) file are
-    # compiled without optimization, beside the others. They cannot use the
-    # precompiled header made for -O1, so the header's text is placed where
-    # the compiler then looks.
-    make -C "$obj" -f "V$top.mk" OPT_FAST=-O1 "V${top}__pch.h.fast.gch" >> "$obj/build.log" 2>&1 \
-      || { tail -40 "$obj/build.log" >&2; exit 1; }
-    cp "$obj/V${top}__pch.h" "$obj/V${top}__pch.h.fast"
-    find "$obj" -maxdepth 1 -name "V${top}_*.cpp" ! -name '*Slow*' -size +4M -printf '%f\n' \
-      | sed 's/\.cpp$/.o: override OPT_FAST = -O0/' > "$obj/unoptimized.mk"
-    make -C "$obj" -f "V$top.mk" -f unoptimized.mk -j "${VSIM_BUILD_JOBS:-4}" OPT_FAST=-O1 OPT_SLOW=-O0 "V$top" \
+
+    # Run-once (Slow) code is compiled without optimization
+    make -C "$obj" -f "V$top.mk" -j "${VSIM_BUILD_JOBS:-4}" OPT_FAST=-O2 OPT_SLOW=-O0 "V$top" \
       >> "$obj/build.log" 2>&1 || { tail -40 "$obj/build.log" >&2; exit 1; }
     mv "$obj/stamp.next" "$obj/stamp"
   fi
