@@ -221,30 +221,30 @@
 
     n       = window_cycles();
     now     = nsd_defence_pkg::defence_open_count + 24;
-    step_db = ($urandom_range(0, 1) != 0 ? 6.0 : 3.0) * ($urandom_range(0, 1) != 0 ? -1.0 : 1.0);
+    step_db = (nsd_random_range(0, 1) != 0 ? 6.0 : 3.0) * (nsd_random_range(0, 1) != 0 ? -1.0 : 1.0);
     case (kind)
       nsd_defence_pkg::FAULT_CLIP_BOTH: begin
-        first = $urandom_range(now, int'(n) - 80);
+        first = nsd_random_range(now, int'(n) - 80);
         defence_fault_x("x_gain", defence_sample(first), defence_sample(first + 63), 3.0, kind);
       end
       nsd_defence_pkg::FAULT_CLIP_ONE: begin
-        first = $urandom_range(now, int'(n) - 80);
+        first = nsd_random_range(now, int'(n) - 80);
         defence_fault_y("gain_step", 0, defence_sample(first), defence_sample(first + 63), 12.0,
                         kind);
       end
       nsd_defence_pkg::FAULT_GAIN_MID: begin
-        first = $urandom_range(128, int'(n) - 128);
+        first = nsd_random_range(128, int'(n) - 128);
         defence_fault_y("gain_step", 0, defence_sample(first), defence_sample(int'(n) - 1),
                         step_db, kind, nsd_defence_pkg::SPAN_STEP);
       end
       nsd_defence_pkg::FAULT_GAIN_LATE: begin
         int pairs[3] = '{1, 20, 100};
-        first = int'(n) - pairs[$urandom_range(0, 2)];
+        first = int'(n) - pairs[nsd_random_range(0, 2)];
         defence_fault_y("gain_step", 0, defence_sample(first), defence_sample(int'(n) - 1),
                         step_db, kind, nsd_defence_pkg::SPAN_STEP);
       end
       nsd_defence_pkg::FAULT_TX_GAP: begin
-        first = $urandom_range(now, int'(n) - 320);
+        first = nsd_random_range(now, int'(n) - 320);
         defence_fault_x("gap", defence_sample(first), defence_sample(first + 299), 0.0, kind);
       end
       nsd_defence_pkg::FAULT_IDLE: begin
@@ -256,11 +256,11 @@
         defence_fault_x("const_env", defence_sample(now), defence_sample(int'(n) - 1), 0.25, kind);
       end
       nsd_defence_pkg::FAULT_DC_JUMP: begin
-        length = $urandom_range(64, 256);
-        first  = $urandom_range(now, int'(n) - length - 8);
-        defence_fault_y("dc_jump", $urandom_range(0, RAILS - 1), defence_sample(first),
+        length = nsd_random_range(64, 256);
+        first  = nsd_random_range(now, int'(n) - length - 8);
+        defence_fault_y("dc_jump", nsd_random_range(0, RAILS - 1), defence_sample(first),
                         defence_sample(first + length - 1),
-                        real'($urandom_range(40, 100)) * ($urandom_range(0, 1) != 0 ? -1.0 : 1.0),
+                        real'(nsd_random_range(40, 100)) * (nsd_random_range(0, 1) != 0 ? -1.0 : 1.0),
                         kind);
       end
       nsd_defence_pkg::FAULT_BURST_END: begin
@@ -268,7 +268,7 @@
         first = int'(n) - 1;
         seq = nsd_defence_pkg::defence_open_seq;
         nsd_defence_pkg::defence_seq_kind[seq] = kind;
-        defence_burst_end(int'(n) - 2, $urandom_range(200, 800), done);
+        defence_burst_end(int'(n) - 2, nsd_random_range(200, 800), done);
         if (!done) nsd_defence_pkg::defence_seq_kind[seq] = nsd_defence_pkg::FAULT_NONE;
       end
       default: fail($sformatf("no fault of kind %0d", kind));
@@ -309,11 +309,11 @@
       if (!found) break;
       last_seq = nsd_defence_pkg::defence_open_seq;
       handled++;
-      if ($urandom_range(0, 99) < DEFENCE_FAULT_PERCENT) begin
+      if (nsd_random_range(0, 99) < DEFENCE_FAULT_PERCENT) begin
         int seq;
         planned++;
         seq = nsd_defence_pkg::defence_open_seq;
-        defence_inject($urandom_range(1, nsd_defence_pkg::FAULT_BURST_END));
+        defence_inject(nsd_random_range(1, nsd_defence_pkg::FAULT_BURST_END));
         while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
           @(posedge clk);
         #1;

@@ -205,15 +205,15 @@
     cfg.dwell_windows    = 8'd6;
     start_engine();
     repeat (gaps) begin
-      cycles($urandom_range(int'(n), int'(4 * n)));
-      if ($urandom_range(0, 2) == 0) begin
+      cycles(nsd_random_range(int'(n), int'(4 * n)));
+      if (nsd_random_range(0, 2) == 0) begin
         @(posedge clk);
         #1 load_strobe = 1'b1;
         @(posedge clk);
         #1 load_strobe = 1'b0;
       end else begin
         set_tx(1'b0);
-        cycles($urandom_range(int'(cfg.load_guard) + 50, 1200));
+        cycles(nsd_random_range(int'(cfg.load_guard) + 50, 1200));
         set_tx(1'b1);
       end
     end
@@ -435,7 +435,7 @@
   // ---------------------------------------------------------------------------
   task automatic run_element_test(input string name, output bit known);
     known = 1'b1;
-    void'($urandom(seed));
+    nsd_random_seed(seed);
     case (name)
       "elem_switch_delay": test_elem_switch_delay(16);
       "elem_starve":       test_elem_starve(8);

@@ -500,7 +500,7 @@ task automatic test_reg_readback();
   // Write all, then read all, so that aliased addresses show
   foreach (fields[index]) begin
     mask  = fields[index].width >= 32 ? 32'hFFFF_FFFF : (32'h1 << fields[index].width) - 1;
-    value = $urandom() & mask;
+    value = nsd_random_range(32'hFFFF_FFFF, 0) & mask;
     written.push_back(value);
     reg_write(fields[index].address, value);
   end
@@ -690,59 +690,59 @@ task automatic test_obs_random(input int events);
   start_engine();
 
   repeat (events) begin
-    cycles($urandom_range(50, 4 * (1 << low_log2n)));
+    cycles(nsd_random_range(50, 4 * (1 << low_log2n)));
     now  = plant_cycle();
-    pick = $urandom_range(0, 12);
+    pick = nsd_random_range(0, 12);
     case (pick)
       0: begin
-        length = $urandom_range(1, 3);
+        length = nsd_random_range(1, 3);
         #1 adc_valid = 1'b0;
         cycles(length);
         #1 adc_valid = 1'b1;
       end
       1: begin
         set_tx(1'b0);
-        cycles($urandom_range(1, 400));
+        cycles(nsd_random_range(1, 400));
         set_tx(1'b1);
       end
       2:
       void'(nsd_plant_fault(
-          "gain_step", 0, now, $urandom_range(20, 3000), real'($urandom_range(0, 12)) - 6.0
+          "gain_step", 0, now, nsd_random_range(20, 3000), real'(nsd_random_range(0, 12)) - 6.0
       ));
       3:
       void'(nsd_plant_fault(
-          "dc_jump", $urandom_range(0, 3), now, -1, real'($urandom_range(0, 120)) - 60.0
+          "dc_jump", nsd_random_range(0, 3), now, -1, real'(nsd_random_range(0, 120)) - 60.0
       ));
       4:
       void'(nsd_plant_fault(
-          "x_gain", 0, now, $urandom_range(5, 300), 1.5 + real'($urandom_range(0, 20)) / 10.0
+          "x_gain", 0, now, nsd_random_range(5, 300), 1.5 + real'(nsd_random_range(0, 20)) / 10.0
       ));
-      5: void'(nsd_plant_fault("gap", 0, now, $urandom_range(10, 600), 0.0));
-      6: void'(nsd_plant_fault("const_env", 0, now, $urandom_range(100, 3000), 0.25));
+      5: void'(nsd_plant_fault("gap", 0, now, nsd_random_range(10, 600), 0.0));
+      6: void'(nsd_plant_fault("const_env", 0, now, nsd_random_range(100, 3000), 0.25));
       7: begin
-        cfg.win_log2 = 5'(low_log2n + $urandom_range(0, 1));
+        cfg.win_log2 = 5'(low_log2n + nsd_random_range(0, 1));
         reg_write(REG_WIN_LOG2, cfg.win_log2);
       end
       8: begin
-        cfg.guard_off = 8'($urandom_range(0, 255));
+        cfg.guard_off = 8'(nsd_random_range(0, 255));
         reg_write(REG_GUARD_OFF, cfg.guard_off);
-        cfg.settle_cycles = 10'($urandom_range(0, 200));
+        cfg.settle_cycles = 10'(nsd_random_range(0, 200));
         reg_write(REG_SETTLE_CYCLES, cfg.settle_cycles);
       end
       9: begin
-        cfg.pwr_min = POW_W'($urandom_range(0, 20000));
+        cfg.pwr_min = POW_W'(nsd_random_range(0, 20000));
         reg_write(REG_PWR_MIN, cfg.pwr_min);
-        cfg.gap_floor = POW_W'($urandom_range(0, 4000));
+        cfg.gap_floor = POW_W'(nsd_random_range(0, 4000));
         reg_write(REG_GAP_FLOOR, cfg.gap_floor);
       end
       11: begin
-        cfg.tx_delay = 6'($urandom_range(0, 63));
+        cfg.tx_delay = 6'(nsd_random_range(0, 63));
         reg_write(REG_TX_DELAY, cfg.tx_delay);
       end
       10: begin
         cfg.freeze = 1'b1;
         reg_write(REG_CTRL, ctrl_word());
-        cycles($urandom_range(10, 1000));
+        cycles(nsd_random_range(10, 1000));
         cfg.freeze = 1'b0;
         reg_write(REG_CTRL, ctrl_word());
       end
@@ -882,7 +882,7 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic run_obs_test(input string name, output bit known);
   known = 1'b1;
-  void'($urandom(seed));
+  nsd_random_seed(seed);
   case (name)
     "clean_1k":          test_clean(10, 12);
     "clean_16k":         test_clean(14, 4);

@@ -798,7 +798,7 @@
   // ---------------------------------------------------------------------------
   task automatic run_obs2_test(input string name, output bit known);
     known = 1'b1;
-    void'($urandom(seed));
+    nsd_random_seed(seed);
     case (name)
       "phi_scale_005":    test_obs2_phi_scale(0.05, 24);
       "phi_scale_010":    test_obs2_phi_scale(0.10, 24);

@@ -808,8 +808,8 @@
     int unsigned scratch;
     int unsigned floor_value;
 
-    scratch     = $urandom() & 16'hFFFF;
-    floor_value = $urandom();
+    scratch     = nsd_random_range(32'hFFFF_FFFF, 0) & 16'hFFFF;
+    floor_value = nsd_random_range(32'hFFFF_FFFF, 0);
     u_spi_timed.write(REG_SCRATCH, '{reg_data_t'(scratch)});
     u_spi_timed.write(REG_WD_FLOOR, '{reg_data_t'(floor_value), reg_data_t'(floor_value >> 16)});
     u_spi_timed.read(REG_ID, 4, in_words);
@@ -865,7 +865,7 @@
         u_spi_timed.jitter    = shapes[index][2];
         u_spi_timed.miso_max  = 3.0 * REGS_CLK_PERIOD;
         @(posedge clk);
-        #($urandom_range(0, 124) / 10.0);
+        #(nsd_random_range(0, 124) / 10.0);
         timed_exchange($sformatf("SCLK high %.0f ns, low %.0f ns, jitter %.0f ns",
                                  shapes[index][0], shapes[index][1], shapes[index][2]));
       end
@@ -947,7 +947,7 @@
         for (int base = run_start; base < address; base += REGS_MAP_FRAME) begin
           words.delete();
           for (int index = base; index < address && index < base + REGS_MAP_FRAME; index++)
-            words.push_back(reg_data_t'($urandom()));
+            words.push_back(reg_data_t'(nsd_random_range(32'hFFFF_FFFF, 0)));
           u_spi.write(reg_addr_t'(base), words);
           written += words.size();
         end
@@ -969,7 +969,7 @@
       int unsigned value;
       foreach (spec_map[address]) begin
         if (spec_map[address].access == ACCESS_RW && address != REG_CTRL) begin
-          expected[address] = $urandom() & field_mask(spec_map[address].width);
+          expected[address] = nsd_random_range(32'hFFFF_FFFF, 0) & field_mask(spec_map[address].width);
           u_spi.write(reg_addr_t'(address), '{reg_data_t'(expected[address])});
         end
       end
@@ -1039,7 +1039,7 @@
 
     // Whole writes at random moments, low word first in one frame
     for (int round = 0; round < 40; round++) begin
-      cycles($urandom_range(0, int'(n)));
+      cycles(nsd_random_range(0, int'(n)));
       cfg.pwr_max = POW_W'(round % 2 == 0 ? 32'h1_0000 : 32'h0_FFFF);
       reg_write(REG_PWR_MAX, cfg.pwr_max);
     end
@@ -1508,7 +1508,7 @@
   // ---------------------------------------------------------------------------
   task automatic run_regs_test(input string name, output bit known);
     known = 1'b1;
-    void'($urandom(seed));
+    nsd_random_seed(seed);
     case (name)
       "regs_header":      test_regs_header();
       "regs_spi_timing":  test_regs_spi_timing();

@@ -179,12 +179,12 @@
       if (!found) break;
       last_seq = nsd_defence_pkg::defence_open_seq;
       target_count_changed(faulty_seqs, 4, changed);
-      if ($urandom_range(0, 99) < DEFENCE_FAULT_PERCENT) begin
+      if (nsd_random_range(0, 99) < DEFENCE_FAULT_PERCENT) begin
         int seq;
         planned++;
         seq = nsd_defence_pkg::defence_open_seq;
         faulty_seqs.push_back(seq);
-        defence_inject($urandom_range(1, nsd_defence_pkg::FAULT_BURST_END));
+        defence_inject(nsd_random_range(1, nsd_defence_pkg::FAULT_BURST_END));
         while (nsd_defence_pkg::defence_open && nsd_defence_pkg::defence_open_seq == seq)
           @(posedge clk);
         #1;
