@@ -91,11 +91,11 @@ elab: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Every per-landing list runs under the simulator and under Verilator, from
 # the same sources and seeds, and a test must end the same way in both.
-# Verilator builds one optimized model per hardware build for this run, and a
-# separate model with coverage for make coverage. Verilator's time-outs are
-# stretched because its models run slower than the simulator's.
-VSIM_PLAIN         := VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim VSIM_BUILD_JOBS=$(JOBS)
-VSIM_COVER         := VSIM_COVERAGE=1 VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim_cov VSIM_BUILD_JOBS=$(JOBS)
+# Verilator builds one optimized model per hardware build and testbench,
+# before the runs, and make coverage a second set with coverage, because
+# that set runs about half as fast. Verilator's time-outs are stretched, so
+# that a loaded machine does not fail a test.
+VSIM_ENV           := VSIM_CACHE=$(CURDIR)/$(BUILD)/vsim VSIM_BUILD_JOBS=2
 VSIM_TIMEOUT_SCALE ?= 4
 SIM_ALL             = $(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)
 
@@ -107,7 +107,8 @@ test-sim: | $(BUILD)
 	  --sim "$(SIM_ALL)" --out $(BUILD)/test
 
 test-verilator: | $(BUILD)
-	$(VSIM_PLAIN) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
+	rm -rf $(BUILD)/vtest
+	$(VSIM_ENV) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vtest
 
 # Tests marked nightly in the lists run here, outside the per-landing run,
@@ -115,14 +116,15 @@ test-verilator: | $(BUILD)
 nightly: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) \
 	  --sim "$(SIM_ALL)" --out $(BUILD)/nightly
-	$(VSIM_PLAIN) $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
+	rm -rf $(BUILD)/vnightly
+	$(VSIM_ENV) $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vnightly
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/nightly/results.tsv $(BUILD)/vnightly/results.tsv
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage
 # -----------------------------------------------------------------------------
-# The coverage model runs the tests named in COVER_TESTS, chosen from the
+# The coverage models run the tests named in COVER_TESTS, chosen from the
 # per-landing lists for breadth, and the figures are read from their data.
 COVER_TESTS   := dv/tests/coverage_tests.list
 COVER_EXCLUDE := dv/tests/coverage_exclusions.list
@@ -130,10 +132,11 @@ COVER_MIN     := 90
 
 coverage: | $(BUILD)
 	rm -rf $(BUILD)/vcov
-	$(VSIM_COVER) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
-	  --names $(COVER_TESTS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vcov
-	$(PYTHON) dv/tests/coverage.py --runs $(BUILD)/vcov --exclude $(COVER_EXCLUDE) --min $(COVER_MIN) \
-	  --out $(BUILD)/coverage
+	VSIM_COVERAGE=1 $(VSIM_ENV) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --prebuild \
+	  --timeout-scale $(VSIM_TIMEOUT_SCALE) --names $(COVER_TESTS) $(addprefix --list ,$(TEST_LISTS)) \
+	  --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vcov
+	$(PYTHON) dv/tests/coverage.py --runs $(BUILD)/vcov --results $(BUILD)/vcov/results.tsv \
+	  --exclude $(COVER_EXCLUDE) --min $(COVER_MIN) --out $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Proofs

@@ -23,7 +23,9 @@ stripped text equals SOURCE-TEXT, in any file that matches the glob, so it
 follows its line when the RTL moves or is split. A cover row allows the named
 cover points to stay at zero. Every row needs a reason, and a row that no
 longer matches anything fails the check, as do a missing or unreadable data
-file and a figure under --min.
+file and a figure under --min. A test that failed in the run (--results) may
+lack its data, because Verilator writes none when a test stops on $fatal, and
+the report names every such test.
 """
 
 import argparse
@@ -74,6 +76,7 @@ def read_exclusions(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runs", required=True, help="folder with one sub-folder per test")
+    parser.add_argument("--results", required=True, help="results.tsv of the run")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, required=True, help="least line and branch percentage")
     parser.add_argument("--out", required=True)
@@ -83,9 +86,16 @@ def main():
     tests = sorted(p.name for p in Path(args.runs).iterdir() if p.is_dir()) if Path(args.runs).is_dir() else []
     if not files:
         sys.exit(f"no coverage data under {args.runs}")
+    failed = set()
+    for number, line in enumerate(Path(args.results).read_text().splitlines(), 1):
+        fields = line.split("\t")
+        if len(fields) < 2 or fields[1] not in ("pass", "fail"):
+            sys.exit(f"{args.results}:{number}: unreadable result line")
+        if fields[1] == "fail":
+            failed.add(fields[0])
     missing = sorted(set(tests) - {f.parent.name for f in files})
-    if missing:
-        sys.exit("tests without coverage data: " + " ".join(missing))
+    if set(missing) - failed:
+        sys.exit("passed tests without coverage data: " + " ".join(sorted(set(missing) - failed)))
     exclusions = read_exclusions(args.exclude)
 
     # Counts per source position
@@ -160,6 +170,8 @@ def main():
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
     report.append(f"{len(files)} tests read from {args.runs}")
+    if missing:
+        report.append(f"{len(missing)} failed tests left no coverage data: " + " ".join(missing))
     report.append("")
     report.append(f"{'File':32s} {'Lines':>16s} {'Branches':>16s}")
     for name in sorted(per_file):
