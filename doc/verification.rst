@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 17
-     - 17
+     - 20
+     - 20
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1463,6 +1463,13 @@ counts of the simulator run.
        PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
        (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
      - 30,771
+   * - cover_phi_gap_dpd1
+     - x at 0.05 of full scale rms, where p is about 7, with three gaps of
+       2,000 cycles in tx_en. The first closed window after each gap opens
+       before a block of the new burst ends, takes the scale that PHI_SHIFT(0)
+       read during the gap and is accepted, because HOLD and a gap leave the
+       stored scale as it is
+     - 33,570
    * - cover_guard_zero_dpd1
      - guard_off = 0, so the tail event comes in the close slot. tx_en falls
        right after a close three times, and each closed window is accepted.
@@ -1567,6 +1574,23 @@ counts of the simulator run.
        does not trip in eight ADAPT updates, one 12 codes away trips the
        growth test, and TRIP_CAUSE reads 3
      - 101,441
+   * - cover_alone_dpd1
+     - An offset of 1,000 counts on obs_i for 8 pairs clips only those
+       pairs, above the 4 that clip_frac allows, and the window fails CLIP
+       alone, with CLIP_PAIR and CLIP_RAIL(2) reading 8 under TLM_HOLD. With
+       the gap-run and block level tests off, a 160-pair gap covers a whole
+       block of a later window, which fails GAP alone. The offset from two
+       pairs before a close for 12 pairs leaves the closing window accepted
+       and clips the first pair of the next, which fails CLIP (cause bins of
+       CLIP and GAP alone, clipped_first_pair)
+     - 26,236
+   * - cover_ident_fail_dpd1
+     - The plant's Q DAC level is zero, so the Jacobian is rejected. STATE
+       shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL
+       and ALARM, and CNT_IDENT_FAIL reads 1. With the Q axis restored the
+       retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
+       (Jacobian rejected, identification failed)
+     - 40,847
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

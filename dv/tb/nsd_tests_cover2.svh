@@ -28,6 +28,13 @@
   localparam int  COVER2_TONE_LEAD   = 32;
   localparam int  COVER2_LEVEL_PAIRS = 128;
   localparam real COVER2_LEVEL_GAIN  = 0.3;
+  localparam int  COVER2_CLIP_PAIRS  = 8;
+  localparam real COVER2_CLIP_OFFSET = 1000.0;
+  localparam int  COVER2_GAP_BLOCK   = 160;
+  localparam int  COVER2_CLIP_LEAD   = 5;  // two pairs plus the capture delay
+  localparam int  COVER2_CLIP_SPAN   = 12;
+  localparam real COVER2_WEAK_RMS    = 0.05;
+  localparam int  COVER2_TX_GAP      = 2000;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -72,6 +79,7 @@
   int unsigned     cover2_tail_at_close;
   int unsigned     cover2_capture_at_release;
   int unsigned     cover2_close_with_release;
+  int unsigned     cover2_first_clipped;
   logic            cover2_service_before;
   logic            cover2_snap_before;
 
@@ -82,6 +90,7 @@
     cover2_tail_at_close      = 0;
     cover2_capture_at_release = 0;
     cover2_close_with_release = 0;
+    cover2_first_clipped      = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -99,6 +108,7 @@
       if (cover2_close.valid === 1'b1 && !cover2_close.overrun && cover2_snap_before === 1'b1)
         cover2_capture_at_release++;
       if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
+      if (cover2_fe_bus.first === 1'b1 && cover2_fe_bus.clip === 1'b1) cover2_first_clipped++;
       cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
       cover2_snap_before    = cover2_snap_valid;
     end else begin
@@ -296,6 +306,47 @@
     expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == COVER2_PHI_MAX, $sformatf(
                 "VERDICT_SEQ reads p %0d", verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
     expect_true(stored == COVER2_PHI_MAX, $sformatf("PHI_SHIFT(0) reads %0d", stored));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phi scale kept over TX gaps
+  // ---------------------------------------------------------------------------
+  // At 0.05 of full scale rms the scale is about 7. Each gap in tx_en takes
+  // the engine through HOLD, and the first window after it opens before any
+  // block of the new burst ends, so it takes the stored scale, which PHI_SHIFT
+  // shows during the gap. At the reset scale of 0 it would be refused by
+  // PHI_SCALE.
+  task automatic test_cover2_phi_gap(input int gaps);
+    longint n = window_cycles();
+    int     stored;
+
+    void'(nsd_plant_set("x_gain", COVER2_WEAK_RMS / COVER2_STIM_RMS));
+    cfg.occ_min = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(3, 4 * n + 20_000);
+
+    for (int gap = 0; gap < gaps && !test_failed; gap++) begin
+      int first;
+      set_tx(1'b0);
+      cycles(COVER2_TX_GAP);
+      cover2_read_elem(ELEM_PHI_SHIFT_OFFSET, stored);
+      first = cover2_order.size();
+      set_tx(1'b1);
+      wait_verdicts(2, 3 * n + 20_000);
+      for (int index = first; index < cover2_order.size(); index++) begin
+        cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
+        if (record.cause == CAUSE_ABORT) continue;
+        cover2_report(int'(record.tag.seq));
+        expect_true(int'(record.tag.phi_shift) == stored, $sformatf(
+                    "first window after gap %0d has p %0d, PHI_SHIFT read %0d in the gap", gap,
+                    record.tag.phi_shift, stored));
+        expect_true(stored >= 5 && record.accept, $sformatf(
+                    "first window after gap %0d at p %0d ended with %s", gap, record.tag.phi_shift,
+                    cause_name(int'(record.cause))));
+        break;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -606,6 +657,120 @@
     cover2_expect_counter(CAUSE_GAP_RUN);
     cover2_expect_counter(CAUSE_CREST);
     cover2_expect_counter(CAUSE_BLOCK_LEVEL);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CLIP and GAP as the only failed test
+  // ---------------------------------------------------------------------------
+  // An offset of 1,000 counts on obs_i for 8 pairs clips those pairs only,
+  // more than the 4 that clip_frac allows at N = 1,024, and the sums leave
+  // clipped pairs out, so CLIP is the only failed test. CLIP_PAIR and
+  // CLIP_RAIL(2) count the 8 pairs. With the gap-run and block level tests
+  // off, a 160-pair gap in a later window covers a whole block, which is
+  // skipped, and GAP is the only failed test. Last, the offset from two
+  // pairs before a close for 12 pairs leaves the closing window within its
+  // clip limit and clips the first pairs of the next, which fails CLIP.
+  task automatic test_cover2_alone();
+    longint      n = window_cycles();
+    int          seq[3];
+    int unsigned verdict;
+    int unsigned verdict_seq;
+    int unsigned mask_high;
+    int unsigned clip_pair;
+    int unsigned clip_rail;
+
+    cfg.gap_run   = '0;
+    cfg.level_tol = '0;
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 4 * n + 20_000);
+
+    begin
+      framer_t state;
+      wait_open_window(int'(n / 2) - 300, int'(n / 2) - 200, state, 4 * n);
+      seq[0] = state.seq;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_cycle() + longint'(int'(n / 2) - state.count),
+                            COVER2_CLIP_PAIRS, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[0], 2 * n + 20_000);
+    end
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_CLIP_PAIR, clip_pair);
+    reg_read(REG_CLIP_RAIL_2, clip_rail);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+    cover2_report(seq[0]);
+    cover2_expect_alone(seq[0], CAUSE_CLIP);
+    $display("%s: VERDICT_SEQ 0x%03h, CLIP_PAIR %0d, CLIP_RAIL(2) %0d", test_name, verdict_seq,
+             clip_pair, clip_rail);
+    if (int'(verdict_seq & 8'hFF) == (seq[0] & 8'hFF))
+      expect_true(clip_pair == COVER2_CLIP_PAIRS && clip_rail == COVER2_CLIP_PAIRS, $sformatf(
+                  "CLIP_PAIR reads %0d and CLIP_RAIL(2) %0d, %0d pairs clipped", clip_pair,
+                  clip_rail, COVER2_CLIP_PAIRS));
+    else fail("the verdict registers moved on before the hold");
+
+    cover2_fault_at(int'(n / 2), "gap", COVER2_GAP_BLOCK, 0.0, seq[1]);
+    cover2_expect_alone(seq[1], CAUSE_GAP);
+
+    // Clipped pairs from two pairs before a close into the next window
+    begin
+      framer_t state;
+      longint  plant_at;
+      wait_open_window(int'(n) - 300, int'(n) - 200, state, 4 * n);
+      seq[2]   = state.seq + 1;
+      plant_at = plant_cycle() + longint'(int'(n) - state.count) - COVER2_CLIP_LEAD;
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_at, COVER2_CLIP_SPAN, COVER2_CLIP_OFFSET));
+      cover2_wait_seq(seq[2], 2 * n + 20_000);
+      cover2_report(seq[2] - 1);
+      cover2_report(seq[2]);
+    end
+    expect_true(cover2_first_clipped != 0, "no window opened with a clipped pair");
+    expect_true(cover2_verdicts[(seq[2] - 1) & 8'hFF].accept,
+                "the window with two clipped pairs before its close was rejected");
+    cover2_expect_alone(seq[2], CAUSE_CLIP);
+    cover2_expect_counter(CAUSE_CLIP);
+    cover2_expect_counter(CAUSE_GAP);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rejected Jacobian and the identification hold-off
+  // ---------------------------------------------------------------------------
+  // With the Q DAC level at zero the Q column is zero and the Jacobian
+  // fails its determinant test. The identification fails, raises
+  // IDENT_FAIL and ALARM and waits IDENT_HOLDOFF window results. The Q axis
+  // is then restored, and the retry identifies and enters ADAPT.
+  task automatic test_cover2_ident_fail();
+    longint      n;
+    int unsigned irq_status;
+    int unsigned fails;
+    int          state;
+
+    cover2_loop_cfg(6);
+    cfg.ident_holdoff = 8'd4;
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 0.0));
+    start_engine();
+    n = window_cycles();
+    wait_step(0, int'(IDENT_HOLDOFF), 40 * n);
+    if (test_failed) return;
+    cycles(200);
+    cover2_read_elem(ELEM_STATE_OFFSET, state);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CNT_IDENT_FAIL, fails);
+    $display("%s: STATE 0x%04h, IRQ_STATUS 0x%02h, CNT_IDENT_FAIL %0d", test_name, state,
+             irq_status, fails);
+    expect_true(((state >> STATE_IDENT_STEP_LSB) & 7) == int'(IDENT_HOLDOFF) &&
+                (state & 7) == int'(MODE_IDENTIFY) && state[STATE_ALARM_BIT],
+                "STATE does not show the hold-off of IDENTIFY with ALARM");
+    expect_true(irq_status[IRQ_IDENT_FAIL_BIT] && irq_status[IRQ_ALARM_BIT] &&
+                !irq_status[IRQ_IDENT_DONE_BIT], "IRQ_STATUS does not show a failed identification");
+    expect_true(fails == 1, $sformatf("CNT_IDENT_FAIL reads %0d", fails));
+
+    void'(nsd_plant_set_elem(0, "q_axis_gain", 1.0));
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    expect_true(irq_status[IRQ_IDENT_DONE_BIT], "IDENT_DONE not set by the retry");
+    loop_summary(test_name);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -966,6 +1131,9 @@
       "cover_held_lost":     test_cover2_held_track(0, 1'b1, 25);
       "cover_short_4k":      test_cover2_short_4k();
       "cover_floor_4k":      test_cover2_floor_4k();
+      "cover_alone":         test_cover2_alone();
+      "cover_ident_fail":    test_cover2_ident_fail();
+      "cover_phi_gap":       test_cover2_phi_gap(3);
       default:               known = 1'b0;
     endcase
   endtask
