@@ -6,6 +6,18 @@
 #include "nsd_model_obs.h"
 #include "nsd_plant.h"
 
+/* Verilator compiles this file as C++, so the DPI entry points need C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+void nsd_plant_cycle(int elements, const int *dac, int obs_sel, int obs_skew, int *words);
+void nsd_plant_twin_block(int *words);
+void nsd_obs_cycle(int elements, const int *in, int *out, long long *sums);
+void nsd_obs_twin_block(const int *in);
+#ifdef __cplusplus
+}
+#endif
+
 /* Every argument of a DPI call costs the simulator more than the models spend
  * on a cycle, so the testbench passes each cycle's inputs and outputs as
  * arrays. The calls below keep the order of the single calls they replace. */
