@@ -91,12 +91,12 @@ mkdir -p "$obj"
       -newer "$obj/stamp" \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' \
       -o -name '*.f' \) -print -quit)" ]; then
     touch "$obj/stamp.next"
-    # Tasks and functions stay separate C++ functions. Inlined at every call,
-    # the test program grew into one coroutine of hundreds of thousands of
-    # lines, which took Verilator a quarter of an hour and, with every test
-    # group compiled in, ended in an internal fault. The IMPURE check only
-    # flags that such functions read module variables, which Verilator
-    # then accesses through the module as usual.
+    # Tasks and functions are kept out of line. Inlined at every call, the
+    # test program became one coroutine of about 400,000 lines, which took
+    # Verilator 15 to 35 minutes and ended in an internal fault for some
+    # builds. Out-of-line functions that read module variables are reported
+    # as IMPURE, which is waived. make test compares every outcome with the
+    # simulator's.
     "$verilator" --main --exe --timing --assert --x-assign unique --x-initial unique \
       -fno-inline-funcs -Wno-IMPURE \
       -Wno-fatal -Wno-lint -Wno-style --error-limit 20 -O2 --Mdir "$obj" --top-module "$top" \
