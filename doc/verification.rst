@@ -138,9 +138,18 @@ top (dpd1, dpd4, dpd1r, dpd4r and the unit testbenches), with every test
 group compiled in, with --timing and --assert, optimized C++ and no tracing,
 and takes the simulator's arguments, so the same lists run unchanged. The
 models are built once, before the runs. make coverage uses a second set of
-models with line and user coverage (section 4). Verilator's time-outs are
-four times those of the lists, because its models run slower than the
-simulator's.
+models with line and user coverage (section 4), in the same cache.
+
+The testbench's tasks and functions are kept out of line in these models
+(-fno-inline-funcs). Inlined at every call site, as Verilator does by
+default, the test program became one coroutine of about 400,000 lines of
+C++. Verilator then took 15 to 35 minutes for one model and ended in an
+internal fault for the dpd4r model and the dpd1 coverage model. Out of
+line, a model takes about 30 s in Verilator and about 5 processor minutes
+in the C++ compiler. Verilator reports the out-of-line functions that read
+module variables as IMPURE, and that report is waived. Verilator's
+time-outs are four times those of the lists, so that a loaded machine does
+not fail a test.
 
 3. Proofs
 =========
