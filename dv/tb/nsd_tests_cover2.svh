@@ -6,35 +6,35 @@
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam real COVER2_STIM_RMS    = 0.2512;  // -12 dBFS of the generated stream
-  localparam int  COVER2_PHI_MAX     = 15;
-  localparam int  COVER2_TONE_PAIRS  = 4096;
-  localparam real COVER2_TONE_LEVEL  = 0.625;  // 2.5 times the stimulus rms
-  localparam int  COVER2_DC_LOG2N    = 11;
-  localparam real COVER2_DC_COUNTS   = 60.0;
-  localparam int  COVER2_DC_PAIRS    = 256;
-  localparam int  COVER2_PHASE_DROPS = 400;
+  localparam real COVER2_STIM_RMS     = 0.2512;  // -12 dBFS of the generated stream
+  localparam int  COVER2_PHI_MAX      = 15;
+  localparam int  COVER2_TONE_PAIRS   = 4096;
+  localparam real COVER2_TONE_LEVEL   = 0.625;  // 2.5 times the stimulus rms
+  localparam int  COVER2_DC_LOG2N     = 11;
+  localparam real COVER2_DC_COUNTS    = 60.0;
+  localparam int  COVER2_DC_PAIRS     = 256;
+  localparam int  COVER2_PHASE_DROPS  = 400;
   localparam int  COVER2_DROP_SPACING = 300;
-  localparam int  COVER2_BOUND_I     = 140;
-  localparam int  COVER2_START       = 128;
-  localparam int  COVER2_CODE_ONE    = 1 << CODE_FRAC;
-  localparam int  COVER2_FLOOR_F_LOW = 'h2000;  // 2 codes
-  localparam int  COVER2_FLOOR_F_MAX = 'hFFFF;  // 16 codes
-  localparam int  COVER2_SHORT_LOG2N = 12;
-  localparam int  COVER2_GAP_SHORT   = 24;
-  localparam int  COVER2_GAP_LONG    = 40;
-  localparam real COVER2_TONE_SHORT  = 0.25;
-  localparam int  COVER2_TONE_SPAN   = 700;
-  localparam int  COVER2_TONE_LEAD   = 32;
-  localparam int  COVER2_LEVEL_PAIRS = 128;
-  localparam real COVER2_LEVEL_GAIN  = 0.3;
-  localparam int  COVER2_CLIP_PAIRS  = 8;
-  localparam real COVER2_CLIP_OFFSET = 1000.0;
-  localparam int  COVER2_GAP_BLOCK   = 160;
-  localparam int  COVER2_CLIP_LEAD   = 5;  // two pairs plus the capture delay
-  localparam int  COVER2_CLIP_SPAN   = 12;
-  localparam real COVER2_WEAK_RMS    = 0.05;
-  localparam int  COVER2_TX_GAP      = 2000;
+  localparam int  COVER2_BOUND_I      = 140;
+  localparam int  COVER2_START        = 128;
+  localparam int  COVER2_CODE_ONE     = 1 << CODE_FRAC;
+  localparam int  COVER2_FLOOR_F_LOW  = 'h2000;  // 2 codes
+  localparam int  COVER2_FLOOR_F_MAX  = 'hFFFF;  // 16 codes
+  localparam int  COVER2_SHORT_LOG2N  = 12;
+  localparam int  COVER2_GAP_SHORT    = 24;
+  localparam int  COVER2_GAP_LONG     = 40;
+  localparam real COVER2_TONE_SHORT   = 0.25;
+  localparam int  COVER2_TONE_SPAN    = 700;
+  localparam int  COVER2_TONE_LEAD    = 32;
+  localparam int  COVER2_LEVEL_PAIRS  = 128;
+  localparam real COVER2_LEVEL_GAIN   = 0.3;
+  localparam int  COVER2_CLIP_PAIRS   = 8;
+  localparam real COVER2_CLIP_OFFSET  = 1000.0;
+  localparam int  COVER2_GAP_BLOCK    = 160;
+  localparam int  COVER2_CLIP_LEAD    = 5;  // two pairs plus the capture delay
+  localparam int  COVER2_CLIP_SPAN    = 12;
+  localparam real COVER2_WEAK_RMS     = 0.05;
+  localparam int  COVER2_TX_GAP       = 2000;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -374,9 +374,9 @@
       cover2_wait_seq(seq, 4000);
       cycles(400);
       cover2_report(seq);
-      expect_true(cover2_verdicts[seq].accept, $sformatf(
+      expect_true(cover2_verdicts[seq & 8'hFF].accept, $sformatf(
                   "window %0d closed before the burst ended was rejected with %s", seq,
-                  cause_name(int'(cover2_verdicts[seq].cause))));
+                  cause_name(int'(cover2_verdicts[seq & 8'hFF].cause))));
       set_tx(1'b1);
       wait_verdicts(2, 3 * window_cycles() + 20_000);
     end
@@ -511,11 +511,12 @@
     cover2_report(seq);
 
     // The qualifier passes the window and the solver finds it ill-conditioned
-    expect_true(cover2_verdicts[seq].accept, $sformatf("tone window %0d rejected with %s", seq,
-                cause_name(int'(cover2_verdicts[seq].cause))));
+    expect_true(cover2_verdicts[seq & 8'hFF].accept, $sformatf(
+                "tone window %0d rejected with %s", seq,
+                cause_name(int'(cover2_verdicts[seq & 8'hFF].cause))));
     found = 1'b0;
     for (int i = first; i < nsd_loop_pkg::loop_results.size(); i++) begin
-      if (nsd_loop_pkg::loop_results[i].seq != seq) continue;
+      if (nsd_loop_pkg::loop_results[i].seq != (seq & 8'hFF)) continue;
       found = 1'b1;
       expect_true(nsd_loop_pkg::loop_results[i].status == int'(RES_SINGULAR), $sformatf(
                   "tone window %0d solved with status %0d", seq,
@@ -583,8 +584,8 @@
       expect_true(mask_high == 1 << (int'(CAUSE_DC) - CAUSE_MASK_LOW_W), $sformatf(
                   "CAUSE_MASK_HI reads 0x%0h", mask_high));
     end else begin
-      fail($sformatf("VERDICT_SEQ reads %0d under hold, the faulty window is %0d", verdict_seq & 8'hFF,
-                     seq & 8'hFF));
+      fail($sformatf("VERDICT_SEQ reads %0d under hold, the faulty window is %0d",
+                     verdict_seq & 8'hFF, seq & 8'hFF));
     end
     cover2_expect_counter(CAUSE_DC);
   endtask
@@ -689,7 +690,8 @@
       framer_t state;
       wait_open_window(int'(n / 2) - 300, int'(n / 2) - 200, state, 4 * n);
       seq[0] = state.seq;
-      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I, plant_cycle() + longint'(int'(n / 2) - state.count),
+      void'(nsd_plant_fault("dc_jump", RAIL_OBS_I,
+                            plant_cycle() + longint'(int'(n / 2) - state.count),
                             COVER2_CLIP_PAIRS, COVER2_CLIP_OFFSET));
       cover2_wait_seq(seq[0], 2 * n + 20_000);
     end
@@ -763,7 +765,8 @@
                 (state & 7) == int'(MODE_IDENTIFY) && state[STATE_ALARM_BIT],
                 "STATE does not show the hold-off of IDENTIFY with ALARM");
     expect_true(irq_status[IRQ_IDENT_FAIL_BIT] && irq_status[IRQ_ALARM_BIT] &&
-                !irq_status[IRQ_IDENT_DONE_BIT], "IRQ_STATUS does not show a failed identification");
+                !irq_status[IRQ_IDENT_DONE_BIT],
+                "IRQ_STATUS does not show a failed identification");
     expect_true(fails == 1, $sformatf("CNT_IDENT_FAIL reads %0d", fails));
 
     void'(nsd_plant_set_elem(0, "q_axis_gain", 1.0));
@@ -1088,7 +1091,8 @@
     cover2_expect_trip_cause(TRIP_GROWTH);
     cover2_trip_codes(code_i, code_q);
     expect_true((axis == 0 ? code_i : code_q) == bound, $sformatf(
-                "the trip committed %0d %0d, last good %0d on axis %0d", code_i, code_q, good, axis));
+                "the trip committed %0d %0d, last good %0d on axis %0d", code_i, code_q, good,
+                axis));
 
     // Held flags of the updates between the step and the trip
     if (step > 0) begin
