@@ -1263,10 +1263,13 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
   limit_fail = 0;
   if (mode == NSD_MODE_ADAPT) {
     int needed = cfg("track_count") == 0 ? 1 : (int)cfg("track_count");
+    /* the limit counts in units of 2^(keff - 5) updates above keff = 5 */
+    long long limit = cfg("adapt_limit") << max_int(0, keff - 5);
+
     b->good_run = good_both ? min_int(b->good_run + 1, 255) : 0;
-    b->adapt_count = min_int(b->adapt_count + 1, 255);
+    b->adapt_count = min_int(b->adapt_count + 1, 1023);
     entry = b->good_run >= needed && b->adapt_count >= (1 << keff);
-    limit_fail = cfg("adapt_limit") != 0 && b->adapt_count >= cfg("adapt_limit") && !entry;
+    limit_fail = limit != 0 && b->adapt_count >= limit && !entry;
   }
   cause = metric_fail ? TRIP_CAUSE_METRIC
         : limit_fail  ? TRIP_CAUSE_LIMIT
@@ -1972,3 +1975,33 @@ void nsd_loop_twin_reset(void)
 }
 
 int nsd_loop_twin_errors(void) { return twin_errors; }
+
+/* ============================================================================
+ * Outputs that the checker compares in every cycle
+ * ============================================================================ */
+
+/* The same values as the getters above, without their name look-ups, which
+ * cost more than a whole model step. out holds NSD_LOOP_PEEK_FIELDS values
+ * per element in the order of the header, refs each element's reference. */
+void nsd_loop_peek(int elements, long long *out, long long *refs, int *run)
+{
+  for (int elem = 0; elem < elements; elem++) {
+    const element_t *el = &element[elem];
+    const bank_t *b = &bank[elem];
+    long long *o = &out[NSD_LOOP_PEEK_FIELDS * elem];
+
+    o[NSD_LOOP_PEEK_MODE] = el->mode;
+    o[NSD_LOOP_PEEK_ENABLE] = el->enable_pulse;
+    o[NSD_LOOP_PEEK_IDENT_START] = el->start_pulse;
+    o[NSD_LOOP_PEEK_ABANDON] = el->abandon_pulse;
+    o[NSD_LOOP_PEEK_SKEW_START] = el->skew_start_pulse;
+    o[NSD_LOOP_PEEK_GRANT] = el->grant;
+    o[NSD_LOOP_PEEK_REFUSED] = el->refused;
+    o[NSD_LOOP_PEEK_DAC_I] = b->dac[0];
+    o[NSD_LOOP_PEEK_DAC_Q] = b->dac[1];
+    o[NSD_LOOP_PEEK_LOAD_PENDING] = load_pending(b);
+    o[NSD_LOOP_PEEK_REF_VALID] = reference[elem].valid;
+    refs[elem] = reference[elem].ref;
+  }
+  *run = run_state;
+}
