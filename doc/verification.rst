@@ -1513,7 +1513,7 @@ counts of the simulator run.
        twice: one rollback, a second identification, then parking. TRIP_CAUSE
        reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
        IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
-     - 46,819
+     - 54,739
    * - cover_trip_metric_dpd1
      - Optimum 3 codes from the centre, ADAPT step 1/64, growth floor at 16
        codes. A b3 step moves the optimum 40 codes in ADAPT, the one-window
