@@ -1509,8 +1509,10 @@ counts of the simulator run.
      - 25,826
    * - cover_trip_limit_dpd1
      - −9 dBFS, identification from two windows per point, optimum 30 codes
-       away, adapt_limit = 3 and trip_limit = 2. The ADAPT limit trips
-       twice: one rollback, a second identification, then parking. TRIP_CAUSE
+       away, adapt_limit = 3 and trip_limit = 2. At k = 6 the limit acts as
+       3 · 2^(keff − 5) = 6 updates, and the first trip comes at the sixth
+       ADAPT update. The ADAPT limit trips twice: one rollback, a second
+       identification, then parking. TRIP_CAUSE
        reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
        IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
      - 54,739

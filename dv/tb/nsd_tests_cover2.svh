@@ -35,6 +35,7 @@
   localparam int  COVER2_CLIP_SPAN    = 12;
   localparam real COVER2_WEAK_RMS     = 0.05;
   localparam int  COVER2_TX_GAP       = 2000;
+  localparam int  COVER2_ADAPT_LIMIT  = 3;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -847,10 +848,11 @@
   // ---------------------------------------------------------------------------
   // ADAPT limit, rollback and parking
   // ---------------------------------------------------------------------------
-  // With the optimum 30 codes away, adapt_limit = 3 trips at the third ADAPT
-  // update, long before TRACK can be entered. The first trip rolls back to
-  // the start codes and identifies again, and the second parks the element
-  // with trip_limit = 2.
+  // With the optimum 30 codes away and k = 6, adapt_limit = 3 acts as
+  // 3 * 2^(keff - 5) = 6 updates and trips at the sixth ADAPT update, long
+  // before TRACK can be entered. The first trip rolls back to the start codes
+  // and identifies again, and the second parks the element with
+  // trip_limit = 2.
   task automatic test_cover2_trip_limit();
     longint      n;
     int          value;
@@ -859,7 +861,7 @@
 
     cover2_loop_cfg(6);
     cfg.wd_floor    = METRIC_W'(RESET_WD_FLOOR);
-    cfg.adapt_limit = 8'd3;
+    cfg.adapt_limit = 8'(COVER2_ADAPT_LIMIT);
     cfg.trip_limit  = 4'd2;
     cover2_place(real'(COVER2_START + 30) + 0.3, real'(COVER2_START - 20) + 0.4);
     start_engine();
@@ -885,6 +887,21 @@
     expect_true(irq_status[IRQ_ROLLBACK_BIT] && irq_status[IRQ_ALARM_BIT],
                 "IRQ_STATUS lacks ROLLBACK or ALARM");
     expect_true(rollbacks == 2, $sformatf("CNT_ROLLBACKS reads %0d after two trips", rollbacks));
+
+    // ADAPT updates up to and including the first trip
+    begin
+      int adapt_updates = 0;
+      foreach (nsd_loop_pkg::loop_update_log[index]) begin
+        nsd_loop_pkg::loop_update_t item = nsd_loop_pkg::loop_update_log[index];
+        if (item.elem != 0 || item.mode != int'(MODE_ADAPT)) continue;
+        adapt_updates++;
+        if (item.events[9] || item.events[10]) break;
+      end
+      $display("%s: first trip at ADAPT update %0d", test_name, adapt_updates);
+      expect_true(adapt_updates == COVER2_ADAPT_LIMIT * 2, $sformatf(
+                  "first trip at ADAPT update %0d, limit %0d scaled by 2", adapt_updates,
+                  COVER2_ADAPT_LIMIT));
+    end
     loop_summary(test_name);
   endtask
 
