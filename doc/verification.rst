@@ -1390,16 +1390,18 @@ step runs at N = 16,384 pass in both.
 
 The tests of dv/tests/cover.list run the review cases of findings 14 and 16
 at the top level and reach cover points that the other lists leave unhit.
-The tests of dv/tests/cover2.list reach, each by a directed stimulus and a
-check of its own, the cover points that among the tests of
-dv/tests/coverage_tests.list were hit only by the random observation tests,
-or by none (c_phi_block_before_open), as counted under the simulator. The
-random tests draw their stimulus from $urandom, so they hit different points
-under Verilator. The watchdog tests of the same list trip each test of the
-Controller Specification (section 11.2) in a short run and read the trip
-cause, centre error and held flags through the registers. The loop checker compares every result, code, mode
-and load with the loop model throughout. Table 20 lists them with the cycle
-counts of the simulator run.
+The tests of dv/tests/cover2.list give a directed stimulus and a check of
+its own to every cover point that, among the tests of
+dv/tests/coverage_tests.list, only a random observation test or no test
+(c_phi_block_before_open) hit, as counted under the simulator. They also
+trip each test of the watchdog (Controller Specification, section 11.2) in
+a short run, exercise the held-at-bound rule on the I axis at its upper
+bound and on the Q axis at its lower bound, and judge the gap-run, crest,
+block level and growth floor limits at a window length where they scale
+with L. They read the trip cause, centre errors, held flags, cause masks
+and counters through the registers. The loop checker compares every result,
+code, mode and load with the loop model throughout. Table 20 lists them with
+the cycle counts of the simulator run.
 
 .. list-table:: Table 20. Review case and coverage gap tests
    :header-rows: 1
