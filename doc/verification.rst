@@ -138,9 +138,18 @@ top (dpd1, dpd4, dpd1r, dpd4r and the unit testbenches), with every test
 group compiled in, with --timing and --assert, optimized C++ and no tracing,
 and takes the simulator's arguments, so the same lists run unchanged. The
 models are built once, before the runs. make coverage uses a second set of
-models with line and user coverage (section 4). Verilator's time-outs are
-four times those of the lists, because its models run slower than the
-simulator's.
+models with line and user coverage (section 4), in the same cache.
+
+The testbench's tasks and functions are kept out of line in these models
+(-fno-inline-funcs). Inlined at every call site, as Verilator does by
+default, the test program became one coroutine of about 400,000 lines of
+C++. Verilator then took 15 to 35 minutes for one model and ended in an
+internal fault for the dpd4r model and the dpd1 coverage model. Out of
+line, a model takes about 30 s in Verilator and about 5 processor minutes
+in the C++ compiler. Verilator reports the out-of-line functions that read
+module variables as IMPURE, and that report is waived. Verilator's
+time-outs are four times those of the lists, so that a loaded machine does
+not fail a test.
 
 3. Proofs
 =========
@@ -1390,16 +1399,18 @@ step runs at N = 16,384 pass in both.
 
 The tests of dv/tests/cover.list run the review cases of findings 14 and 16
 at the top level and reach cover points that the other lists leave unhit.
-The tests of dv/tests/cover2.list reach, each by a directed stimulus and a
-check of its own, the cover points that among the tests of
-dv/tests/coverage_tests.list were hit only by the random observation tests,
-or by none (c_phi_block_before_open), as counted under the simulator. The
-random tests draw their stimulus from $urandom, so they hit different points
-under Verilator. The watchdog tests of the same list trip each test of the
-Controller Specification (section 11.2) in a short run and read the trip
-cause, centre error and held flags through the registers. The loop checker compares every result, code, mode
-and load with the loop model throughout. Table 20 lists them with the cycle
-counts of the simulator run.
+The tests of dv/tests/cover2.list give a directed stimulus and a check of
+its own to every cover point that, among the tests of
+dv/tests/coverage_tests.list, only a random observation test or no test
+(c_phi_block_before_open) hit, as counted under the simulator. They also
+trip each test of the watchdog (Controller Specification, section 11.2) in
+a short run, exercise the held-at-bound rule on the I axis at its upper
+bound and on the Q axis at its lower bound, and judge the gap-run, crest,
+block level and growth floor limits at a window length where they scale
+with L. They read the trip cause, centre errors, held flags, cause masks
+and counters through the registers. The loop checker compares every result,
+code, mode and load with the loop model throughout. Table 20 lists them with
+the cycle counts of the simulator run.
 
 .. list-table:: Table 20. Review case and coverage gap tests
    :header-rows: 1
@@ -1509,11 +1520,13 @@ counts of the simulator run.
      - 25,826
    * - cover_trip_limit_dpd1
      - −9 dBFS, identification from two windows per point, optimum 30 codes
-       away, adapt_limit = 3 and trip_limit = 2. The ADAPT limit trips
-       twice: one rollback, a second identification, then parking. TRIP_CAUSE
+       away, adapt_limit = 3 and trip_limit = 2. At k = 6 the limit acts as
+       3 · 2^(keff − 5) = 6 updates, and the first trip comes at the sixth
+       ADAPT update. The ADAPT limit trips twice: one rollback, a second
+       identification, then parking. TRIP_CAUSE
        reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
        IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
-     - 46,819
+     - 54,739
    * - cover_trip_metric_dpd1
      - Optimum 3 codes from the centre, ADAPT step 1/64, growth floor at 16
        codes. A b3 step moves the optimum 40 codes in ADAPT, the one-window
