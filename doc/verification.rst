@@ -1864,11 +1864,12 @@ table's test in their mask, or for the dip were solved as a block step, in
 Nisida-DPD-1 and Nisida-DPD-4. The gap, x at 0.1, tone, whole-block raise
 and dip runs at the reset sizes pass. x raised 11 dB over 16 pairs was
 refused in every window, but in three of the eight by CLIP or PAPR_HIGH
-without BLOCK_LEVEL. The 50-count segment offsets not refused by DC were
-solved as block steps, and the 18-count lasting offsets not refused by DC
-ended as poor fits or block steps, so no window at a reset size was applied. At the rule
-sizes the block level, DC and span tests refused none of the raised x,
-offset and dip windows, as the fault size table states.
+without BLOCK_LEVEL. The 50-count segment offsets and the 18-count lasting
+offsets not refused by DC were solved as block steps, so no window at a
+reset size was applied. At the rule sizes the block level and DC tests
+refused none of the raised x and offset windows, and the spans refused
+three of the four 1 dB dips in each build, as the fault size table leads
+one to expect.
 
 .. list-table:: Table 25. Directed fault sizes, windows refused by their own test
    :header-rows: 1
@@ -1916,7 +1917,7 @@ offset and dip windows, as the fault size table states.
      - 1, 1
    * - Receiver dip of 10 pairs
      - 1 dB
-     - 0, 0
+     - 3, 3
      - 4 dB after the first block
      - 4, 4
 
