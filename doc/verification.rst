@@ -393,8 +393,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 20
-     - 20
+     - 39
+     - 39
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1399,7 +1399,9 @@ a short run, exercise the held-at-bound rule on the I axis at its upper
 bound and on the Q axis at its lower bound, and judge the gap-run, crest,
 block level and growth floor limits at a window length where they scale
 with L. They read the trip cause, centre errors, held flags, cause masks
-and counters through the registers. The loop checker compares every result,
+and counters through the registers. Each runs in both builds, with element
+0 alone enabled in the four-element build, except the switch test, whose
+point exists in Nisida-DPD-4 only. The loop checker compares every result,
 code, mode and load with the loop model throughout. Table 20 lists them with
 the cycle counts of the simulator run.
 
@@ -1458,58 +1460,58 @@ the cycle counts of the simulator run.
        event (Interface Specification, section 7). A CODE_MIN_I write
        while enabled is then dropped and sets ERROR.LOCKED_WRITE
      - 138,970
-   * - cover_phi_clamp_dpd1
+   * - cover_phi_clamp_{dpd1,dpd4}
      - x at 0.005 of full scale rms with the power, gap and occupancy limits
        off. The first window opens at p = 0 and is refused by PHI_SCALE.
        Every later window takes p = 15, the clamp, is not refused by
        PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
        (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
-     - 30,771
-   * - cover_phi_gap_dpd1
+     - 30,771 and 32,040
+   * - cover_phi_gap_{dpd1,dpd4}
      - x at 0.05 of full scale rms, where p is about 7, with three gaps of
        2,000 cycles in tx_en. The first closed window after each gap opens
        before a block of the new burst ends, takes the scale that PHI_SHIFT(0)
        read during the gap and is accepted, because HOLD and a gap leave the
        stored scale as it is
-     - 33,570
-   * - cover_guard_zero_dpd1
+     - 33,570 and 34,841
+   * - cover_guard_zero_{dpd1,dpd4}
      - guard_off = 0, so the tail event comes in the close slot. tx_en falls
        right after a close three times, and each closed window is accepted.
        CNT_CAUSE(TAIL) reads 0 (tail_with_last_pair, c_tail_at_close)
-     - 30,440
-   * - cover_singular_dpd1
+     - 30,440 and 31,706
+   * - cover_singular_{dpd1,dpd4}
      - A tone of 0.625 of full scale, 2.5 times the rms of the block before
        the open, replaces x from a window's first pair, with the PAPR, crest
        and occupancy limits off. The window is accepted and solved as
        ill-conditioned, and CNT_STATUS(SINGULAR) counts it
        (result_cg.status ill-conditioned)
-     - 23,223
-   * - cover_dc_odd_dpd1
+     - 23,223 and 24,483
+   * - cover_dc_odd_{dpd1,dpd4}
      - N = 2,048. An offset of 60 counts on obs_i over 256 pairs exceeds the
        segment limit D(8) = 11,584 and not the window limit. The window is
        refused by DC alone, its neighbours are accepted, VERDICT and
        CAUSE_MASK_HI read under TLM_HOLD give cause DC, and CNT_CAUSE(DC)
        counts it (DC cause bins, window length 2,048)
-     - 26,032
-   * - cover_n32_dpd1r
+     - 26,032 and 27,301
+   * - cover_n32_{dpd1r,dpd4r}
      - WIN_LOG2 = 5 in the reduced build. Every verdict carries L = 5 in its
        tag and in VERDICT, and windows of 32 pairs are accepted
        (verdict_cg.length n32)
-     - 20,200
-   * - cover_release_phase_dpd1r
+     - 20,200 and 21,465
+   * - cover_release_phase_{dpd1r,dpd4r}
      - N = 16 with the limits opened. One-cycle drops of adc_valid at
        seeded random gaps of 16 to 300 cycles move the closes against the
        solver's release until a close is captured in the cycle after a
        release and a close report meets a release (release_and_capture,
        close with release)
-     - 23,158
+     - 23,158 and 20,671
    * - cover_switch_open_dpd4
      - settle_cycles = 0 and dwells of two windows. The slots of a switch
        drain are in service without a pair, so the first window of the next
        element opens in the slot after one. Six switches reach every
        element (c_phi_block_before_open)
      - 25,826
-   * - cover_trip_limit_dpd1
+   * - cover_trip_limit_{dpd1,dpd4}
      - −9 dBFS, identification from two windows per point, optimum 30 codes
        away, adapt_limit = 3 and trip_limit = 2. At k = 6 the limit acts as
        3 · 2^(keff − 5) = 6 updates, and the first trip comes at the sixth
@@ -1517,52 +1519,52 @@ the cycle counts of the simulator run.
        identification, then parking. TRIP_CAUSE
        reads 2, STATE shows PARKED with ALARM, the DAC holds the start codes,
        IRQ_STATUS has ROLLBACK and ALARM, and CNT_ROLLBACKS reads 2
-     - 54,739
-   * - cover_trip_metric_dpd1
+     - 54,739 and 56,002
+   * - cover_trip_metric_{dpd1,dpd4}
      - Optimum 3 codes from the centre, ADAPT step 1/64, growth floor at 16
        codes. A b3 step moves the optimum 40 codes in ADAPT, the one-window
        test trips, TRIP_CAUSE reads 1 and the trip commits the start codes
-     - 32,827
-   * - cover_trip_growth_dpd1
+     - 32,827 and 34,089
+   * - cover_trip_growth_{dpd1,dpd4}
      - k = 0, ADAPT step 1/64, one-window test off, optimum 3 codes from the
        centre and then moved to 12 codes. No trip in eight updates with
        WD_FLOOR_F at 16 codes. After WD_FLOOR_F is written to 2 codes the
        growth test trips within W + 2 updates, and TRIP_CAUSE reads 3
-     - 41,313
-   * - cover_trip_bound_dpd1
+     - 41,313 and 42,582
+   * - cover_trip_bound_{dpd1,dpd4}
      - k = 0, code_max_i = 140, optimum 4 codes below the centre, so
        CENTRE_ERR_I is negative. A b3 step at ADAPT entry puts the optimum
        10 codes beyond the bound. The I code reaches the bound with f
        outward against the centre error, HELD_I stays clear, the bound test
        trips, TRIP_CAUSE reads 4 and the trip commits the start codes
-     - 32,441
-   * - cover_trip_bound_q_dpd1
+     - 32,441 and 34,004
+   * - cover_trip_bound_q_{dpd1,dpd4}
      - As cover_trip_bound_dpd1 on the Q axis against code_min_q = 116, with
        the optimum 4 codes above the centre and then 10 codes below the
        bound. HELD_Q stays clear, CENTRE_ERR_Q is positive and TRIP_CAUSE
        reads 4
-     - 32,739
-   * - cover_held_track_dpd1
+     - 32,739 and 33,710
+   * - cover_held_track_{dpd1,dpd4}
      - k = 3, code_max_i = 140, I optimum 5 codes beyond it. The I axis is
        held at the bound, the element enters TRACK and saves 140 as last
        good. STATE shows TRACK with HELD_I, CENTRE_ERR_I reads about 15
        codes and GOOD_I 140. A b3 step then moves the optimum 25 codes
        inward, the TRACK growth test trips, TRIP_CAUSE reads 3 and the trip
        commits I code 140
-     - 111,111
-   * - cover_held_q_dpd1
+     - 111,111 and 68,208
+   * - cover_held_q_{dpd1,dpd4}
      - As cover_held_track_dpd1 on the Q axis against code_min_q = 116, with
        the Q optimum 5 codes below it. STATE shows TRACK with HELD_Q,
        CENTRE_ERR_Q reads about −17 codes and GOOD_Q 116, and the TRACK
        growth test trips after the optimum moves 30 codes inward
-     - 113,178
-   * - cover_held_lost_dpd1
+     - 113,178 and 101,701
+   * - cover_held_lost_{dpd1,dpd4}
      - As cover_held_track_dpd1, with the b3 step moving the optimum 25
        codes further beyond the bound. The I axis stays at its bound with f
        outward, loses its held flag at the first update above the TRACK
        growth threshold, and the growth test trips and commits I code 140
-     - 66,643
-   * - cover_short_4k_dpd1
+     - 66,643 and 78,877
+   * - cover_short_4k_{dpd1,dpd4}
      - N = 4,096, so the gap-run limit is 2 gap_run = 32 pairs. A 24-pair
        gap passes, a 40-pair gap in the next window fails GAP_RUN alone, and
        a tone of 0.25 of full scale over 700 pairs covers a whole 512-pair
@@ -1571,14 +1573,14 @@ the cycle counts of the simulator run.
        window lowers a whole block past the tolerance of 90 at L = 12 and
        fails BLOCK_LEVEL alone. CAUSE_MASK_HI and the three cause counters
        agree
-     - 46,922
-   * - cover_floor_4k_dpd1
+     - 46,922 and 48,187
+   * - cover_floor_4k_{dpd1,dpd4}
      - N = 4,096 and k = 0, so the square of the growth floor falls by 2^-2
        and WD_FLOOR_F of 16 codes acts as 8 codes. An optimum 6 codes away
        does not trip in eight ADAPT updates, one 12 codes away trips the
        growth test, and TRIP_CAUSE reads 3
-     - 101,441
-   * - cover_alone_dpd1
+     - 101,441 and 102,704
+   * - cover_alone_{dpd1,dpd4}
      - An offset of 1,000 counts on obs_i for 8 pairs clips only those
        pairs, above the 4 that clip_frac allows, and the window fails CLIP
        alone, with CLIP_PAIR and CLIP_RAIL(2) reading 8 under TLM_HOLD. With
@@ -1587,14 +1589,16 @@ the cycle counts of the simulator run.
        pairs before a close for 12 pairs leaves the closing window accepted
        and clips the first pair of the next, which fails CLIP (cause bins of
        CLIP and GAP alone, clipped_first_pair)
-     - 26,236
-   * - cover_ident_fail_dpd1
-     - The plant's Q DAC level is zero, so the Jacobian is rejected. STATE
+     - 26,236 and 27,508
+   * - cover_ident_fail_{dpd1,dpd4}
+     - The plant's Q DAC level is zero, so the measured Q column is noise
+       alone, and with JAC_TAU at 1/4 and four windows per point the
+       Jacobian is rejected. STATE
        shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL
        and ALARM, and CNT_IDENT_FAIL reads 1. With the Q axis restored the
        retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
        (Jacobian rejected, identification failed)
-     - 40,847
+     - 57,231 and 58,499
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

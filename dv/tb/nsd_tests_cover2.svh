@@ -36,6 +36,7 @@
   localparam real COVER2_WEAK_RMS     = 0.05;
   localparam int  COVER2_TX_GAP       = 2000;
   localparam int  COVER2_ADAPT_LIMIT  = 3;
+  localparam int  COVER2_JAC_TAU      = 'h4000;  // 1/4
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -183,6 +184,15 @@
     loop_strobe_on     = 1'b1;
     nsd_loop_pkg::loop_update_log_on = 1'b1;
   endfunction
+
+  // Element 0 alone is enabled, so that the receiver stays on it in both
+  // builds
+  task automatic cover2_start();
+    write_config();
+    cfg.enable = 1;
+    reg_write(REG_CTRL, ctrl_word());
+    set_tx(1'b1);
+  endtask
 
   // b3 is moved until the plant's least-squares optimum of element 0 lands on
   // the target codes
@@ -739,8 +749,9 @@
   // ---------------------------------------------------------------------------
   // Rejected Jacobian and the identification hold-off
   // ---------------------------------------------------------------------------
-  // With the Q DAC level at zero the Q column is zero and the Jacobian
-  // fails its determinant test. The identification fails, raises
+  // With the Q DAC level at zero the Q column holds only the noise of the
+  // measurement, and with JAC_TAU at 1/4 the Jacobian fails its determinant
+  // test whatever that noise, while a true column passes it at about 1/2. The identification fails, raises
   // IDENT_FAIL and ALARM and waits IDENT_HOLDOFF window results. The Q axis
   // is then restored, and the retry identifies and enters ADAPT.
   task automatic test_cover2_ident_fail();
@@ -750,9 +761,11 @@
     int          state;
 
     cover2_loop_cfg(6);
-    cfg.ident_holdoff = 8'd4;
+    cfg.ident_holdoff  = 8'd4;
+    cfg.ident_avg_log2 = 3'd2;
+    cfg.jac_tau        = 16'(COVER2_JAC_TAU);
     void'(nsd_plant_set_elem(0, "q_axis_gain", 0.0));
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_step(0, int'(IDENT_HOLDOFF), 40 * n);
     if (test_failed) return;
@@ -792,7 +805,7 @@
     cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
     cfg.mu_adapt_log2 = 3'd6;
     cover2_place(real'(COVER2_START + 2) + 0.2, real'(COVER2_START) + 0.3);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 40 * n);
     cover2_wait_updates(1, 4 * n);
@@ -864,7 +877,7 @@
     cfg.adapt_limit = 8'(COVER2_ADAPT_LIMIT);
     cfg.trip_limit  = 4'd2;
     cover2_place(real'(COVER2_START + 30) + 0.3, real'(COVER2_START - 20) + 0.4);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     cover2_wait_trip(2, 120 * n);
     if (test_failed) return;
@@ -922,7 +935,7 @@
     cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
     cfg.mu_adapt_log2 = 3'd6;
     cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 60 * n);
     cover2_wait_updates(2, 8 * n);
@@ -956,7 +969,7 @@
     cfg.wd_floor_f    = 16'(COVER2_FLOOR_F_MAX);
     cfg.mu_adapt_log2 = 3'd6;
     cover2_place(real'(COVER2_START + 3) + 0.2, real'(COVER2_START) + 0.3);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 60 * n);
     cover2_wait_updates(2, 8 * n);
@@ -1026,7 +1039,7 @@
     cfg.wd_floor_f = 16'(COVER2_FLOOR_F_MAX);
     cover2_set_bound(axis, upper);
     cover2_place_axis(axis, real'(COVER2_START - 4 * side) + 0.3);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_mode(0, MODE_ADAPT, 60 * n);
     cover2_place_axis(axis, real'(bound + 10 * side) + 0.3);
@@ -1082,7 +1095,7 @@
     cover2_loop_cfg(3);
     cover2_set_bound(axis, upper);
     cover2_place_axis(axis, real'(bound + 5 * side) + 0.3);
-    start_engine();
+    cover2_start();
     n = window_cycles();
     wait_mode(0, MODE_TRACK, 120 * n);
     cover2_wait_save(80 * n);
