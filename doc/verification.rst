@@ -138,9 +138,18 @@ top (dpd1, dpd4, dpd1r, dpd4r and the unit testbenches), with every test
 group compiled in, with --timing and --assert, optimized C++ and no tracing,
 and takes the simulator's arguments, so the same lists run unchanged. The
 models are built once, before the runs. make coverage uses a second set of
-models with line and user coverage (section 4). Verilator's time-outs are
-four times those of the lists, because its models run slower than the
-simulator's.
+models with line and user coverage (section 4), in the same cache.
+
+The testbench's tasks and functions are kept out of line in these models
+(-fno-inline-funcs). Inlined at every call site, as Verilator does by
+default, the test program became one coroutine of about 400,000 lines of
+C++. Verilator then took 15 to 35 minutes for one model and ended in an
+internal fault for the dpd4r model and the dpd1 coverage model. Out of
+line, a model takes about 30 s in Verilator and about 5 processor minutes
+in the C++ compiler. Verilator reports the out-of-line functions that read
+module variables as IMPURE, and that report is waived. Verilator's
+time-outs are four times those of the lists, so that a loaded machine does
+not fail a test.
 
 3. Proofs
 =========
@@ -2111,12 +2120,13 @@ its first cycle, and tools/cc_cache.py reuses that build for every test of
 the same sources. A short test such as clean_1k_dpd1 then takes 3.9
 processor seconds instead of 5.1.
 
-Stimulus, checks and printed figures are unchanged. The logs of 30 tests, at
+Stimulus, checks and printed figures are unchanged. The logs of 34 tests, at
 least two of every list with per-landing tests, matched those of the earlier
 testbench line for line, source line numbers apart, and the logs of seven of
 them matched again with the shared C build. Table 27 gives the processor time
-of long tests before and after the change of the DPI calls, each pair run
-side by side with dv/run_tests.py and the simulator command of make test-sim.
+of four long tests before and after the change of the DPI calls, each pair
+run side by side with dv/run_tests.py and the simulator command of make
+test-sim.
 
 .. list-table:: Table 27. Processor seconds per test, earlier and present testbench
    :header-rows: 1
@@ -2134,6 +2144,14 @@ side by side with dv/run_tests.py and the simulator command of make test-sim.
      - 88.8
      - 73.6
      - 1.21
+   * - operating_converge_16k_s2_dpd4
+     - 131.2
+     - 80.4
+     - 1.63
+   * - reject3_target_1k_dpd4
+     - 64.5
+     - 50.9
+     - 1.27
 
 The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
 processor minutes, not the aim of 100 minutes on 2 cores with the lists as
