@@ -402,8 +402,8 @@ in make nightly and are not counted here.
      - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
        identification step, section 18)
    * - cover2.list
-     - 39
-     - 39
+     - 43
+     - 43
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -1608,6 +1608,21 @@ the cycle counts of the simulator run.
        retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
        (Jacobian rejected, identification failed)
      - 57,231 and 58,499
+   * - cover_gap_run_long_{dpd1,dpd4}
+     - N = 16,384 and gap_run = 1,023, so the run limit is 4,092 pairs.
+       x = 0 over a whole window makes every pair low, so the run passes the
+       limit and reaches the longest run the counter holds, and the window
+       fails GAP_RUN beside GAP, while the window before it is accepted
+     - 99,557 and 100,820
+   * - cover_status_{dpd1,dpd4}
+     - Every element enabled, DWELL_RESULTS = 0 (one result per dwell) and
+       three gaps in tx_en. RUN_STATUS reads RUN, and in HOLD reads HOLD with
+       the observed element and no open window or tail. NEXT_SEQ follows the
+       last window opened, and CNT_SWITCHES, CNT_HOLDS, CNT_LOADS, CNT_STALE
+       and CNT_RESEEDS equal the switches of the element checker, the HOLD
+       entries and reseeds of the loop model, the cycles with dac_load and
+       the stale events. No dwell takes more than one result
+     - 49,118 and 43,801
 
 wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
 12 codes from the fit optimum, and the watchdog never trips. With the centre

@@ -37,6 +37,9 @@
   localparam int  COVER2_TX_GAP       = 2000;
   localparam int  COVER2_ADAPT_LIMIT  = 3;
   localparam int  COVER2_JAC_TAU      = 'h4000;  // 1/4
+  localparam int  COVER2_RUN_LOG2N    = 14;
+  localparam int  COVER2_GAP_RUN_MAX  = 1023;
+  localparam int  COVER2_STATUS_GAPS  = 3;
 
   // ---------------------------------------------------------------------------
   // Core signals watched by the tests
@@ -47,6 +50,7 @@
   corr_close_t cover2_close;
   logic        cover2_release;
   logic        cover2_snap_valid;
+  ctrl_event_t cover2_event;
 
   if (ELEMENTS == 4) begin : g_cover2_dpd4
     assign cover2_fe_bus     = g_dpd4.u_dut.u_core.fe_bus;
@@ -55,6 +59,7 @@
     assign cover2_close      = g_dpd4.u_dut.u_core.corr_close;
     assign cover2_release    = g_dpd4.u_dut.u_core.solver_corr_release;
     assign cover2_snap_valid = g_dpd4.u_dut.u_core.corr_snap_valid;
+    assign cover2_event      = g_dpd4.u_dut.u_core.ctrl_event;
   end else begin : g_cover2_dpd1
     assign cover2_fe_bus     = g_dpd1.u_dut.u_core.fe_bus;
     assign cover2_fe_tail    = g_dpd1.u_dut.u_core.fe_tail;
@@ -62,6 +67,7 @@
     assign cover2_close      = g_dpd1.u_dut.u_core.corr_close;
     assign cover2_release    = g_dpd1.u_dut.u_core.solver_corr_release;
     assign cover2_snap_valid = g_dpd1.u_dut.u_core.corr_snap_valid;
+    assign cover2_event      = g_dpd1.u_dut.u_core.ctrl_event;
   end
 
   // ---------------------------------------------------------------------------
@@ -82,6 +88,9 @@
   int unsigned     cover2_capture_at_release;
   int unsigned     cover2_close_with_release;
   int unsigned     cover2_first_clipped;
+  int unsigned     cover2_load_cycles;
+  int unsigned     cover2_stale;
+  int              cover2_last_open;
   logic            cover2_service_before;
   logic            cover2_snap_before;
 
@@ -93,6 +102,9 @@
     cover2_capture_at_release = 0;
     cover2_close_with_release = 0;
     cover2_first_clipped      = 0;
+    cover2_load_cycles        = 0;
+    cover2_stale              = 0;
+    cover2_last_open          = -1;
   endfunction
 
   always @(posedge clk) begin
@@ -111,6 +123,9 @@
         cover2_capture_at_release++;
       if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
       if (cover2_fe_bus.first === 1'b1 && cover2_fe_bus.clip === 1'b1) cover2_first_clipped++;
+      if (cover2_fe_bus.first === 1'b1) cover2_last_open = int'(cover2_fe_bus.tag.seq);
+      if (|dac_load === 1'b1) cover2_load_cycles++;
+      if (cover2_event.stale === 1'b1) cover2_stale++;
       cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
       cover2_snap_before    = cover2_snap_valid;
     end else begin
@@ -1141,6 +1156,112 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Gap run over a whole window of 16,384 pairs
+  // ---------------------------------------------------------------------------
+  // With gap_run at its largest, 1,023, the run limit at L = 14 is 4,092
+  // pairs. x = 0 over more than a whole window makes every pair low, so the
+  // run passes the limit and then the longest run a window can hold, and the
+  // window fails GAP_RUN beside GAP. The windows before and after pass.
+  task automatic test_cover2_gap_run_long();
+    framer_t state;
+    longint  n;
+    longint  plant_at;
+    int      seq;
+
+    cfg.win_log2 = 5'(COVER2_RUN_LOG2N);
+    cfg.gap_run  = 10'(COVER2_GAP_RUN_MAX);
+    n            = window_cycles();
+    cover2_clear();
+    cover2_observe();
+    wait_verdicts(2, 3 * n + 20_000);
+
+    wait_open_window(int'(n) - 300, int'(n) - 200, state, 2 * n);
+    seq      = state.seq + 1;
+    plant_at = plant_cycle() + longint'(int'(n) - state.count) - COVER2_TONE_LEAD;
+    void'(nsd_plant_fault("gap", 0, plant_at, n + 2 * COVER2_TONE_LEAD, 0.0));
+    cover2_wait_seq(seq + 1, 3 * n + 20_000);
+    cover2_report(seq - 1);
+    cover2_report(seq);
+    cover2_report(seq + 1);
+    expect_true(cover2_verdicts[(seq - 1) & 8'hFF].accept, "window before the gap rejected");
+    expect_true(cover2_verdicts[seq & 8'hFF].mask[CAUSE_GAP_RUN] &&
+                cover2_verdicts[seq & 8'hFF].mask[CAUSE_GAP], $sformatf(
+                "window %0d of zeros has mask 0x%05h without GAP and GAP_RUN", seq,
+                cover2_verdicts[seq & 8'hFF].mask));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Status registers and event counters
+  // ---------------------------------------------------------------------------
+  // Every element is enabled with DWELL_RESULTS = 0, which acts as one
+  // result per dwell, and the burst is cut by three gaps. RUN_STATUS is read
+  // in RUN and in HOLD, NEXT_SEQ in HOLD, and the counters of switches,
+  // holds, loads, stale results and reseeds are compared with the element
+  // checker, the loop model and the ports.
+  task automatic test_cover2_status();
+    longint      n;
+    int unsigned value;
+    int unsigned switches;
+    int unsigned holds;
+    int unsigned loads;
+    int unsigned stale;
+    int unsigned reseeds;
+    int unsigned model_reseeds;
+
+    loop_cfg(10);
+    cfg.dwell_results = '0;
+    loop_strobe_on    = 1'b1;
+    cover2_clear();
+    start_engine();
+    n = window_cycles();
+
+    for (int gap = 0; gap < COVER2_STATUS_GAPS && !test_failed; gap++) begin
+      wait_verdicts(6, 8 * n + 20_000);
+      reg_read(REG_RUN_STATUS, value);
+      $display("%s: RUN_STATUS 0x%03h in RUN, obs_sel %0d", test_name, value, obs_sel);
+      expect_true((value & 3) == int'(RUN_RUN), $sformatf("RUN_STATUS reads state %0d in RUN",
+                                                          value & 3));
+      set_tx(1'b0);
+      cycles(DRAIN_CYCLES);
+      reg_read(REG_RUN_STATUS, value);
+      $display("%s: RUN_STATUS 0x%03h in HOLD, obs_sel %0d", test_name, value, obs_sel);
+      expect_true((value & 3) == int'(RUN_HOLD) &&
+                  int'((value >> RUN_OBS_ELEM_LSB) & 3) == int'(obs_sel) &&
+                  !value[8] && !value[9], $sformatf(
+                  "RUN_STATUS reads 0x%03h in HOLD with obs_sel %0d", value, obs_sel));
+      reg_read(REG_NEXT_SEQ, value);
+      expect_true(int'(value) == ((cover2_last_open + 1) & 8'hFF), $sformatf(
+                  "NEXT_SEQ reads %0d, last window opened %0d", value, cover2_last_open));
+      set_tx(1'b1);
+    end
+    drain();
+
+    reg_read(REG_CNT_SWITCHES, switches);
+    reg_read(REG_CNT_HOLDS, holds);
+    reg_read(REG_CNT_LOADS, loads);
+    reg_read(REG_CNT_STALE, stale);
+    reg_read(REG_CNT_RESEEDS, reseeds);
+    model_reseeds = 0;
+    foreach (nsd_loop_pkg::loop_reseeds[e]) model_reseeds += nsd_loop_pkg::loop_reseeds[e];
+    $display("%s: CNT_SWITCHES %0d of %0d, CNT_HOLDS %0d of %0d, CNT_LOADS %0d of %0d, CNT_STALE %0d of %0d, CNT_RESEEDS %0d of %0d, longest dwell %0d results",
+             test_name, switches, nsd_elem_pkg::elem_switches, holds,
+             nsd_loop_pkg::loop_hold_entries, loads, cover2_load_cycles, stale, cover2_stale,
+             reseeds, model_reseeds, nsd_elem_pkg::elem_dwell_results_max);
+    expect_true(switches == nsd_elem_pkg::elem_switches, "CNT_SWITCHES differs from the switches");
+    expect_true(holds == nsd_loop_pkg::loop_hold_entries, "CNT_HOLDS differs from the HOLD entries");
+    expect_true(loads == cover2_load_cycles, "CNT_LOADS differs from the cycles with dac_load");
+    expect_true(stale == cover2_stale, "CNT_STALE differs from the stale events");
+    expect_true(reseeds == model_reseeds, "CNT_RESEEDS differs from the model's reseeds");
+    if (ELEMENTS > 1) begin
+      expect_true(switches != 0, "no switch");
+      expect_true(nsd_elem_pkg::elem_dwell_results_max <= 1, $sformatf(
+                  "a dwell took %0d results with DWELL_RESULTS = 0",
+                  nsd_elem_pkg::elem_dwell_results_max));
+    end
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   task automatic run_cover2_test(input string name, output bit known);
@@ -1168,6 +1289,8 @@
       "cover_alone":         test_cover2_alone();
       "cover_ident_fail":    test_cover2_ident_fail();
       "cover_phi_gap":       test_cover2_phi_gap(3);
+      "cover_gap_run_long":  test_cover2_gap_run_long();
+      "cover_status":        test_cover2_status();
       default:               known = 1'b0;
     endcase
   endtask
