@@ -1602,11 +1602,11 @@ the cycle counts of the simulator run.
    * - cover_ident_fail_{dpd1,dpd4}
      - The plant's Q DAC level is zero, so the measured Q column is noise
        alone, and with JAC_TAU at 1/4 and four windows per point the
-       Jacobian is rejected. STATE
-       shows IDENTIFY in its hold-off with ALARM, IRQ_STATUS has IDENT_FAIL
-       and ALARM, and CNT_IDENT_FAIL reads 1. With the Q axis restored the
-       retry after IDENT_HOLDOFF = 4 results identifies and enters ADAPT
-       (Jacobian rejected, identification failed)
+       Jacobian is rejected. STATE shows IDENTIFY in its hold-off with ALARM,
+       IRQ_STATUS has IDENT_FAIL and ALARM, and CNT_IDENT_FAIL reads 1. With
+       the Q axis restored the retry after IDENT_HOLDOFF = 4 results
+       identifies and enters ADAPT (Jacobian rejected, identification
+       failed)
      - 57,231 and 58,499
    * - cover_gap_run_long_{dpd1,dpd4}
      - N = 16,384 and gap_run = 1,023, so the run limit is 4,092 pairs.
