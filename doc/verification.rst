@@ -223,9 +223,10 @@ and the arms of every if, else and case item. The target is 90 % of the
 lines and 90 % of the branches. A point is left out only by a row of
 dv/tests/coverage_exclusions.list, which names the file, the exact text of
 the line and the reason, so a row follows its line when the RTL moves.
-Verilator counts no hits inside a function that a continuous assignment
-calls (the solver's operand select), so those points stay in the figures as
-missed although the tests use them.
+Verilator 5.052 counts no hit on an if or case arm that ends in a return
+inside a function, so such arms (the phi scale's peak-to-mean table and the
+clamps of the controller's move stage, among others) stay in the figures as
+missed although the tests take them.
 
 The report also lists every cover point with its hit count: the covergroup
 bins and cover properties of the bound checkers, built with --coverage-user.
@@ -233,17 +234,18 @@ A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
 Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
 
-The last coverage run covered 888 of 910 line points (97.6 %) and 1,527 of
-1,571 branch points (97.2 %) with no exclusion, and hit every cover point
-but the one that dv/tests/coverage_exclusions.list allows, over the 107 tests
-of the list at that time. It ran on the sources that opened the revisions
-after release 1.0, before the revised qualifier, controller, front end and
-solver were merged, because a coverage model took close to an hour to build
-on the loaded machine. The new cause bins of the observation checker, and
-the short-fault size test added to the list for them, have not been through
-a coverage run. The reduced four-element build has no coverage model,
-because Verilator stopped with an internal fault while building it with
-coverage, so overrun_n16_dpd4r is not in the list.
+The last coverage run, make coverage with the 127 tests that the list held
+then, covered 951 of 988 line points (96.3 %) and 1,689 of 1,749 branch
+points (96.6 %) with no exclusion, and hit every cover point but the one
+that dv/tests/coverage_exclusions.list allows. It ran on the RTL that holds
+the revisions after release 1.0 (phi scale, short-fault tests, filtered
+growth tests, held at bound and their registers), before the scaled ADAPT
+limit of the watchdog was merged. Every test of the list passed under
+Verilator except track_all_4k_dpd4 and reject4_sizes_1k_dpd1, which fail
+under the simulator too (known issues), and their coverage data is counted
+as well. The reduced four-element build has no test in the list, and
+regs_map_dpd1 joined the list after the run, for the reads of five event
+counters and two status registers that no listed test made.
 
 .. list-table:: Table 4. Cover points of the observation path
    :header-rows: 1
@@ -2043,11 +2045,10 @@ run ends with its total in processor minutes. Tests marked nightly,
 synthesis, layout and the netlist checks stay outside make ci.
 
 make test (the simulator and Verilator runs of the lists and their
-comparison) and make coverage are built but stay outside make ci, because
-the Verilator build of the present testbench ends in an internal fault of
-the tool (the four-element reduced build, and on earlier sources the
-one-element coverage model), and because their Verilator models alone take
-about one and a half processor hours.
+comparison) and make coverage build and run, but stay outside make ci. The
+Verilator run of every per-landing list has not yet been made, so it is not
+known whether every test ends the same way under both simulators, and the
+Verilator run adds about the processor time of make test-sim again.
 
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
@@ -2087,17 +2088,21 @@ It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
        one at a time. A short top-level test takes 5 to 20 processor
        seconds, including its compilation, and the longest target runs
        took 6 to 17 minutes of wall-clock time each
-   * - One Verilator model, Nisida-DPD-1 testbench with every test group
+   * - One Verilator model, one testbench build with every test group
      - make test-verilator, make coverage
-     - 11.2 processor minutes optimized, 11.8 with coverage (6.4 of them
-       in Verilator itself). Each hardware build of the testbench takes
-       about as long, a unit testbench 1.8
-   * - Verilator runs with coverage of the 107 tests of
-       dv/tests/coverage_tests.list
-     - make coverage
-     - 22.2 processor minutes. A long closed-loop test runs 4 to 5 times
-       slower than under the simulator, a short one about as fast, because
-       the simulator compiles every test
+     - 3.9 to 4.6 processor minutes, 8 to 9 processor seconds of them in
+       Verilator itself, for a top-level testbench model with or without
+       coverage. Six models make one set (dpd1, dpd4, dpd1r, dpd4r and the
+       two unit testbenches)
+   * - Verilator runs of single tests, against the simulator
+     - make test-verilator, make coverage
+     - clean_1k_dpd1 0.8 processor seconds (simulator 6.7, with its
+       compilation), operating_stable_1k_m12_dpd1 19.4 (22.2),
+       operating_converge_16k_s1_dpd1 34.0 (31.0), measured before the
+       DPI calls were gathered. The coverage model runs about half as
+       fast as the optimized one (clean_1k_dpd1 1.6), and
+       loop_steps_park_dpd1 took 54.0 on it against 24.8 under the
+       simulator
    * - Mutant table, 30 live rows and the baseline run of each named test
      - make mutants
      - 6.6 processor minutes
@@ -2142,8 +2147,9 @@ side by side with dv/run_tests.py and the simulator command of make test-sim.
 
 The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
 processor minutes, not the aim of 100 minutes on 2 cores with the lists as
-they stand. The target runs take several minutes each. Adding the Verilator comparison and coverage would add the thirteen
-Verilator models (about one and a half processor hours) and a second run of
-every list. Meeting the aims needs the long target runs (the operating,
-target, twin and fault-size runs at N = 16,384 and the 2,000-window runs)
-marked nightly, or fewer of them per landing.
+they stand. The target runs take several minutes each. Adding the
+Verilator comparison and coverage would add twelve Verilator models (about
+50 processor minutes), a second run of every list and the coverage run.
+Meeting the aims needs the long target runs (the operating, target, twin
+and fault-size runs at N = 16,384 and the 2,000-window runs) marked
+nightly, or fewer of them per landing.
