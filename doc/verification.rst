@@ -2069,9 +2069,9 @@ comparison) and make coverage build and run, but stay outside make ci. The
 Verilator run of every per-landing list has not yet been made, so it is not
 known whether every test ends the same way under both simulators, and the
 Verilator run adds about the processor time of make test-sim again. Of the
-140 tests that have run under both (the coverage list, the register map,
-defence and rejection target runs, and four short and operating tests),
-every one ended the same way.
+138 tests that have run under both (the coverage list, the register map,
+defence and rejection target runs, two operating tests and one test of the
+reduced build), every one ended the same way.
 
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
