@@ -30,7 +30,7 @@ VSIM      := $(CURDIR)/dv/tests/vsim.sh
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator nightly coverage formal mutants \
+.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator compare-cover nightly coverage formal mutants \
         mutant-proofs synth pnr netlist-check netlist-equiv netlist-sim clean
 
 all: ci
@@ -38,11 +38,11 @@ all: ci
 # The per-landing run. Two targets run at once (.ci/run), and the test runs,
 # proofs and mutants of both draw on the same JOBS slots, so the proofs and
 # mutants fill the cores beside the test runs without oversubscribing them.
-# The nightly tests stay outside it. The Verilator run of the lists and the
-# coverage gate (make test, make coverage) stay outside it too, because the
-# Verilator build of the present testbench ends in an internal fault of the
-# tool.
-ci: test-sim formal mutants lint docs elab
+# The coverage run of the breadth list also serves as the per-landing
+# comparison of the two simulators on those tests. A Verilator run of every
+# list would add about the processor time of test-sim again, so make test
+# runs outside it, with the nightly tests.
+ci: test-sim coverage formal mutants lint docs elab compare-cover
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -113,6 +113,10 @@ SIM_ALL             = $(SIM_RUN) $(SIM_RUN_FLAGS) $(SIM_RANDOM_INIT)
 
 test: test-sim test-verilator
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/test/results.tsv $(BUILD)/vtest/results.tsv
+
+# Outcomes of the coverage list under both simulators
+compare-cover: test-sim coverage
+	$(PYTHON) dv/run_tests.py --compare $(BUILD)/test/results.tsv $(BUILD)/vcov/results.tsv --names $(COVER_TESTS)
 
 test-sim: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) \

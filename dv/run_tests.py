@@ -278,7 +278,7 @@ def expected_seconds(test, times):
     return times.get(test["name"], test["timeout"] / 10)
 
 
-def compare(first, second):
+def compare(first, second, names=None):
     runs = []
     for path in (first, second):
         if not Path(path).exists():
@@ -293,12 +293,17 @@ def compare(first, second):
             sys.exit(f"no results in {path}")
         runs.append(results)
     differ = 0
-    for name in sorted(set(runs[0]) | set(runs[1])):
+    # With a names file only those tests are compared, and each must be in both
+    chosen = names if names is not None else set(runs[0]) | set(runs[1])
+    for name in sorted(chosen):
         one, two = runs[0].get(name, "not run"), runs[1].get(name, "not run")
         if one != two:
             print(f"DIFFERS      {name:36s} {one} in {first}, {two} in {second}")
             differ += 1
-    print(f"{len(runs[0])} and {len(runs[1])} tests, {differ} ended differently")
+    if names is not None:
+        print(f"{len(chosen)} named tests, {differ} ended differently")
+    else:
+        print(f"{len(runs[0])} and {len(runs[1])} tests, {differ} ended differently")
     sys.exit(1 if differ else 0)
 
 
@@ -330,7 +335,9 @@ def main():
         save_times(args.save_times, [(r[0], r[1] == "pass", float(r[2]), float(r[3])) for r in rows])
         sys.exit(0)
     if args.compare:
-        compare(*args.compare)
+        if args.names and not Path(args.names).is_file():
+            sys.exit(f"no file {args.names}")
+        compare(*args.compare, names=read_known(args.names) if args.names else None)
     if not (args.list and args.sim and args.out):
         parser.error("--list, --sim and --out are needed to run tests")
 
