@@ -297,7 +297,7 @@ def compare(first, second, names=None):
     chosen = names if names is not None else set(runs[0]) | set(runs[1])
     for name in sorted(chosen):
         one, two = runs[0].get(name, "not run"), runs[1].get(name, "not run")
-        if one != two:
+        if one != two or one == "not run":
             print(f"DIFFERS      {name:36s} {one} in {first}, {two} in {second}")
             differ += 1
     if names is not None:
