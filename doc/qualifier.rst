@@ -771,6 +771,16 @@ the reference, so these two tests refuse only the coarse faults of their
 kinds. The smaller raised-x faults and offsets are left to the solver's
 poor-fit test.
 
+At the sizes of the third column every faulty window of the directed tests
+is refused, but not always by the test that Table 8 names. In four windows
+per build, x raised 11 dB over 16 pairs is marked by the block-level test in
+three and two of them and refused by the clip or peak limits alone in the
+others. A 50-count offset over a segment is refused by the DC test in two
+and three of them, and an 18-count lasting offset in one, the others being
+solved as block steps. Table 8's sizes for these two tests are therefore
+the sizes from which a window is refused, not the sizes from which the DC
+and block-level causes are certain.
+
 10. Verdict
 ===========
 

@@ -1626,16 +1626,17 @@ the cycle counts of the simulator run.
        the stale events. No dwell takes more than one result
      - 49,118 and 43,801
 
-wd_wrong_sign_max_delta8_dpd1 enters TRACK with the I code at the bound,
-12 codes from the fit optimum, and the watchdog never trips. With the centre
-delta codes inside a bound and the optimum d codes from the centre on the
-side away from the bound, the pinned code is d + delta codes from the
-optimum. The ADAPT test trips only when that exceeds both the 16 LSB of
-wd_floor and 2d (the fourfold metric gain over the reference taken at the
-centre). This needs 16 − delta < d < delta, which no d meets for delta of 8
-or less, so at the reset values a wrong-sign column never trips with the code
-held at a bound next to the centre. The test is listed in
-dv/tests/known_failures.list.
+wd_wrong_sign_max_delta8_dpd1 holds a wrong-sign I column with the code
+next to the centre at a bound. With the centre delta codes inside a bound
+and the optimum d codes from the centre on the side away from the bound, the
+pinned code is d + delta codes from the optimum. The one-window ADAPT test
+alone trips only when that exceeds both the 16 LSB of wd_floor and 2d (the
+fourfold metric gain over the reference taken at the centre), which needs
+16 − delta < d < delta, so for delta of 8 or less it never trips. The test
+passes with the filtered growth and bound tests of the revised watchdog
+(Controller Specification): the first ADAPT reaches the bound, never enters
+TRACK, and ends in one rollback, after which the element identifies again
+and settles at the fit optimum.
 
 19. Short-Fault Sizes and Rejection Target
 ==========================================
