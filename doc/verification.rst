@@ -2078,9 +2078,20 @@ carried other work (a load of about 30 on 8 cores), so their wall-clock
 times are several times what an idle machine gives and Table 26 states
 processor time where the tools report it. The whole run, .ci/run on a clean
 clone with an empty HOME on 8 cores of a quiet machine, took 1,336 s of
-wall-clock time and 170 processor minutes. It was not timed on two cores.
-It is timed on an idle machine with ``time .ci/run`` on 8 cores and with
-``time taskset -c 0,1 .ci/run`` on two, and the README gives the result.
+wall-clock time and 170 processor minutes.
+
+On two cores, ``time .ci/run`` on a clean clone of commit 94ce333, with an
+empty HOME and pinned to two cores that no other work used (taskset -c 6,7,
+so that nproc reported 2), took 63 min 56 s of wall-clock time and 126
+processor minutes. make test-sim ran 430 tests in 3,743 s and 115.1
+processor minutes, the twelve proof tasks took 5.8 processor minutes, and
+make mutants ran its 37 rows. Sixteen new tests of dv/tests/reject4.list
+failed and were not yet in the known-failure list, so make did not start
+lint, docs and elab. These ran afterwards on the same two cores (make -j2
+lint docs elab) in 13 s, which makes about 64 minutes in all. The make ci of
+that commit did not yet hold the coverage gate and the comparison of the two
+simulators on the coverage list, so the figure leaves them out. The run on
+8 cores was not timed again.
 
 .. list-table:: Table 26. Processor time of the parts of make ci
    :header-rows: 1
@@ -2177,11 +2188,9 @@ test-sim.
      - 50.9
      - 1.27
 
-The per-landing run meets its aim of 30 minutes on 8 cores but, at 170
-processor minutes, not the aim of 100 minutes on 2 cores with the lists as
-they stand. The target runs take several minutes each. Adding the
-Verilator comparison and coverage would add twelve Verilator models (about
-50 processor minutes), a second run of every list and the coverage run.
-Meeting the aims needs the long target runs (the operating, target, twin
-and fault-size runs at N = 16,384 and the 2,000-window runs) marked
-nightly, or fewer of them per landing.
+Without the coverage gate the per-landing run meets the aim of 100 minutes
+on 2 cores with 64 minutes. Of the 115 processor minutes of make test-sim,
+the 60 longest tests take 59 and the known failures 26, while the 243 tests
+under 10 processor seconds take 20 together. The coverage gate adds its
+Verilator models, about 4 processor minutes each, and the Verilator runs of
+the coverage list, which were not timed on two cores.
