@@ -234,18 +234,19 @@ A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
 Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
 
-The last coverage run, make coverage with the 127 tests that the list held
-then, covered 951 of 988 line points (96.3 %) and 1,689 of 1,749 branch
-points (96.6 %) with no exclusion, and hit every cover point but the one
-that dv/tests/coverage_exclusions.list allows. It ran on the RTL that holds
-the revisions after release 1.0 (phi scale, short-fault tests, filtered
-growth tests, held at bound and their registers), before the scaled ADAPT
-limit of the watchdog was merged. Every test of the list passed under
-Verilator except track_all_4k_dpd4 and reject4_sizes_1k_dpd1, which fail
-under the simulator too (known issues), and their coverage data is counted
-as well. The reduced four-element build has no test in the list, and
-regs_map_dpd1 joined the list after the run, for the reads of five event
-counters and two status registers that no listed test made.
+The last coverage run, make coverage within make ci with the 133 tests of
+the list, covered 961 of 990 line points (97.1 %) and 1,696 of 1,747 branch
+points (97.1 %) with no exclusion, and hit every cover point but the one
+that dv/tests/coverage_exclusions.list allows. It ran on the final RTL. Every
+test of the list passed under Verilator except track_all_4k_dpd4 and
+reject4_sizes_1k_dpd1, which fail under the simulator too (known issues),
+and their coverage data is counted as well. The reduced four-element build
+has no test in the list. Verilator 5.052 never counts an if or case arm that
+ends in return inside a function, so such arms in nsd_fe_phi_scale.sv and
+nsd_ctrl_move.sv stay in the figures as missed. The saturation arms of f,
+the centre mean, the Jacobian columns and the r3 and rho2 clamps are reached
+by no test, and the unreachable case defaults of the solver are not
+excluded.
 
 .. list-table:: Table 4. Cover points of the observation path
    :header-rows: 1
@@ -321,7 +322,8 @@ counters and two status registers that no listed test made.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists as last run for this release. Tests marked nightly run
+outcome of the lists in the last per-landing run (434 tests, 372 passing,
+62 listed failures). Tests marked nightly run
 in make nightly and are not counted here.
 
 .. list-table:: Table 6. Test results under the simulator
@@ -338,8 +340,8 @@ in make nightly and are not counted here.
      - none
    * - tests.list
      - 49
-     - 48
-     - elem_converge_16k_dpd4 (convergence figure)
+     - 49
+     - none
    * - loop.list
      - 19
      - 19
@@ -367,42 +369,43 @@ in make nightly and are not counted here.
      - 2
      - none
    * - obs2.list
-     - 23
-     - 23
-     - none
+     - 44
+     - 38
+     - accuracy at -30 dBFS and with the occupancy limits open
    * - operating.list
-     - 45
-     - 31
-     - stability at -15 dBFS and N = 1,024, three four-element convergence
-       seeds, accuracy at 0.05 and 0.10 of full scale, the four-element
-       TRACK band
+     - 122
+     - 102
+     - seven four-element convergence seeds near a half code, accuracy
+       at 0.05 and 0.10 of full scale, the four-element TRACK band, one
+       -15 dBFS stability seed, one rollback run, drift
    * - operating_nightly.list
-     - 3 nightly
+     - 22 nightly
      - not counted
-     - none when last run during development
+     - operating_stable_16k_m15_s3_dpd4 when last run
    * - reject2.list
      - 24, and 22 nightly
-     - 11
-     - twin differences one size below the caught size, dips in
-       identification windows, and tests that pass under the simulator and
-       wait for a Verilator run
+     - 17
+     - twin differences one size below the caught size
    * - reject3.list
      - 4, and 2 nightly
      - 2
      - reject3_target_1k_dpd1, reject3_target_1k_dpd4 (accepted faulty
        windows that lead to another code than their twins, section 17)
    * - reject4.list
-     - 10, and 3 nightly
-     - 6
-     - reject4_sizes_1k_dpd1, reject4_sizes_1k_dpd4 (three or four stated
-       sizes not refused by their test), reject4_target_1k_dpd1,
-       reject4_target_1k_dpd4 (faults above the half-noise sizes accepted,
-       section 19)
+     - 42, and 3 nightly
+     - 22
+     - reject4_sizes_1k_*, reject4_target_1k_*, and the directed
+       sizes that miss the rule or the named cause (reject4_rule_raise64,
+       raise16, dc_step, dc_lasting, dip10 and reject4_reset_raise16,
+       dc_step, dc_lasting, each in both builds, section 19)
    * - cover.list
      - 9
      - 8
-     - wd_wrong_sign_max_delta8_dpd1 (the watchdog rule at the reset
-       identification step, section 18)
+     - track_all_4k_dpd4
+   * - audit.list
+     - 5, and 3 nightly
+     - 5
+     - none
    * - cover2.list
      - 43
      - 43
@@ -2050,36 +2053,43 @@ Table 21 and the size that the short-fault and block tests refuse.
 
 .ci/run installs the Debian packages that the checks use, fails when a tool
 is missing, and runs make ci, which holds the per-landing checks: lint, docs,
-elab, formal, test-sim and mutants. Two targets run at once (make -j2). The
-test runs, the mutant runs and the proof tasks of both draw on one pool of
-JOBS slots in build/slots, where JOBS is the number of cores that nproc
-reports, so that the two targets together never run more simulations and
-proofs than there are cores. A slot is a lock on a file, which the kernel
-releases when its holder ends. Each proof task runs as its own job with a
-limit of FORMAL_TIMEOUT (3,600 s). dv/run_tests.py starts the tests longest
-first, by the processor seconds recorded in dv/tests/test_times.tsv, and a
-test that is not recorded there counts a tenth of its time-out. The table is
+elab, formal, test-sim, coverage, compare-cover and mutants. Two targets run
+at once (make -j2). The test runs, the Verilator builds and runs, the mutant
+runs and the proof tasks of both draw on one pool of JOBS slots in
+build/slots, where JOBS is the number of cores that nproc reports, so that
+the two targets together never run more simulations and proofs than there
+are cores. A slot is a lock on a file, which the kernel releases when its
+holder ends. Each proof task runs as its own job with a limit of
+FORMAL_TIMEOUT (3,600 s). dv/run_tests.py starts the tests longest first, by
+the processor seconds recorded in dv/tests/test_times.tsv, and a test that
+is not recorded there counts a tenth of its time-out. The table is
 generated from the results of a run with ``dv/run_tests.py --save-times
 dv/tests/test_times.tsv --from-results build/test/results.tsv``. Every proof
 task and test run reports its wall-clock and processor time, and every test
 run ends with its total in processor minutes. Tests marked nightly,
 synthesis, layout and the netlist checks stay outside make ci.
 
-make test (the simulator and Verilator runs of the lists and their
-comparison) and make coverage build and run, but stay outside make ci. The
-Verilator run of every per-landing list has not yet been made, so it is not
-known whether every test ends the same way under both simulators, and the
-Verilator run adds about the processor time of make test-sim again. Of the
-138 tests that have run under both (the coverage list, the register map,
-defence and rejection target runs, two operating tests and one test of the
-reduced build), every one ended the same way.
+make coverage runs the breadth list on the coverage models (section 4), and
+compare-cover then compares the outcome of each of those tests with its
+outcome in make test-sim. A test missing from either run, or ending
+differently, fails it. make test, the Verilator run of every per-landing
+list and its comparison with make test-sim, adds about the processor time
+of make test-sim again, so it runs outside make ci, beside make nightly. It
+has not been run over every list on the present sources. Of the 138 tests
+that have run under both (the coverage list, the register map, defence and
+rejection target runs, two operating tests and one test of the reduced
+build), every one ended the same way.
 
 The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
 times are several times what an idle machine gives and Table 26 states
-processor time where the tools report it. The whole run, .ci/run on a clean
-clone with an empty HOME on 8 cores of a quiet machine, took 1,336 s of
-wall-clock time and 170 processor minutes.
+processor time where the tools report it. The whole run of the present
+sources, .ci/run on a clean clone with an empty HOME, took 2,184 s of
+wall-clock time and 173 processor minutes on six of the machine's eight
+cores (taskset -c 0-5, so that nproc reported 6), beside the two-core run
+below and an equivalence check on the other cores. make test-sim took 139.1
+processor minutes for 434 tests, the six Verilator coverage models 16.7 and
+the coverage runs 13.9. The run was not timed on all eight cores.
 
 On two cores, ``time .ci/run`` on a clean clone of commit 94ce333, with an
 empty HOME and pinned to two cores that no other work used (taskset -c 6,7,
@@ -2091,8 +2101,10 @@ failed and were not yet in the known-failure list, so make did not start
 lint, docs and elab. These ran afterwards on the same two cores (make -j2
 lint docs elab) in 13 s, which makes about 64 minutes in all. The make ci of
 that commit did not yet hold the coverage gate and the comparison of the two
-simulators on the coverage list, so the figure leaves them out. The run on
-8 cores was not timed again.
+simulators on the coverage list, so the figure leaves them out. At the
+processor time they took in the six-core run (about 31 minutes), the
+present run would take about 80 minutes on two cores, which has not been
+measured.
 
 .. list-table:: Table 26. Processor time of the parts of make ci
    :header-rows: 1
@@ -2118,11 +2130,9 @@ simulators on the coverage list, so the figure leaves them out. The run on
        reject_chain.sby take 0.9 together
    * - Simulator runs of the per-landing lists
      - make test-sim
-     - 130 minutes of wall-clock time summed over the first 138 tests, run
-       two at a time, and 12.8 processor minutes for 58 of the others, run
-       one at a time. A short top-level test takes 5 to 20 processor
-       seconds, including its compilation, and the longest target runs
-       took 6 to 17 minutes of wall-clock time each
+     - 139.1 processor minutes for 434 tests in the last per-landing run.
+       A short top-level test takes 4 to 20 processor seconds, including
+       its compilation, and the longest runs 2 to 4 processor minutes
    * - One Verilator model, one testbench build with every test group
      - make test-verilator, make coverage
      - 3.9 to 4.6 processor minutes, 8 to 9 processor seconds of them in
@@ -2193,5 +2203,6 @@ Without the coverage gate the per-landing run meets the aim of 100 minutes
 on 2 cores with 64 minutes. Of the 115 processor minutes of make test-sim,
 the 60 longest tests take 59 and the known failures 26, while the 243 tests
 under 10 processor seconds take 20 together. The coverage gate adds its
-Verilator models, about 4 processor minutes each, and the Verilator runs of
-the coverage list, which were not timed on two cores.
+six Verilator models (16.7 processor minutes in the six-core run) and the
+Verilator runs of the coverage list (13.9), which were not timed on two
+cores.

@@ -16,12 +16,17 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 Release 1.0 is the last stated release. Its layout and netlist figures
 (table below the measured results) were measured on the release 1.0 RTL.
 The RTL on main has since been revised: the controller's TRACK drive,
-growth tests and held-at-bound rule, the phi scale from 0 to 15 chosen from
-each element's block level, and four short-fault tests and block spans in
-the qualifier. The register map version is 0x0101. Synthesis, layout and the
-netlist checks have not been run on the revised RTL, so no release is stated
-for it. No test shows a hang or a corrupted result; the targets that are
-still missed, with their best figures, are listed under the known issues
+growth tests, held-at-bound rule and ADAPT limit, the phi scale from 0 to 15
+chosen from each element's block level, and four short-fault tests and block
+spans in the qualifier. The register map version is 0x0101.
+
+Synthesis, layout and the gate-level run have been made on the revised RTL
+for both builds, with the constraints and settings of release 1.0: timing
+is met at both corners at 80 MHz, every net is routed and the router reports
+no DRC violation. The equivalence check of the routed netlists against this
+RTL ended without an answer in both builds, so release 1.1 is not stated
+(known issues). No test shows a hang or a corrupted result; the targets that
+are still missed, with their best figures, are listed under the known issues
 below.
 
 ## Block diagram
@@ -97,35 +102,38 @@ The continuous-integration run (`.ci/run`) and the test command are
 make ci
 ```
 
-which runs lint, docs, elab, formal, test-sim and mutants, two targets at a
-time, each spreading its jobs over every core that `nproc` reports.
-`make lint` runs Verilator `-Wall` and slang on both builds, `make docs`
-parses every document and checks that the verification plan names every test
-and proof and that the design review record covers every finding, and
-`make elab` runs the synthesis lint (no latch, loop, undriven or multiply
-driven net). `make formal` runs every task of the seven proof files at N = 16
-as its own job and fails on any proof that fails, ends undecided or passes
-its time limit. `make test-sim` runs the unit, top-level and closed-loop
-tests of `dv/tests/*.list` on fixed seeds under the simulator, with the
-core's registers at random values before reset and every stimulus draw of
-the SPI and fault models from the seeded C generator. `make mutants` runs the
-mutant table of every unit (`dv/mutants/README.rst`). Tests marked `nightly`
-in the lists (the runs at N = 65,536 and the four-element runs at
-N = 16,384) run in `make nightly`.
+which runs lint, docs, elab, formal, test-sim, coverage, the comparison of
+both simulators on the coverage list, and mutants, two targets at a time.
+The test runs, proof tasks and mutant runs of both targets share one pool of
+job slots, one per core that `nproc` reports, and the tests start longest
+first. `make lint` runs Verilator `-Wall` and slang on both builds,
+`make docs` parses every document and checks that the verification plan
+names every test and proof and that the design review record covers every
+finding, and `make elab` runs the synthesis lint (no latch, loop, undriven
+or multiply driven net). `make formal` runs every task of the seven proof
+files at N = 16 as its own job and fails on any proof that fails, ends
+undecided or passes its time limit. `make test-sim` runs the unit, top-level
+and closed-loop tests of `dv/tests/*.list` on fixed seeds under the
+simulator, with the core's registers at random values before reset and
+every stimulus draw from the seeded C generator. `make coverage` runs the
+tests of `dv/tests/coverage_tests.list`, chosen for breadth, on Verilator
+models with line and user coverage and checks 90 % of lines and branches and
+every cover point of the plan, and `make compare-cover` fails when one of
+those tests ends differently under the two simulators. `make mutants` runs
+the mutant table of every unit (`dv/mutants/README.rst`).
 
-Outside the per-landing run, `make test` runs every list under the simulator
-and under Verilator (one optimized model per hardware build) and fails when a
-test ends differently in the two, `make coverage` runs the tests of
-`dv/tests/coverage_tests.list` on Verilator models with coverage and checks
-90 % of lines and branches and every cover point of the plan,
+Outside the per-landing run, `make test` runs every per-landing list under
+the simulator and under Verilator (one optimized model per hardware build)
+and fails when a test ends differently in the two; it adds about the
+processor time of test-sim again, so it runs with the nightly tests.
+`make nightly` runs the tests marked `nightly` in the lists (the runs at
+N = 65,536 and the four-element runs at N = 16,384) under both simulators,
 `make mutant-proofs` runs the equivalence proofs of the mutants that no test
 can kill, `make synth` runs synthesis at the slow corner, `make pnr` the
 layout of both builds, and `make netlist-check` the equivalence check and the
-gate-level run of the netlists. The Verilator build of the present testbench
-ends in an internal fault of the tool, so `make test` and `make coverage`
-stay outside `make ci` (known issues). Section 20 of the verification plan
-gives the measured time of each part. The tools behind each target are listed
-in `tools/README.rst`.
+gate-level run of the netlists. Section 20 of the verification plan gives the
+measured time of each part. The tools behind each target are listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -141,27 +149,46 @@ requirements.
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
 | Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
-| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1); N = 1,024: at most 1 change per axis in 200 windows at -12 and -9 dBFS on four seeds (Nisida-DPD-1) and at most 1 in the Nisida-DPD-4 runs that reach TRACK without a rollback, 1 at -15 dBFS on the first seed (Nisida-DPD-1); some -15 dBFS and one -12 dBFS four-element runs roll back before TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
-| Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 and at N = 1,024 at -12 and -9 dBFS (Nisida-DPD-1); rollbacks by the ADAPT limit in five four-element and one one-element run at N = 1,024 (known issues) | none | `make test-sim` (operating_stable_*) |
-| TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.03 codes (I) and 0.71 (Q) from the moving optimum, mean lag 16.4 ms (Nisida-DPD-1); 1.14 codes in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
-| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, also with a correct Q column 15 codes from the centre, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds (seven of eight at 20 codes, where one run reaches the ADAPT limit before the bound) and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384; an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
+| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
+| Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the two runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
+| TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.02 codes (I) and 0.70 (Q) from the moving optimum (Nisida-DPD-1) and 1.14 codes (Nisida-DPD-4), mean lag 21.5 ms in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
+| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, with the Q optimum at the centre or a correct Q column 15 codes from it, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds, and N = 65,536 in the nightly runs that were made); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384 (Nisida-DPD-4 in a nightly run on the RTL before the final controller change); an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
 | Fault sizes, N = 1,024, -12 dBFS, 40 seeds against fault-free twins | smallest size that moves r3 by half of one window's noise (2.5 LSB-equivalent per axis): 3 dB over the last pair, 0.5 dB over the last 20, 0.2 dB over 100 or 1,000, 0.1 dB from mid-window, 1 clipped pair with raised x, 128-pair gaps and idle runs, 256-pair tones, 4 dB over 16 pairs, 2 dB over 64, 1 count of lasting DC offset; rail-offset clipping never reaches it | the size each test must refuse | `dv/model/fault_effect.c`, data in `dv/tests/cases/fault_sizes.tsv` |
-| Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (400 at N = 65,536 in `make nightly`) | at most 1 in 200 | `make test-sim` (reject4_clean_*) |
+| Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 and 65,536 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (Nisida-DPD-1) | at most 1 in 200 | `make test-sim` (reject4_clean_*), `make nightly` (reject4_clean_64k_*) |
+| Short-fault sizes, directed, N = 1,024, four faulty windows each | at the rule's size: gaps, idle runs and tones refused by their own cause in 4 of 4 windows; raised x (2 dB over 64 pairs, 4 dB over 16) and offsets (8 counts over 64 pairs, 4 over 256, 1 lasting) in 0 of 4; a 1 dB 10-pair dip marked in 3 of 4. At the sizes refused at reset: every faulty window refused, by its named cause in 4 of 4 for gaps, idle runs, tones, 6 dB over 64 pairs and 2 dB dips, 2 to 3 of 4 for 11 dB over 16 pairs and 50-count segment offsets, 1 of 4 for 18-count lasting offsets (known issues) | each kind refused at the rule's size by its cause | `make test-sim` (reject4_rule_*, reject4_reset_*) |
 | Rejection, fault sizes at N = 1,024 (earlier tests) | every fault kind is refused at its smallest caught size with its stated cause; one size below, 11 of 20 runs differ from their fault-free twins by 1 to 8 codes (known issues) | every faulty window refused or leading to its twin's codes | `make test-sim` (reject2_*_1k) |
 | Rejection, 2,000 windows at N = 1,024, 25 % faulty | reset values: 4 to 13 faulty windows per run accepted, all receiver steps at the last pair of a window; they moved accumulator residuals, and 2 of them moved a code in the four-element `defence_reject_2k` run; final error at most 0.25 LSB (Nisida-DPD-1) and 0.47 LSB (Nisida-DPD-4), element 3 now within 0.15 LSB | no faulty window changes a code, final error within 1 LSB | `make test-sim` (defence_reject_2k, target_reject_2k) |
-| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: over every fault kind from the stated sizes up, 118 / 2 / 4 (Nisida-DPD-1) and 98 / 8 / 14 (Nisida-DPD-4), final error 0.64 and 0.59 LSB; over the earlier eleven kinds 62 / 1 / 2 and 48 / 3 / 7, final error 0.57 and 0.83 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject4_target_1k, reject3_target_1k) |
+| Rejection against fault-free twins, 2,000 windows at N = 1,024, 25 % faulty, reset values, -12 dBFS | faulty windows accepted / accepted leading to another code than the twin / accepted in which a code changed: over every fault kind from the stated sizes up, 110 / 4 / 2 (Nisida-DPD-1) and 99 / 11 / 15 (Nisida-DPD-4), final error 0.64 and 0.49 LSB; over the earlier eleven kinds 62 / 1 / 2 and 48 / 3 / 7, final error 0.57 and 0.83 LSB | no accepted faulty window leads to another code than its twin, final error within 1 LSB | `make test-sim` (reject4_target_1k, reject3_target_1k) |
 | Receiver steps over the last 1, 20, 100 and 1,000 pairs, ending at the close or lasting, N = 16,384 and 65,536 | 1 of 8 faulty windows accepted in each run, leading to its twin's code | as above | `make test-sim` (reject3_steps_16k), `make nightly` (reject3_steps_64k) |
 | Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
 | Controller update latency | 22 cycles, and 22 for the centre error after a Jacobian result | at most 64 | `make test-sim` (ctrl_ident) |
 | Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
 | Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, the contract bounded at 40 cycles from reset) | proved, depth stated where bounded | `make formal` |
-| Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Clock and layout | met at both corners after layout on the release 1.0 RTL, see the table below; not run on the revised RTL | 12.5 ns, no negative slack | `make synth`, `make pnr` |
+| Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage, Verilator, 133 tests of the coverage list | 961 of 990 lines (97.1 %) and 1,696 of 1,747 branches (97.1 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
+| Both simulators | the 133 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
+| Per-landing run time | 2,184 s on six of the eight cores of the machine, beside the two-core run and an equivalence check (173 processor minutes); 63 min 56 s pinned to two cores on the sources before the coverage gate joined `make ci` (126 processor minutes); the coverage gate adds about 31 processor minutes (model builds 17, runs 14), so the two-core time is not measured on the present run | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Clock and layout | met at both corners after layout on the release 1.0 RTL and on the revised RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures below were measured by `make synth`,
-`make pnr` and `make netlist-check` on the RTL of release 1.0, before the
-revisions now on main.
+The synthesis and layout figures of the revised RTL on main were measured
+by `make synth`, `make pnr` and `make netlist-check` with the constraints and
+settings of release 1.0, and are given in the first table below. No path
+needed a change to the RTL.
+
+| Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
+|------|--------------|--------------|-------------|
+| Synthesis, slow corner, 12.5 ns | 128,026 cells, 15,798 registers; met with 0.03 ns by the synthesis layout estimate | 155,312 cells, 19,365 registers; met with 0.01 ns by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 1.338 ns and 2.118 ns | 1.058 ns and 2.015 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.411 ns and 0.144 ns | 0.258 ns and 0.151 ns | `make pnr` |
+| Routing | 154,443 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 187,776 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 154,395 cells in 3.58 mm² at 59 % utilization | 187,767 cells in 4.37 mm² at 59 % utilization | `make pnr` |
+| Routed netlist against its RTL | not decided: no answer after 2,425 s (known issues) | not decided: no answer after 2,211 s | `make netlist-equiv` |
+| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
+
+The figures below were measured by `make synth`, `make pnr` and
+`make netlist-check` on the RTL of release 1.0, before the revisions now on
+main.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
@@ -183,7 +210,8 @@ either side of the RTL's, because the testbench can change an asynchronous
 SPI pin in the same time step as a clock edge, and the RTL and the netlist
 then sample it in different cycles.
 
-The table below gives the cells and registers of each unit, from `make synth`.
+The table below gives the cells and registers of each unit on the release
+1.0 RTL, from `make synth`.
 A unit's count includes its own submodules, and the core row holds the logic
 between the units.
 
@@ -204,46 +232,47 @@ between the units.
 ## Known issues
 
 Failing tests (listed with their reasons in `dv/tests/known_failures.list`,
-run by `make test-sim` without failing it):
+run by `make test-sim` or `make nightly` without failing it):
 
 - Convergence of Nisida-DPD-4 near a half code (`operating_converge_16k_s1`,
-  `_s2`, `_s3`, `_s4`, `_far_s1`, `_r88`, `_swap_dpd4`). One element's optimum lies near a half
-  code (for example 159.63 against a held 159 on `_s1`), and one window's
+  `_s2`, `_s3`, `_s4`, `_far_s1`, `_r88`, `_swap_dpd4`). One element's
+  optimum lies near a half code (for example 159.63 against a held 159 on
+  `_s1`, where the element's own windows put it at 159.46), and one window's
   error at N = 16,384 scatters by 0.5 to 0.9 code per axis, so window noise
-  decides which of the two neighbouring codes is held. At the held code the
-  element's own windows measure less than half a code of error, so ADAPT
-  stays, and the element never reaches the half-LSB floor of the plant's
-  noise-free optimum that the test judges against. `_s1`, `_far_s1` and
-  `_swap_dpd4` passed before this revision; their windows moved when the SPI frame phases began to come from
-  the seeded C generator and the phi scale rule changed, and the held code
-  moved with them. Telling the codes apart at such a margin needs about 80
-  windows, not 10.
-- Stability runs that roll back before TRACK at N = 1,024
-  (`operating_stable_1k_m15_dpd4`, `_m15_s2_dpd4`, `_m15_s4_dpd4`,
-  `_m15_s3_dpd1`, `_m12_s4_dpd4`, `rollback_optimum_1k_m15_s1_dpd1`,
-  `bound_beyond_1k_d20_m15_s4_dpd1`). Where stability is judged it is met (at most one
-  change in 200 TRACK windows), but an element reaches the ADAPT limit
-  (TRIP_LIMIT) before TRACK. Its identification is noisy at -15 dBFS (1.78
-  times the slope on I on one seed), so f starts far off and decays at 2^-6
-  per update, and the ADAPT code dither restarts the settle count, which
-  must reach 2^keff before TRACK entry. Two rule changes that fixed the
-  -15 dBFS runs broke the wrong-sign and exclusion tests and were not kept.
-- `rollback_optimum_1k_m15_s3_dpd1`: after a rollback to the optimum at
-  -15 dBFS and N = 1,024, the adapt step of 1 moves the code by one window's
-  error (about 5 codes per axis), and the ADAPT growth test, whose floor is
-  raised by the step, still trips once. The other seven N = 1,024 runs and
-  the N = 16,384 runs do not trip.
+  decides which of the two neighbouring codes is held, and the hold band
+  keeps it. At the held code the element's own windows measure less than
+  half a code of error, so the element never reaches the half-LSB floor of
+  the plant's noise-free optimum that the test judges against. `_s1`,
+  `_far_s1` and `_swap_dpd4` pass with the controller as it was before the
+  TRACK and growth revision, on the present stimulus, so that revision turned
+  them; `_swap_dpd4` needs 13 updates for element 3 against 10. Telling the
+  codes apart at such a margin needs about 80 windows, not 10.
+- `operating_stable_1k_m15_s3_dpd1`: the identification at -15 dBFS and
+  N = 1,024 measures a Q gain near 2, which doubles the noise of f, and the
+  TRACK growth test trips on clean data. The other -15 dBFS runs at
+  N = 1,024, which reached the ADAPT limit before TRACK, pass since the
+  ADAPT limit scales with the filter exponent (Controller Specification).
+- `operating_stable_16k_m15_s3_dpd4` (nightly): element 2 trips once by the
+  growth test on clean data after TRACK entry and identifies again.
+- `rollback_optimum_1k_m15_s1_dpd1`: after a rollback to the optimum at
+  -15 dBFS the element enters TRACK one update after an ADAPT dither, 1.39
+  codes off, and is not corrected within the 16 TRACK windows that the test
+  waits.
+- `rollback_optimum_64k_dpd1` (nightly): at N = 65,536 k_eff is 0, so f is
+  one window's error (about 0.4 LSB rms), and the eight good TRACK updates
+  in a row that a last-good save needs did not come in 347 updates with the
+  code 0.34 code from the optimum on both axes, so no save precedes the
+  rollback step of the test.
 - `track_drift_1k_dpd1`, `_dpd4`: with the optimum drifting at 20 codes per
-  second the code stays up to 1.03 to 1.14 codes from it, against 1 LSB. The
-  mean lag is 16.4 ms (Nisida-DPD-1). The Controller Specification gives the
-  distance held under drift as the hold band plus twice the noise of f plus
-  the drift term, which can exceed one code.
-- `track_all_4k_dpd4` (passed before the TRACK drive moved to f): element 2
-  enters TRACK at code 182 with its filtered error at 0.33 code, while the
-  test's reference, the mean of only 5 windows, puts the optimum at 183.68.
-  Its windows scatter by 1.6 codes rms on I at N = 4,096, so the 5-window
-  reference carries 0.72 code of its own noise; over the 31 windows at
-  code 182 the mean distance is 0.71 code.
+  second the code stays up to 1.02 codes (I) and 0.70 (Q) from it in
+  Nisida-DPD-1 and up to 1.14 in Nisida-DPD-4, against 1 LSB. The distance
+  is mainly the hold band (0.5 + h)/g plus the noise of f; a shorter filter
+  or accumulator lag would save at most about 0.15 code and raise the
+  accumulator noise at -15 dBFS, so it was not changed.
+- `track_all_4k_dpd4` (passed before the TRACK drive moved to f): element 3
+  is held at 191 against an 8-window fit of 189.95. The test's reference,
+  the mean of a few windows that scatter by 1.6 codes rms at N = 4,096,
+  carries up to 0.7 code of its own noise.
 - `operating_track_band_1k_dpd4`: elements 1 to 3 are held 1.07 to 1.61 LSB
   from the plant's pooled least-squares optimum in TRACK at N = 1,024. The
   cause is the reference. The engine drives the mean of the per-window
@@ -254,46 +283,49 @@ run by `make test-sim` without failing it):
   which adds up to 0.81 code. Against the mean window optimum of exactly the
   windows each element fitted, judged from the 64th TRACK window, the codes
   are 0.16 to 0.78 LSB off. With the plant cut to third order the test
-  passes. No test of one window can see this bias.
+  passes. No test of one window can see this bias, and the Controller
+  Specification states it.
 - Accuracy at weak input (`operating_accuracy_4k_fs005_*`,
-  `operating_accuracy_64k_fs005_*`, `operating_accuracy_4k_fs010_dpd4`,
-  `operating_accuracy_64k_fs010_*`, `operating_accuracy_64k_fs0032_*`,
+  `operating_accuracy_64k_fs005_*`, `operating_accuracy_4k_fs010_*`,
+  `operating_accuracy_64k_fs010_*`, `operating_accuracy_*_fs0032_*`,
   `accuracy_4k_occ_off_*`): 0.15 to 0.69 LSB-equivalent at 0.05 of full
-  scale, 0.19 to 0.35 at 0.10, and 1.05 to 3.31 at -30 dBFS. The solver is
-  exact; a double-precision solve with phi rounded as the engine rounds it
-  gives the same error. phi is 16 bits, and two octaves of headroom put the
-  scale at p = 7 at 0.05 of full scale, where rounding costs about 0.3 to
-  0.4 LSB-equivalent at N = 4,096. No scale meets 1/8 within 16 bits
-  without saturating clean windows. At 0.10 of full scale and N = 65,536 the
-  first window after reset is solved at the reset scale of 0, four steps
-  below its own. `operating_accuracy_4k_fs0032_*`: at -30 dBFS and
-  N = 4,096 the reset occupancy limit refuses every window, so the limits
-  accept that level only at longer windows.
-- Short-fault sizes (`reject4_sizes_1k_dpd1`, `_dpd4`): three or four of the
-  nine sizes that the Qualifier Specification first stated are not refused by
-  their own test (x raised 8.1 dB over 16 pairs, a 45-count offset over a
-  segment, a 16-count lasting offset that the front end's filter reduces
-  inside the window, and a 1.5 dB dip in Nisida-DPD-1). The specification
-  now gives about 11 dB, 50 counts and 18 counts, and the test still places
-  the first sizes.
+  scale, 0.13 to 0.35 at 0.10, 1.05 and 1.20 at -30 dBFS, and 2.1 and 2.2
+  with the occupancy limits open, against 1/8. The solver is exact; a
+  double-precision solve with phi rounded as the engine rounds it gives the
+  same error. phi is 16 bits, and two octaves of headroom put the scale at
+  p = 7 at 0.05 of full scale, where rounding costs about 0.3 to 0.4
+  LSB-equivalent at N = 4,096. No scale meets 1/8 within 16 bits without
+  saturating clean windows, so meeting it needs a wider phi. At 0.10 of full
+  scale and N = 65,536 the first window after reset is solved at the reset
+  scale of 0, four steps below its own. At -30 dBFS and N = 4,096 the reset
+  occupancy limit refuses every window. This target is missed after two
+  attempts.
+- Short-fault sizes by the rule (`reject4_rule_raise64`, `_raise16`,
+  `_dc_step`, `_dc_lasting`, `_dip10`, each `_1k_dpd1` and `_dpd4`): at the
+  size at which a fault moves r3 by half of one window's noise, the block
+  level and DC tests refuse none of four windows (x raised 2 dB over 64 pairs
+  or 4 dB over 16, offsets of 8 counts over 64 pairs, 4 over 256 or 1 count
+  lasting), and a 1 dB 10-pair dip is marked in 3 of 4 windows. A clean
+  window of the stimulus already varies more than these sizes (block power
+  by up to 3.6 dB between neighbours, segment sums by the lowest
+  subcarriers), so the tests meet the rule only for gaps, idle runs and
+  tones. This target is missed after two attempts.
+- Short-fault sizes refused at reset (`reject4_reset_raise16`,
+  `_dc_step`, `_dc_lasting`, each `_1k_dpd1` and `_dpd4`): every faulty
+  window is refused, but x raised 11 dB over 16 pairs is refused by the clip
+  or peak limit alone in 1 and 2 of 4 windows, and 50-count segment offsets
+  and 18-count lasting offsets by DC in only 2 or 3 and 1 of 4, the others
+  being solved as block steps.
+- `reject4_sizes_1k_dpd1`, `_dpd4`: three or four of the nine sizes that the
+  Qualifier Specification first stated are not refused by their own test.
 - Rejection targets against fault-free twins (`reject4_target_1k_dpd1`,
-  `_dpd4`, `reject3_target_1k_dpd1`, `_dpd4`): faulty windows accepted /
-  leading to another code than the twin / with a code change: 118 / 2 / 4 and
-  98 / 8 / 14 over every fault kind from the stated sizes up, 62 / 1 / 2 and
-  48 / 3 / 7 over the earlier eleven kinds. The differing windows lie between
-  the size at which a fault reaches half of one window's noise and the size
-  that the tests refuse: lasting offsets of 2 to 6 counts, 8-count offsets,
-  raised x, and receiver pulses and steps of 0.2 to 4 dB. Final error within
-  1 LSB in all four (0.57 to 0.83 LSB).
-- `reject2_gain_late_1k_dpd1`: 0.6 dB over the last 20 pairs (above the
-  0.5 dB size at which it reaches half a window's noise) is accepted and
-  gives code 160 against the twin's 159. It turned from pass to fail before
-  this revision's RTL landed; the change that turned it was not traced.
-- `defence_const_env_dpd1` (passed before the phi scale revision): the
-  windows inside the tone are now refused by PHI_SCALE in the qualifier,
-  because a constant envelope's peak lies far below the scale's prediction,
-  where the test expects the solver's ill-conditioned status. The windows
-  are still refused; the test's expected cause predates the new cause.
+  `_dpd4`, `reject3_target_1k_dpd1`, `_dpd4`): accepted faulty windows
+  between the size at which a fault reaches half of one window's noise and
+  the size that the tests refuse (lasting offsets of 2 to 6 counts, 8-count
+  offsets, raised x, receiver pulses and steps of 0.2 to 4 dB) lead to
+  another code than their twins (figures under the measured results). The
+  final error is within 1 LSB in all four runs. This target is missed after
+  two attempts.
 - Faults one size below their caught size (`reject2_*` listed) change the
   window's code against the fault-free twin by one to eight codes, against
   about 2.5 LSB of r3 noise in one 1,024-pair window.
@@ -307,7 +339,9 @@ Weaknesses found by tests, proofs or reasoning:
 
 - A Jacobian column that is too large by a factor of two or more, with the
   right sign, makes a code toggle in ADAPT until the ADAPT limit trips, with
-  no alarm before that.
+  no alarm before that. The ADAPT limit now counts in units of
+  2^(k_eff - 5) updates above k_eff = 5 (510 updates at N = 1,024), so that
+  trip comes later at short windows.
 - With one axis held at a bound and its optimum far beyond it, the free axis
   settles where its own component of e = -K r3 is zero, so the
   identification's cross-term error times the held distance offsets it: 2.4
@@ -315,33 +349,23 @@ Weaknesses found by tests, proofs or reasoning:
   N = 1,024 (`bound_beyond_1k_d20_m15_s1_dpd1`, printed, not judged). The
   Controller Specification states the offset.
 - The short-fault DC and block-level tests cannot refuse faults down to the
-  size at which they reach half of one window's r3 noise, because clean
-  windows of the stimulus already vary more. Lasting offsets below about 18
-  counts, segment offsets below about 50 counts and raised x below about
-  6 dB over a block or 11 dB over 16 pairs are left to the poor-fit test.
-  Offsets of 1 to 8 counts and receiver steps of 0.1 to 0.5 dB over long
-  spans reach that size (Qualifier Specification, fault sizes).
+  rule's sizes (above). Offsets of 1 to 8 counts and raised x below about
+  6 dB over a block are left to the poor-fit test. A DC test that compares
+  y's sums with x's sums scaled by the fitted gain would cancel the
+  reference's own low subcarriers, but lies outside the plan's four tests.
 - A receiver dip inside a window's first block is judged by the block
   comparisons alone, because the spans of the block gain test start after
   the first block.
 - The DC limit can refuse clean windows above -9 dBFS, up to the level at
   which the clip limit takes over (largest clean need 475 against the limit
   of 512 at -9 dBFS and N = 1,024).
-- Bursts of one window alternating between -12 and -18 dBFS: 15 of 24
-  (Nisida-DPD-1) and 12 of 24 (Nisida-DPD-4) windows were accepted with the
-  reset scale of 15 that the rule first had; a -12 dBFS window after a
-  -18 dBFS block is refused by PHI_SAT. The figures were not taken again
-  with the reset scale of 0 (`phi_bursts_*` pass).
+- The clean-window refusal rates of the short-fault tests are measured in
+  Nisida-DPD-1 only.
 - The accuracy tests of the weakest level run at -30 dBFS (0.0316 of full
   scale rms), because the reset power limit refuses most windows at 0.031.
 - The look-ahead block makes a switch drain wait up to 64 in-service pairs and
   7 cycles after the last close. The block test has its own logarithm pair
   beside the segment test's.
-- The SPI frame phases, the timed SPI model's jitter and the fault draws of
-  the twin and short-fault tests come from the seeded C generator, but the
-  defence, element, observation, register and target tests still draw some
-  stimulus from `$urandom`, whose sequence differs between the simulator and
-  Verilator.
 - The rejected-window proof is split at the snapshot hand-off. The solver
   side is proved by k-induction (depth 4) under the hand-off contract, and
   the contract is proved on the qualifier and correlation engine bounded to
@@ -366,28 +390,32 @@ Weaknesses found by tests, proofs or reasoning:
   about 300.
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
-- Hold repair after layout of release 1.0 ended at 0.14 ns (Nisida-DPD-1) and
-  0.17 ns (Nisida-DPD-4) at the fast corner, below its aim of 0.2 ns but
-  positive.
+- Verilator 5.052 never counts an `if` or `case` arm that ends in `return`
+  inside a function, so such arms in `nsd_fe_phi_scale.sv` and
+  `nsd_ctrl_move.sv` stay in the coverage figures as missed. The saturation
+  arms of f, the centre mean, the Jacobian columns and the r3 and rho2
+  clamps are reached by no test, and the unreachable case defaults are not
+  excluded.
+- Fast-corner hold margin after layout: 0.144 ns (Nisida-DPD-1) and
+  0.151 ns (Nisida-DPD-4) on the revised RTL, and 0.14 and 0.17 ns on
+  release 1.0, below the aim of 0.2 ns but positive. The worst paths are
+  register to register in the front end. Missed after two attempts.
 
 Not built or not run:
 
-- The Verilator build of the present testbench ends in an internal fault of
-  the tool for the four-element reduced build, and on earlier sources for
-  the one-element coverage model, so the Verilator run of the lists
-  (`make test`) and the coverage gate (`make coverage`) are not in the
-  per-landing run. On the sources before the revised units, coverage over the
-  107 tests of `dv/tests/coverage_tests.list` was 97.6 % of lines and 97.2 %
-  of branches with every cover point hit but the one allowed; the new cause
-  bins and the revised units have not been through a coverage run.
-- The per-landing run (`.ci/run` on a clean clone with an empty HOME) took
-  1,336 s on 8 cores (170 processor minutes), within the aim of 30 minutes.
-  It has not been timed on 2 cores; at its processor time it would not meet
-  the aim of 100 minutes there.
-- Synthesis, layout and the netlist checks have not been run on the revised
-  RTL, so release 1.1 is not stated.
-- The nightly tests of the revisions (N = 65,536, and the four-element runs
-  at N = 16,384) have not all been run on the final RTL.
+- The routed netlists of the revised RTL were not proved equal to it: the
+  equivalence check ended without an answer (exit 2) after 2,425 s
+  (Nisida-DPD-1) and 2,211 s (Nisida-DPD-4) with 878 and 540 registers
+  without a partner. The same job proved the Nisida-DPD-1 netlist of the RTL
+  before the final controller and qualifier changes, in 4,401 s on two
+  threads. Release 1.1 is therefore not stated.
+- `make test` (every per-landing list under both simulators) has not been
+  run in full on the present sources; the per-landing run compares the two
+  simulators on the coverage list only.
+- Not every nightly test has been run on the final RTL
+  (`operating_stable_16k_{m12_s3,m12_s4,m9_s2,m9_s3,m9_s4}_dpd4`,
+  `wd_wrong_sign_64k_dpd4`, `rollback_optimum_64k_dpd4`,
+  `track_drift_16k_*`).
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
   own DRC is clean.
 - `make mutant-proofs` has not been run again on the revised RTL. On release
