@@ -654,6 +654,10 @@ simulator, with the options of make test-sim.
        several, at least one inside a solve, with four elements and with
        one
      - 19,307 and 19,704
+   * - solver_ref_clear_poor, solver_ref_clear_poor_one
+     - Reference clears while the last result held is a poor fit one
+       short of a reseed, with four elements and with one
+     - 13,586 and 4,439
    * - ctrl_ident
      - Identification and NLMS at 0, 35, 88 and −91 degrees and swapped axes
      - 7,605

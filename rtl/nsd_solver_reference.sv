@@ -172,7 +172,7 @@ module nsd_solver_reference
       end else if ((result_status == RES_RESIDUAL) && valid_q[e]) begin
         poor_run_next[e] = poor_run;
         if ((result_reseed != '0) && (poor_run >= result_reseed)) begin
-          clear[e] = write[e];
+          clear[e] = clear[e] || write[e];
         end
       end
     end

@@ -1079,6 +1079,28 @@ module nsd_solver_tb #(
     if (cancelled_results == 0) fail("no clear fell inside a solve");
   endtask
 
+  // Clears while the last result held is a poor fit one short of a reseed
+  task automatic test_ref_clear_poor();
+    int poor;
+
+    cfg.resid_max           = 16'd65535;
+    cfg.resid_ref_log2      = 3'd1;
+    cfg.resid_ref_gain_log2 = 3'd1;
+    cfg.poor_fit_reseed     = 8'd2;
+    for (int round = 0; round < 12; round++) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        for (int i = 0; i < 2; i++) window(12, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 0.0, 0, 1'b1, -1, 1'b0, e);
+      end
+      poor = $urandom_range(ELEMENTS - 1);
+      window(10, KIND_GAUSS, 0.3, 0.1, 0.0, 40.0, 6.0, 20, 1'b1, -1, 1'b0, poor);
+      drain();
+      repeat ($urandom_range(8)) @(negedge clk);
+      clear_references((ELEMENTS == 1) ? ELEMENTS'(1) : ELEMENTS'($urandom_range((1 << ELEMENTS) - 1, 1)));
+      repeat (2) @(negedge clk);
+    end
+    if (status_count[RES_RESIDUAL] == 0) fail("no poor fit");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1133,6 +1155,7 @@ module nsd_solver_tb #(
       "solver_ref_limit": test_ref_limit();
       "solver_ref_reseed": test_ref_reseed();
       "solver_ref_clear": test_ref_clear();
+      "solver_ref_clear_poor": test_ref_clear_poor();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
