@@ -219,7 +219,8 @@ unit decides, with A(p) the average of point p and m = cfg.skew_margin:
 * The lower neighbour wins when c > 0 and A(c - 1) > A(c) + m.
 * The upper neighbour wins when c < 63 and A(c + 1) > A(c) + m.
 
-The comparisons are made on 17 bits, so they cannot wrap. If neither wins,
+A(p) and the comparisons keep the 23 bits of the sums, so they cannot wrap
+whatever a the sums were taken with. If neither wins,
 the search ends at c. Otherwise c moves one code toward the winner, and
 toward the upper neighbour only when it wins and either the lower one does not
 or A(c + 1) > A(c - 1), so a tie goes down. The old centre becomes the

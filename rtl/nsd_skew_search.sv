@@ -108,7 +108,7 @@ module nsd_skew_search
   // ---------------------------------------------------------------------------
   logic                   result_usable;
   logic [AVG_COUNT_W-1:0] count_last;
-  logic [   RHO2_W+1-1:0] margin;
+  logic [    SUM_W+1-1:0] margin;
 
   assign result_usable = solver_result.valid
                       && !solver_result.jacobian
@@ -118,7 +118,7 @@ module nsd_skew_search
                       && !result_stale;
 
   assign count_last = ~(AVG_COUNT_W'('1) << cfg.skew_avg_log2);
-  assign margin = {1'b0, cfg.skew_margin};
+  assign margin = (SUM_W + 1)'(cfg.skew_margin);
 
   // ---------------------------------------------------------------------------
   // Elements
@@ -140,10 +140,10 @@ module nsd_skew_search
     logic    [   SUM_W-1:0] sum_point;
     logic    [   SUM_W-1:0] sum_next;
     logic                   point_full;
-    logic    [  RHO2_W-1:0] avg_centre;
-    logic    [  RHO2_W-1:0] avg_lower;
-    logic    [  RHO2_W-1:0] avg_upper;
-    logic    [RHO2_W+1-1:0] threshold;
+    logic    [   SUM_W-1:0] avg_centre;
+    logic    [   SUM_W-1:0] avg_lower;
+    logic    [   SUM_W-1:0] avg_upper;
+    logic    [ SUM_W+1-1:0] threshold;
     logic                   lower_wins;
     logic                   upper_wins;
     logic                   move_up;
@@ -177,9 +177,11 @@ module nsd_skew_search
     assign point_full = (search_q.count >= count_last);
 
     // Averages and comparison
-    assign avg_centre = RHO2_W'(search_q.sum_centre >> cfg.skew_avg_log2);
-    assign avg_lower = RHO2_W'(search_q.sum_lower >> cfg.skew_avg_log2);
-    assign avg_upper = RHO2_W'(search_q.sum_upper >> cfg.skew_avg_log2);
+    // The averages keep the width of the sums, because SKEW_AVG_LOG2 may be
+    // lowered after a point was summed over more results than it now names.
+    assign avg_centre = search_q.sum_centre >> cfg.skew_avg_log2;
+    assign avg_lower = search_q.sum_lower >> cfg.skew_avg_log2;
+    assign avg_upper = search_q.sum_upper >> cfg.skew_avg_log2;
     assign threshold = {1'b0, avg_centre} + margin;
 
     assign lower_wins = lower_exists && ({1'b0, avg_lower} > threshold);
