@@ -242,7 +242,10 @@ E lies at most 12.5 ns after the SCLK edge at the pin plus the input pad and
 synchronizer setup, so spi_miso is valid at most 3 clk periods (37.5 ns) plus
 those delays and the clock-to-output time after the SCLK edge. An SCLK edge
 that arrives within the setup window of a clk edge can be resolved low there
-and seen at the next edge, which still lies within that bound.
+and seen at the next edge, which still lies within that bound. The input
+bound of section 4.3 keeps the MOSI and SCLK paths within 0.5 ns of each
+other, well inside the 2.5 ns by which the MOSI setup of Table 4 exceeds the
+12.5 ns of the first item.
 
 4.3 Timing
 ----------
@@ -304,7 +307,13 @@ until the next rising edge at the host. Table 5 splits that time. The MISO
 valid time of Table 4 is 37.5 ns plus its on-chip items (input pad,
 synchronizer setup, clock-to-output and output pad, 7.0 ns). The SDC holds
 the clock-to-output item by constraining clk to spi_miso and spi_miso_oe to
-3.0 ns, and treats the SPI inputs as asynchronous to clk.
+3.0 ns. It gives spi_sclk, spi_cs_n and spi_mosi the input pad item as their
+input delay (0.0 ns to 1.5 ns) and bounds the path from each of them to its
+first synchronizer flop at 0.0 ns to 2.0 ns, the input pad and synchronizer
+items together. This bound replaces a clocked check. It includes the setup
+time of the flop but neither clock latency nor clock uncertainty. Synthesis
+times the upper bound and layout times both, and the layout's report check
+fails when one is missed.
 
 .. list-table:: Table 5. Split of the 12.5 ns MISO margin at 20 MHz
    :header-rows: 1

@@ -36,12 +36,23 @@ if {[llength $sel_outputs] > 0} {
 # -----------------------------------------------------------------------------
 # SPI
 # -----------------------------------------------------------------------------
-# SCLK, CS_n and MOSI are asynchronous and enter through two-flop synchronizers,
-# so only their pad delays are stated and the paths into the first flop are false.
-set spi_inputs [get_ports {spi_sclk spi_cs_n spi_mosi}]
-set_input_delay -clock clk -max 2.0 $spi_inputs
-set_input_delay -clock clk -min 0.0 $spi_inputs
-set_false_path -from $spi_inputs
+# SCLK, CS_n and MOSI are asynchronous to clk and enter through two-flop
+# synchronizers. Their input delay is the input pad of the interface budget,
+# and the path on to the first synchronizer flop is bounded by the pad and
+# synchronizer items together, in place of a clocked check. The bound leaves
+# clock latency out, and the timer adds the flop's setup time to it but no
+# clock uncertainty.
+set spi_pad_max       1.5
+set spi_pad_min       0.0
+set spi_sync_max      2.0
+set spi_sync_min      0.0
+
+set spi_inputs    [get_ports {spi_sclk spi_cs_n spi_mosi}]
+set spi_sync_pins [get_pins u_core/u_regs/u_spi_slave/u_pins_sync/meta_q*/D]
+set_input_delay -clock clk -max $spi_pad_max $spi_inputs
+set_input_delay -clock clk -min $spi_pad_min $spi_inputs
+set_max_delay $spi_sync_max -ignore_clock_latency -from $spi_inputs -to $spi_sync_pins
+set_min_delay $spi_sync_min -ignore_clock_latency -from $spi_inputs -to $spi_sync_pins
 
 # MISO leaves a flop on clk. The interface budget gives the output path 3.0 ns
 # of the 12.5 ns after the update, and the rest to pad, board and master setup.
