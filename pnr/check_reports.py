@@ -5,7 +5,8 @@
 # =============================================================================
 """Reads the reports of one layout run and fails on a missing file or
 section, a line it cannot parse, or any violation: negative setup or hold
-slack at a corner, a broken slew, load or fan-out limit, an unrouted net or
+slack at a corner, an SPI input path over or under its delay bound or timed
+against the clock, a broken slew, load or fan-out limit, an unrouted net or
 a router DRC violation."""
 
 import argparse
@@ -14,7 +15,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
+SPI_PINS = ("spi_sclk", "spi_cs_n", "spi_mosi")
 SLACK = re.compile(r"^slack (\w+) +(setup|hold) +(-?\d+\.\d+) tns +(-?\d+\.\d+)$")
+SPI = re.compile(r"^spi (\w+) +(max|min) (\w+) +(?:(clocked|none)|"
+                 r"arrival +(-?\d+\.\d+) slack +(-?\d+\.\d+) end (\S+))$")
+SPI_END = re.compile(r"u_pins_sync/meta_q\\?\[\d+\\?\]")
 LIMITS = re.compile(r"^limits slew (\d+) capacitance (\d+) fanout (\d+)$")
 NETS = re.compile(r"^nets (\d+) unrouted (\d+)$")
 FINISH_SECTIONS = ("finish report_tns", "finish report_wns", "finish report_worst_slack",
@@ -34,8 +39,28 @@ def read(path, problems):
     return path.read_text().splitlines()
 
 
+def check_spi(match, problems, spi):
+    corner, delay, pin, missing, arrival, slack, end = match.groups()
+    key = (corner, delay, pin)
+    bound = f"SPI {delay} bound of {pin} at the {corner} corner"
+    if key in spi:
+        problems.append(f"{bound} reported twice")
+    spi[key] = None
+    if missing == "clocked":
+        problems.append(f"{bound} not applied, the path is timed against clk")
+    elif missing == "none":
+        problems.append(f"{bound} has no path")
+    else:
+        spi[key] = float(slack)
+        if float(slack) < 0:
+            problems.append(f"{bound} missed, arrival {float(arrival):.3f} ns, slack {float(slack):.3f} ns")
+        if not SPI_END.search(end):
+            problems.append(f"{bound} ends at {end}, not at a first synchronizer flop")
+
+
 def check_signoff(lines, problems, figures):
     slacks = {}
+    spi = {}
     for number, line in enumerate(lines, 1):
         if match := SLACK.match(line):
             corner, check, worst, tns = match.group(1), match.group(2), float(match.group(3)), float(match.group(4))
@@ -43,6 +68,8 @@ def check_signoff(lines, problems, figures):
             figures[f"{check} {corner}"] = f"{worst:.3f}"
             if worst < 0 or tns < 0:
                 problems.append(f"{check} slack {worst:.3f} ns (total {tns:.3f}) at the {corner} corner")
+        elif match := SPI.match(line):
+            check_spi(match, problems, spi)
         elif match := LIMITS.match(line):
             figures["limits"] = "slew {} capacitance {} fanout {}".format(*match.groups())
             for name, count in zip(("slew", "capacitance", "fanout"), match.groups()):
@@ -61,6 +88,16 @@ def check_signoff(lines, problems, figures):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 problems.append(f"no {check} slack for the {corner} corner")
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            worst = []
+            for pin in SPI_PINS:
+                if (corner, delay, pin) not in spi:
+                    problems.append(f"no SPI {delay} bound of {pin} for the {corner} corner")
+                elif spi[(corner, delay, pin)] is not None:
+                    worst.append(spi[(corner, delay, pin)])
+            if len(worst) == len(SPI_PINS):
+                figures[f"spi {delay} {corner}"] = f"{min(worst):.3f}"
     for key in ("limits", "nets", "end"):
         if key not in figures:
             problems.append(f"sign-off report has no '{key}' line")

@@ -1,6 +1,6 @@
 # =============================================================================
 # signoff.tcl
-# Slack by corner, unrouted nets and worst paths
+# Slack, SPI input bounds, routing and worst paths
 # =============================================================================
 
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
@@ -15,6 +15,34 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner]]
   puts $handle [format "slack %-5s hold  %10.4f tns %10.4f" $corner \
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
+}
+
+# -----------------------------------------------------------------------------
+# SPI inputs to their synchronizers
+# -----------------------------------------------------------------------------
+# Each pin has one path, to its first synchronizer flop, under the delay bound
+# of the SDC. A pin without such a path is written as none, and one whose path
+# is timed against clk instead as clocked.
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    foreach port {spi_sclk spi_cs_n spi_mosi} {
+      set prefix [format "spi %-5s %s %-8s" $corner $delay $port]
+      set clocked [find_timing_paths -from [get_ports $port] -path_delay $delay \
+        -corner $corner -path_group clk -group_path_count 1]
+      set bounded [find_timing_paths -from [get_ports $port] -path_delay $delay \
+        -corner $corner -group_path_count 1]
+      if {[llength $clocked] > 0} {
+        puts $handle "$prefix clocked"
+      } elseif {[llength $bounded] == 0} {
+        puts $handle "$prefix none"
+      } else {
+        set path_end [lindex $bounded 0]
+        set arrival [get_property [lindex [get_property $path_end points] end] arrival]
+        puts $handle [format "%s arrival %10.4f slack %10.4f end %s" $prefix $arrival \
+          [get_property $path_end slack] [get_full_name [get_property $path_end endpoint]]]
+      }
+    }
+  }
 }
 
 # -----------------------------------------------------------------------------
