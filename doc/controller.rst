@@ -382,8 +382,12 @@ takes d = (tag.seq - load_seq) mod 256 and calls the window older than the
 load when d >= 128. seq_check is set at every load and cleared once
 (fe_next_seq - load_seq) mod 256 >= 64, that is, once 64 windows have opened
 since the load. The check therefore never mistakes a window for an old one
-after the sequence numbers wrap. A stale result of an element in IDENTIFY,
-ADAPT or TRACK raises ctrl_event.stale and is otherwise dropped.
+after the sequence numbers wrap. ctrl_event.stale is raised only by a RES_OK
+result that meets the bank-write rule and would otherwise be used (IDENTIFY
+with an identification point running, or ADAPT or TRACK with ident_step IDLE
+and result.seeding clear) when it is stale or, in ADAPT or TRACK, arrives
+while an update runs. Such a result is dropped. Other dropped results raise
+nothing.
 
 The sample taken at a load is the value of fe_next_seq in the grant cycle, the
 clock edge at which dac_i and dac_q change. A window that opens in the first
@@ -393,8 +397,9 @@ plus one, which every product build meets and which the reduced build must
 keep by its tx_en delay setting.
 
 Results must arrive at least 32 cycles apart. The solver's own latency gives
-that spacing, because its shortest item, the Jacobian job, takes longer. A window result that arrives while an update is still running is
-dropped with ctrl_event.stale, and the assertion checker flags it.
+that spacing, because its shortest item, the Jacobian job, takes longer. The
+assertion checker flags a window result that arrives while an update is still
+running.
 
 5. Update
 =========
@@ -488,8 +493,9 @@ and either one stays, because the distance measured at it is below 0.5 + h.
 The step exponent comes from cfg.mu_adapt_log2 and cfg.mu_track_log2, where a
 value of 7 acts as 6. Identification done sets mu_log2 to the adapt exponent
 and clears halve_count. Each ADAPT update uses mu_log2 and then increments
-halve_count. When halve_count reaches cfg.mu_halve_updates, it returns to zero
-and mu_log2 increments if it is below the track exponent. A
+halve_count. When halve_count equals cfg.mu_halve_updates, it returns to zero
+and mu_log2 increments if it is below the track exponent. The 8-bit count
+wraps at 256, so a value written below the count acts after the wrap. A
 cfg.mu_halve_updates of zero stops the halving. A TRACK update uses the track
 exponent and writes it to mu_log2.
 

@@ -903,7 +903,9 @@ Specification.
      - RL
      - 2:0
      - 3
-     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 8)
+     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 8).
+       Values above 4 act as 4 in the identification, while the enable check
+       uses 2^d as written.
    * - 0x0406
      - IDENT_AVG_LOG2
      - RW
@@ -1612,7 +1614,8 @@ to CNT_CAUSE(18), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
      - Counts
    * - 0x3000
      - CNT_WINDOWS
-     - Windows opened
+     - Windows opened. A window is counted five cycles after the cycle in
+       which its first pair is on the ADC ports.
    * - 0x3002
      - CNT_OUTCOMES
      - Verdicts, one per opened window
@@ -1665,9 +1668,12 @@ to CNT_CAUSE(18), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
 
 The starvation test of IRQ_STATUS.STARVE counts window outcomes other than a
 solved window, that is rejecting verdicts and solver results with status 1 to
-3 or 6. A result with status 0 sets the count to zero. When the count reaches
-STARVE_LIMIT the bit is set once, and the count then stays at the limit
-until the next solved window.
+3 or 6. A result with status 0 sets the count to zero. The count saturates at
+STARVE_LIMIT and stays there until the next solved window. The bit is set
+when an outcome moves the count onto the limit. After a limit below the
+count is written, the next outcome does so unless it or another outcome of
+its cycle is a solved window. A limit written equal to the count does not set
+the bit, and a limit of 0 holds the count at 0.
 
 7. Concurrent Requests
 ======================

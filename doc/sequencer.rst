@@ -186,7 +186,9 @@ cfg.freeze is high in cycle t. Table 2 gives the states and their exits.
 A drain always ends in HOLD, even when the request goes away during it. HOLD
 lasts at least one cycle, and seq_status.hold_entry is high in its first
 cycle. Reset enters HOLD, and the tx_en sample is reset to low, so RUN is
-entered no earlier than two cycles after reset ends.
+entered no earlier than two cycles after reset ends. The HOLD that reset
+enters is not an entry, so seq_status.hold_entry stays low and CNT_HOLDS
+does not count it.
 
 seq_fe_look_en is high in every cycle whose global state is RUN, whether or
 not a switch is pending, and falls with the entry into DRAIN. It lets the

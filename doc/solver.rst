@@ -86,8 +86,9 @@ the correlation and qualifier pipelines meet with a wide margin. The join then
 acts as follows.
 
 - A matching accept starts the window solve as soon as the solver is idle. The
-  snapshot is read during the three normalization cycles and released with a
-  one-cycle solver_corr_release pulse in the cycle after them.
+  snapshot is read in the three cycles after the start cycle, and
+  solver_corr_release pulses for one cycle in the fourth cycle after the
+  start.
 - A matching reject releases the snapshot in the next cycle, whether or not the
   solver is busy, and produces no result.
 - A pending verdict whose sequence number differs from that of a present
