@@ -242,7 +242,10 @@ E lies at most 12.5 ns after the SCLK edge at the pin plus the input pad and
 synchronizer setup, so spi_miso is valid at most 3 clk periods (37.5 ns) plus
 those delays and the clock-to-output time after the SCLK edge. An SCLK edge
 that arrives within the setup window of a clk edge can be resolved low there
-and seen at the next edge, which still lies within that bound.
+and seen at the next edge, which still lies within that bound. The input
+bound of section 4.3 keeps the MOSI and SCLK paths within 0.5 ns of each
+other, well inside the 2.5 ns by which the MOSI setup of Table 4 exceeds the
+12.5 ns of the first item.
 
 4.3 Timing
 ----------
@@ -304,7 +307,13 @@ until the next rising edge at the host. Table 5 splits that time. The MISO
 valid time of Table 4 is 37.5 ns plus its on-chip items (input pad,
 synchronizer setup, clock-to-output and output pad, 7.0 ns). The SDC holds
 the clock-to-output item by constraining clk to spi_miso and spi_miso_oe to
-3.0 ns, and treats the SPI inputs as asynchronous to clk.
+3.0 ns. It gives spi_sclk, spi_cs_n and spi_mosi the input pad item as their
+input delay (0.0 ns to 1.5 ns) and bounds the path from each of them to its
+first synchronizer flop at 0.0 ns to 2.0 ns, the input pad and synchronizer
+items together. This bound replaces a clocked check. It includes the setup
+time of the flop but neither clock latency nor clock uncertainty. Synthesis
+times the upper bound and layout times both, and the layout's report check
+fails when one is missed.
 
 .. list-table:: Table 5. Split of the 12.5 ns MISO margin at 20 MHz
    :header-rows: 1
@@ -894,7 +903,9 @@ Specification.
      - RL
      - 2:0
      - 3
-     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 8)
+     - Identification perturbation δ = 2^d codes, d from 0 to 4 (δ = 8).
+       Values above 4 act as 4 in the identification, while the enable check
+       uses 2^d as written.
    * - 0x0406
      - IDENT_AVG_LOG2
      - RW
@@ -1603,7 +1614,8 @@ to CNT_CAUSE(18), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
      - Counts
    * - 0x3000
      - CNT_WINDOWS
-     - Windows opened
+     - Windows opened. A window is counted five cycles after the cycle in
+       which its first pair is on the ADC ports.
    * - 0x3002
      - CNT_OUTCOMES
      - Verdicts, one per opened window
@@ -1656,9 +1668,12 @@ to CNT_CAUSE(18), CNT_STATUS(0) to CNT_STATUS(3) and CNT_STATUS(6).
 
 The starvation test of IRQ_STATUS.STARVE counts window outcomes other than a
 solved window, that is rejecting verdicts and solver results with status 1 to
-3 or 6. A result with status 0 sets the count to zero. When the count reaches
-STARVE_LIMIT the bit is set once, and the count then stays at the limit
-until the next solved window.
+3 or 6. A result with status 0 sets the count to zero. The count saturates at
+STARVE_LIMIT and stays there until the next solved window. The bit is set
+when an outcome moves the count onto the limit. After a limit below the
+count is written, the next outcome does so unless it or another outcome of
+its cycle is a solved window. A limit written equal to the count does not set
+the bit, and a limit of 0 holds the count at 0.
 
 7. Concurrent Requests
 ======================
