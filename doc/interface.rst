@@ -374,11 +374,12 @@ A register wider than 16 bits takes two words. Its low word sits at the even
 address given in the map and holds bits 15:0, and the next address holds the
 high word. Both are read and written atomically:
 
-* Reading the low word latches the high word in the same clk cycle. A read of
-  the high word returns the latched copy if the last low word shifted out
-  belonged to the same register, and the live value otherwise. The latch is
-  taken when the low word is loaded into the shift register, so a word that
-  is fetched but never shifted out because spi_cs_n rose does not move it.
+* Reading the low word fetches both words in the same clk cycle and keeps the
+  high word for the latch. A read of the high word returns the latched copy
+  if the last low word shifted out belonged to the same register, and the
+  live value otherwise. The latch is taken at the first SCLK rising edge of
+  the low word's slot, when the host clocks its first bit, so a word that is
+  fetched but never shifted out because spi_cs_n rose does not move it.
 * Writing the low word stages it and changes nothing. Writing the high word
   commits both halves in one cycle, with the staged low word if the last low
   word written belonged to the same register, and with the current low half

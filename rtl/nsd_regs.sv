@@ -48,25 +48,27 @@ module nsd_regs
   // ---------------------------------------------------------------------------
   logic      spi_regs_rd_req;
   logic      spi_regs_rd_load;
+  logic      spi_regs_rd_start;
   logic      spi_regs_wr_req;
   reg_addr_t spi_regs_addr;
   reg_data_t spi_regs_wr_data;
   reg_data_t regs_spi_rd_data;
 
   nsd_spi_slave u_spi_slave (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .spi_sclk        (spi_sclk),
-      .spi_cs_n        (spi_cs_n),
-      .spi_mosi        (spi_mosi),
-      .spi_miso        (spi_miso),
-      .spi_miso_oe     (spi_miso_oe),
-      .spi_regs_rd_req (spi_regs_rd_req),
-      .spi_regs_rd_load(spi_regs_rd_load),
-      .spi_regs_wr_req (spi_regs_wr_req),
-      .spi_regs_addr   (spi_regs_addr),
-      .spi_regs_wr_data(spi_regs_wr_data),
-      .regs_spi_rd_data(regs_spi_rd_data)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .spi_sclk         (spi_sclk),
+      .spi_cs_n         (spi_cs_n),
+      .spi_mosi         (spi_mosi),
+      .spi_miso         (spi_miso),
+      .spi_miso_oe      (spi_miso_oe),
+      .spi_regs_rd_req  (spi_regs_rd_req),
+      .spi_regs_rd_load (spi_regs_rd_load),
+      .spi_regs_rd_start(spi_regs_rd_start),
+      .spi_regs_wr_req  (spi_regs_wr_req),
+      .spi_regs_addr    (spi_regs_addr),
+      .spi_regs_wr_data (spi_regs_wr_data),
+      .regs_spi_rd_data (regs_spi_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -79,6 +81,7 @@ module nsd_regs
   reg_addr_t access_addr;
   reg_data_t stage_data_q;
   reg_addr_t stage_addr_q;
+  logic      latch_pending_q;
   reg_data_t latch_data_q;
   reg_addr_t latch_addr_q;
 
@@ -198,11 +201,26 @@ module nsd_regs
     end
   end
 
+  // The latch moves only once the host clocks the first bit of a loaded low
+  // word, so a word lost to a rising spi_cs_n leaves it alone. A fetch or
+  // write after the load can only come from a later frame and drops the
+  // pending move. Until the move, the group read data and the address still
+  // hold the loaded word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_pending_q <= 1'b0;
+    end else if (spi_regs_rd_load) begin
+      latch_pending_q <= access_wide && !access_high;
+    end else if (spi_regs_rd_start || spi_regs_rd_req || spi_regs_wr_req) begin
+      latch_pending_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latch_data_q <= '0;
       latch_addr_q <= '0;
-    end else if (spi_regs_rd_load && access_wide && !access_high) begin
+    end else if (spi_regs_rd_start && latch_pending_q) begin
       latch_data_q <= rd_value[31:16];
       latch_addr_q <= access_addr;
     end

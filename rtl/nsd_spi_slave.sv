@@ -17,6 +17,7 @@ module nsd_spi_slave
 
     output logic      spi_regs_rd_req,
     output logic      spi_regs_rd_load,
+    output logic      spi_regs_rd_start,
     output logic      spi_regs_wr_req,
     output reg_addr_t spi_regs_addr,
     output reg_data_t spi_regs_wr_data,
@@ -24,6 +25,7 @@ module nsd_spi_slave
 );
 
   localparam int BIT_COUNT_W = 4;
+  localparam logic [BIT_COUNT_W-1:0] FIRST_BIT = 4'd0;
   localparam logic [BIT_COUNT_W-1:0] LAST_BIT = 4'd15;
   localparam logic [BIT_COUNT_W-1:0] FETCH_BIT = 4'd14;
   localparam int READ_FLAG = REG_DATA_W - 2;
@@ -75,12 +77,14 @@ module nsd_spi_slave
   logic      [ REG_DATA_W-2:0] shift_in_q;
   reg_data_t                   shift_out_q;
   reg_data_t                   word_in;
+  logic                        first_bit;
   logic                        fetch_bit;
   logic                        last_bit;
 
   assign selected  = armed_q && !cs_n_sync;
   assign sclk_rise = selected && sclk_sync && !sclk_prev_q;
   assign word_in   = {shift_in_q[REG_DATA_W-2:0], mosi_prev_q};
+  assign first_bit = bit_count_q == FIRST_BIT;
   assign fetch_bit = bit_count_q == FETCH_BIT;
   assign last_bit  = bit_count_q == LAST_BIT;
 
@@ -134,23 +138,27 @@ module nsd_spi_slave
   // ---------------------------------------------------------------------------
   logic      rd_req_d;
   logic      rd_load_d;
+  logic      rd_start_d;
   logic      wr_req_d;
   reg_addr_t fetch_addr;
 
   assign fetch_addr = header_q ? word_in[REG_ADDR_W-1:0] : word_addr_q + 1'b1;
   assign rd_req_d   = sclk_rise && fetch_bit && (header_q ? word_in[READ_FLAG] : read_q);
   assign rd_load_d  = sclk_rise && last_bit && read_q;
+  assign rd_start_d = sclk_rise && first_bit && !header_q && read_q;
   assign wr_req_d   = sclk_rise && last_bit && !header_q && !read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spi_regs_rd_req  <= 1'b0;
-      spi_regs_rd_load <= 1'b0;
-      spi_regs_wr_req  <= 1'b0;
+      spi_regs_rd_req   <= 1'b0;
+      spi_regs_rd_load  <= 1'b0;
+      spi_regs_rd_start <= 1'b0;
+      spi_regs_wr_req   <= 1'b0;
     end else begin
-      spi_regs_rd_req  <= rd_req_d;
-      spi_regs_rd_load <= rd_load_d;
-      spi_regs_wr_req  <= wr_req_d;
+      spi_regs_rd_req   <= rd_req_d;
+      spi_regs_rd_load  <= rd_load_d;
+      spi_regs_rd_start <= rd_start_d;
+      spi_regs_wr_req   <= wr_req_d;
     end
   end
 

@@ -18,15 +18,20 @@ module nsd_regs_sva
     input logic spi_selected,
     input logic spi_sclk_rise,
 
-    input logic      spi_regs_rd_req,
-    input logic      spi_regs_rd_load,
-    input logic      spi_regs_wr_req,
-    input logic      wr_valid,
-    input logic      wr_low,
-    input reg_addr_t access_addr,
-    input reg_data_t spi_regs_wr_data,
-    input logic      latch_hit,
-    input logic      access_high,
+    input logic             spi_regs_rd_req,
+    input logic             spi_regs_rd_load,
+    input logic             spi_regs_rd_start,
+    input logic             spi_regs_wr_req,
+    input logic             wr_valid,
+    input logic             wr_low,
+    input reg_addr_t        access_addr,
+    input reg_data_t        spi_regs_wr_data,
+    input logic             latch_hit,
+    input logic             latch_pending,
+    input reg_data_t        latch_data,
+    input reg_addr_t        latch_addr,
+    input logic             access_high,
+    input logic      [31:0] rd_value,
 
     input cfg_t regs_cfg,
     input logic cnt_clear,
@@ -68,6 +73,8 @@ module nsd_regs_sva
   assert property (spi_regs_wr_req |-> $past(spi_sclk_rise));
 
   assert property (spi_regs_rd_load |-> $past(spi_sclk_rise));
+
+  assert property (spi_regs_rd_start |-> $past(spi_sclk_rise));
 
   // A host within the SCLK limits leaves the register file a cycle to fetch.
   assert property (spi_regs_rd_req |-> !spi_regs_rd_load ##1 !spi_regs_rd_load);
@@ -133,6 +140,19 @@ module nsd_regs_sva
   ));
 
   // ---------------------------------------------------------------------------
+  // High word latch
+  // ---------------------------------------------------------------------------
+  // The latch moves when the host clocks the first bit of a low word
+  assert property ($changed(
+      {latch_data, latch_addr}
+  ) |-> $past(
+      spi_regs_rd_start && !access_high && reg_is_wide(access_addr)
+  ));
+
+  // Read data holds between fetches, so a later move copies the loaded word
+  assert property ($changed(rd_value) |-> $past(spi_regs_rd_req));
+
+  // ---------------------------------------------------------------------------
   // Outcome inputs, each counted in exactly one cause or status counter
   // ---------------------------------------------------------------------------
   assert property (qual_verdict.valid |-> qual_verdict.accept == (qual_verdict.cause == CAUSE_NONE));
@@ -183,6 +203,8 @@ module nsd_regs_sva
   cover property (spi_regs_rd_load ##[1:$] spi_regs_rd_load);
   cover property (wr_valid && !wr_low);
   cover property (spi_regs_rd_req && access_high && latch_hit);
+  cover property (latch_pending && spi_regs_rd_start);
+  cover property (latch_pending && spi_regs_rd_req);
   cover property (wr_valid && |regs_cfg.enable && access_addr == REG_CODE_MIN_I);
   cover property (|(irq_set & irq_status) && wr_valid && access_addr == REG_IRQ_STATUS);
   cover property (cnt_clear && |event_hit);
@@ -192,32 +214,37 @@ endmodule
 bind nsd_regs nsd_regs_sva #(
     .NUM_ELEMENTS(NUM_ELEMENTS)
 ) u_regs_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .spi_miso        (spi_miso),
-    .spi_miso_oe     (spi_miso_oe),
-    .spi_armed       (u_spi_slave.armed_q),
-    .spi_selected    (u_spi_slave.selected),
-    .spi_sclk_rise   (u_spi_slave.sclk_rise),
-    .spi_regs_rd_req (spi_regs_rd_req),
-    .spi_regs_rd_load(spi_regs_rd_load),
-    .spi_regs_wr_req (spi_regs_wr_req),
-    .wr_valid        (wr_valid),
-    .wr_low          (wr_low),
-    .access_addr     (access_addr),
-    .spi_regs_wr_data(spi_regs_wr_data),
-    .latch_hit       (latch_hit),
-    .access_high     (access_high),
-    .regs_cfg        (regs_cfg),
-    .cnt_clear       (cnt_clear),
-    .qual_verdict    (qual_verdict),
-    .solver_result   (solver_result),
-    .event_hit       (u_events.event_hit),
-    .event_count     (u_events.event_count_q),
-    .cause_hit       (u_events.cause_hit),
-    .cause_count     (u_events.cause_count_q),
-    .irq_set         (u_events.irq_set),
-    .irq_status      (u_events.irq_status_q),
-    .irq_enable      (u_events.irq_enable_q),
-    .irq             (irq)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .spi_miso         (spi_miso),
+    .spi_miso_oe      (spi_miso_oe),
+    .spi_armed        (u_spi_slave.armed_q),
+    .spi_selected     (u_spi_slave.selected),
+    .spi_sclk_rise    (u_spi_slave.sclk_rise),
+    .spi_regs_rd_req  (spi_regs_rd_req),
+    .spi_regs_rd_load (spi_regs_rd_load),
+    .spi_regs_rd_start(spi_regs_rd_start),
+    .spi_regs_wr_req  (spi_regs_wr_req),
+    .wr_valid         (wr_valid),
+    .wr_low           (wr_low),
+    .access_addr      (access_addr),
+    .spi_regs_wr_data (spi_regs_wr_data),
+    .latch_hit        (latch_hit),
+    .latch_pending    (latch_pending_q),
+    .latch_data       (latch_data_q),
+    .latch_addr       (latch_addr_q),
+    .access_high      (access_high),
+    .rd_value         (rd_value),
+    .regs_cfg         (regs_cfg),
+    .cnt_clear        (cnt_clear),
+    .qual_verdict     (qual_verdict),
+    .solver_result    (solver_result),
+    .event_hit        (u_events.event_hit),
+    .event_count      (u_events.event_count_q),
+    .cause_hit        (u_events.cause_hit),
+    .cause_count      (u_events.cause_count_q),
+    .irq_set          (u_events.irq_set),
+    .irq_status       (u_events.irq_status_q),
+    .irq_enable       (u_events.irq_enable_q),
+    .irq              (irq)
 );
