@@ -55,6 +55,8 @@ module nsd_regs_sva
   default disable iff (!rst_n);
 
   logic [4*CODE_W+7-1:0] locked_fields;
+  cfg_t                  held_cfg;
+  logic                  command_write;
 
   assign locked_fields = {
     regs_cfg.code_min_i,
@@ -64,6 +66,14 @@ module nsd_regs_sva
     regs_cfg.step_max,
     regs_cfg.delta_log2
   };
+
+  // Every field but the self-clearing command pulses
+  always_comb begin
+    held_cfg          = regs_cfg;
+    held_cfg.skew_cmd = '0;
+  end
+
+  assign command_write = wr_valid && access_addr == REG_COMMAND;
 
   // ---------------------------------------------------------------------------
   // SPI slave
@@ -90,7 +100,21 @@ module nsd_regs_sva
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  assert property ($changed(regs_cfg) |-> $past(wr_valid));
+  assert property ($changed(held_cfg) |-> $past(wr_valid));
+
+  // Command pulses last one cycle and follow a write of their own bit
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_skew_cmd
+    assert property (regs_cfg.skew_cmd[e] |-> $past(
+        command_write && spi_regs_wr_data[COMMAND_SKEW_SEARCH_LSB+e]
+    ));
+    assert property (command_write && spi_regs_wr_data[COMMAND_SKEW_SEARCH_LSB+e] |=>
+                     regs_cfg.skew_cmd[e]);
+    assert property (regs_cfg.skew_cmd[e] |=> !regs_cfg.skew_cmd[e]);
+  end
+
+  assert property (cnt_clear |-> $past(command_write && spi_regs_wr_data[COMMAND_CNT_CLEAR_BIT]));
+  assert property (command_write && spi_regs_wr_data[COMMAND_CNT_CLEAR_BIT] |=> cnt_clear);
+  assert property (cnt_clear |=> !cnt_clear);
 
   assert property ($past(|regs_cfg.enable) |-> $stable(locked_fields));
 
@@ -105,7 +129,8 @@ module nsd_regs_sva
   end
 
   for (genvar e = NUM_ELEMENTS; e < MAX_ELEMENTS; e++) begin : g_absent
-    assert property (!regs_cfg.enable[e] && regs_cfg.start_i[e] == CODE_W'(RESET_START_CODE) &&
+    assert property (!regs_cfg.enable[e] && !regs_cfg.skew_cmd[e] &&
+                     regs_cfg.start_i[e] == CODE_W'(RESET_START_CODE) &&
                      regs_cfg.start_q[e] == CODE_W'(RESET_START_CODE));
   end
 
