@@ -200,6 +200,11 @@ Table 2 lists the fields of one bank with their values after reset. Enable
      - 8
      - 0
      - Results taken at the current point, or hold-off results left
+   * - ident_avg_log2
+     - 3
+     - 0
+     - Averaging exponent a of the identification, taken from
+       cfg.ident_avg_log2 at its start (section 6.1). Kept by enable.
    * - ident_sum_re, ident_sum_im
      - 32 each, signed
      - 0
@@ -453,7 +458,11 @@ If ``|acc| <= T``, res takes acc and the code stays. Otherwise the code moves.
 The rounding of c + acc is to the nearest code with ties toward plus infinity.
 Because ``|acc| > T >= 2048``, q is never zero. A code held by step_max = 0 or by
 a bound leaves res at +-T. The residual never leaves +-(0.5 + h) codes after an
-update, and e, diff and acc are wide enough that no sum wraps.
+update, with h the value that update used, and e, diff and acc are wide enough
+that no sum wraps. h is read from cfg.track_hyst at each update, so a write of
+the field applies from the next update of each element. A residual left by an
+earlier update can lie outside the new band until then, and that update brings
+it inside.
 
 With a Jacobian that is off, e is a scaled distance. On an axis with loop
 gain g (g = 1 for an exact J, and K J differs from the identity by the
@@ -701,8 +710,8 @@ the next save by 2^keff updates.
 
 Identification runs while the element is in IDENTIFY. Table 5 lists the steps
 of ident_step. With delta = 2^d, where d is cfg.delta_log2 and values above 4
-act as 4, M = 2^cfg.ident_avg_log2 and centre (ci, cq), each step commits the
-code of the next point as it starts.
+act as 4, M = 2^a, where a is the bank's ident_avg_log2, and centre (ci, cq),
+each step commits the code of the next point as it starts.
 
 .. list-table:: Table 5. Identification steps
    :header-rows: 1
@@ -749,8 +758,17 @@ seq_ctrl_ident_start takes the centre from the committed code moved inside
 [code_min + delta, code_max - delta] on each axis, zeroes the residuals, the
 sums, the centre sums, ident_count, adapt_ref_valid, wd_armed, wd_run,
 growth_run, bound_run_i and bound_run_q, adapt_count, the settle counts and
-last_move, and enters PLUS_I. A restart after the hold-off does the same. A start during a
-running identification restarts it around the stored centre.
+last_move, sets ident_avg_log2 to cfg.ident_avg_log2, and enters PLUS_I. A
+restart after the hold-off does the same. A start during a running
+identification restarts it around the stored centre.
+
+The field is sampled in the cycle of the start, and only there, so every
+identification uses one M from its first result to its centre error. Every
+reader of a takes the bank's value: the end of each point in Table 5, the
+column scale of section 6.2 and the centre mean of section 6.3. A write of
+cfg.ident_avg_log2 therefore applies from the next start or restart of each
+element, and never changes a running identification. In Nisida-DPD-4 each
+element samples the field at its own start.
 
 6.2 Measurement
 ---------------
@@ -763,7 +781,7 @@ the column of J is written from the sums D and the sums return to zero.
 
 ::
 
-    s = 3 - d - cfg.ident_avg_log2
+    s = 3 - d - a
     J = sat_24(D * 2^s)                          for s >= 0
     J = sat_24(floor((D + 2^(-s-1)) / 2^-s))     for s < 0
 
@@ -773,7 +791,7 @@ Every result taken at any of the four points also adds r3_re and r3_im to
 centre_sum_re and centre_sum_im, plus and minus points alike. The plus and
 minus points of each axis lie symmetrically about the centre, so the mean of
 r3 over the 4M windows is r3 at the centre, with the noise of 4M windows.
-The sums hold 4M results of 24 bits for every M of the field without
+The sums hold 4M results of 24 bits for every a from 0 to 7 without
 wrapping.
 
 6.3 Jacobian job
@@ -788,8 +806,8 @@ element is in JOB or holds CENTRE in its bank, or a job is outstanding.
 
 A RES_JAC_OK result writes K, sets ident_step to CENTRE, sets mu_log2 and
 halve_count as in section 5.3, and clears good_run and the alarm. The
-controller then computes the error at the centre with the new K. With
-a = cfg.ident_avg_log2 in the cycle the computation starts, it forms
+controller then computes the error at the centre with the new K. With a
+the bank's ident_avg_log2 (section 6.1), it forms
 
 ::
 
@@ -1285,7 +1303,7 @@ LSB squared).
 ================
 
 The bound checker nsd_coef_ctrl_sva asserts the residual bounds of section
-5.2, the step limit and bounds of every update that does not trip, the bounds
+5.2, each against the h of the update that wrote the residual, the step limit and bounds of every update that does not trip, the bounds
 of the last-good codes, that a result other than RES_OK never reaches an
 update or an identification sum, that last good changes only at an enable or
 a save, that a trip restores the last-good codes with zero residuals as a

@@ -1689,6 +1689,16 @@ effect (edge E + 3 of section 4.2).
      - Window-shaping fields (front end and qualifier) are sampled when a
        window opens, so the write applies from the next window. Solver and
        controller fields apply from the next result that reads them.
+   * - IDENT_AVG_LOG2 written while an element identifies
+     - The element keeps the value that it sampled at the start of its
+       identification for the end of every point, the Jacobian columns and
+       the centre error, so the new value applies from its next
+       identification start or restart (Controller Specification,
+       section 6.1). In Nisida-DPD-4 each element samples at its own start.
+   * - TRACK_HYST written while an element is in TRACK
+     - Applies from the next update of the element. A residual left by an
+       earlier update can lie beyond the new 0.5 + h until that update, which
+       brings it inside (Controller Specification, section 5.2).
    * - TX_DELAY written while windows are enabled, or within 64 cycles after
        the engine leaves RUN
      - The front end keeps the delay in use until the window enable has been
