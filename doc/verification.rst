@@ -676,6 +676,14 @@ simulator, with the options of make test-sim.
    * - ctrl_elements
      - Four banks with the switch moving
      - 13,556
+   * - ctrl_ident_avg
+     - ident_avg_log2 lowered and raised in mid-point, each element keeping
+       the value sampled at its own identification start
+     - 6,395
+   * - ctrl_track_hyst
+     - track_hyst lowered below the residual of an element in TRACK, the
+       next update bringing it inside the new band
+     - 1,968
    * - ctrl_reset
      - Reset mid-update, a result in the first cycle after reset
      - 1,445

@@ -58,8 +58,6 @@ module nsd_coef_ctrl
   logic signed [ CODE_X_W-1:0] centre_high_i;
   logic signed [ CODE_X_W-1:0] centre_low_q;
   logic signed [ CODE_X_W-1:0] centre_high_q;
-  logic        [COUNTER_W-1:0] point_last;
-  logic signed [  SHIFT_W-1:0] jac_shift;
   logic        [          2:0] mu_adapt;
   logic        [          2:0] mu_track;
 
@@ -71,9 +69,6 @@ module nsd_coef_ctrl
     centre_high_i = widen(cfg.code_max_i) - delta;
     centre_low_q  = widen(cfg.code_min_q) + delta;
     centre_high_q = widen(cfg.code_max_q) - delta;
-    point_last    = (COUNTER_W'(1'b1) << cfg.ident_avg_log2) - 1'b1;
-    jac_shift = SHIFT_W'(JAC_SHIFT_BASE) - $signed(SHIFT_W'(delta_log2)) -
-        $signed(SHIFT_W'(cfg.ident_avg_log2));
     mu_adapt = limit_mu(cfg.mu_adapt_log2);
     mu_track = limit_mu(cfg.mu_track_log2);
   end
@@ -181,8 +176,7 @@ module nsd_coef_ctrl
       .seq_ctrl_obs_settled  (seq_ctrl_obs_settled),
       .dac_intake_stale      (dac_stale),
       .upd_intake_busy       (upd_busy_q || centre_start),
-      .ctrl_intake_jac_shift (jac_shift),
-      .ctrl_intake_point_last(point_last),
+      .ctrl_intake_delta_log2(delta_log2),
       .intake_ident          (intake_ident),
       .intake_update         (intake_update),
       .in_valid_a            (in_valid_a),
@@ -266,8 +260,8 @@ module nsd_coef_ctrl
     centre_kinv  = '0;
     for (int e = 0; e < NUM_ELEMENTS; e++) begin
       if (centre_elem == ELEM_W'(unsigned'(e))) begin
-        centre_r3_re = centre_mean(bank_q[e].centre_sum_re, cfg.ident_avg_log2);
-        centre_r3_im = centre_mean(bank_q[e].centre_sum_im, cfg.ident_avg_log2);
+        centre_r3_re = centre_mean(bank_q[e].centre_sum_re, bank_q[e].ident_avg_log2);
+        centre_r3_im = centre_mean(bank_q[e].centre_sum_im, bank_q[e].ident_avg_log2);
         centre_kinv  = bank_q[e].kinv;
       end
     end

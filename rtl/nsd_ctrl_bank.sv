@@ -415,6 +415,7 @@ module nsd_ctrl_bank
         bank.res_q = '0;
         bank.ident_step = IDENT_PLUS_I;
         bank.ident_count = '0;
+        bank.ident_avg_log2 = cfg.ident_avg_log2;
         bank.ident_sum_re = '0;
         bank.ident_sum_im = '0;
         bank.centre_sum_re = '0;

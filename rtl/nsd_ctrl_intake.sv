@@ -25,8 +25,7 @@ module nsd_ctrl_intake
     input logic  [NUM_ELEMENTS-1:0] dac_intake_stale,
     input logic                     upd_intake_busy,
 
-    input logic signed [  SHIFT_W-1:0] ctrl_intake_jac_shift,
-    input logic        [COUNTER_W-1:0] ctrl_intake_point_last,
+    input logic [2:0] ctrl_intake_delta_log2,
 
     output logic [NUM_ELEMENTS-1:0] intake_ident,
     output logic [NUM_ELEMENTS-1:0] intake_update,
@@ -153,6 +152,7 @@ module nsd_ctrl_intake
   // ---------------------------------------------------------------------------
   ident_step_e                 in_step_a;
   logic        [COUNTER_W-1:0] in_count_a;
+  logic        [          2:0] in_avg_log2_a;
   logic signed [    SUM_W-1:0] in_sum_re_a;
   logic signed [    SUM_W-1:0] in_sum_im_a;
   logic signed [   CSUM_W-1:0] in_csum_re_a;
@@ -161,6 +161,7 @@ module nsd_ctrl_intake
   always_comb begin
     in_step_a      = bank_intake_q[0].ident_step;
     in_count_a     = bank_intake_q[0].ident_count;
+    in_avg_log2_a  = bank_intake_q[0].ident_avg_log2;
     in_sum_re_a    = bank_intake_q[0].ident_sum_re;
     in_sum_im_a    = bank_intake_q[0].ident_sum_im;
     in_csum_re_a   = bank_intake_q[0].centre_sum_re;
@@ -176,6 +177,7 @@ module nsd_ctrl_intake
       if (in_elem_a == ELEM_W'(unsigned'(e))) begin
         in_step_a      = bank_intake_q[e].ident_step;
         in_count_a     = bank_intake_q[e].ident_count;
+        in_avg_log2_a  = bank_intake_q[e].ident_avg_log2;
         in_sum_re_a    = bank_intake_q[e].ident_sum_re;
         in_sum_im_a    = bank_intake_q[e].ident_sum_im;
         in_csum_re_a   = bank_intake_q[e].centre_sum_re;
@@ -194,9 +196,16 @@ module nsd_ctrl_intake
   // ---------------------------------------------------------------------------
   // Identification sums and Jacobian column
   // ---------------------------------------------------------------------------
+  logic        [COUNTER_W-1:0] point_last;
+  logic signed [  SHIFT_W-1:0] jac_shift;
+
   always_comb begin
+    point_last = (COUNTER_W'(1'b1) << in_avg_log2_a) - 1'b1;
+    jac_shift = SHIFT_W'(JAC_SHIFT_BASE) - $signed(SHIFT_W'(ctrl_intake_delta_log2)) -
+        $signed(SHIFT_W'(in_avg_log2_a));
+
     ident_minus      = in_step_a inside {IDENT_MINUS_I, IDENT_MINUS_Q};
-    ident_point_done = in_count_a == ctrl_intake_point_last;
+    ident_point_done = in_count_a == point_last;
 
     if (ident_minus) begin
       ident_sum_re = in_sum_re_a - SUM_W'(in_r3_re_a);
@@ -210,8 +219,8 @@ module nsd_ctrl_intake
     centre_sum_re = in_csum_re_a + CSUM_W'(in_r3_re_a);
     centre_sum_im = in_csum_im_a + CSUM_W'(in_r3_im_a);
 
-    ident_col_re = jac_column(ident_sum_re, ctrl_intake_jac_shift);
-    ident_col_im = jac_column(ident_sum_im, ctrl_intake_jac_shift);
+    ident_col_re = jac_column(ident_sum_re, jac_shift);
+    ident_col_im = jac_column(ident_sum_im, jac_shift);
   end
 
 endmodule

@@ -49,6 +49,7 @@ package nsd_ctrl_pkg;
     logic [CODE_W-1:0]        centre_i;
     logic [CODE_W-1:0]        centre_q;
     logic [COUNTER_W-1:0]     ident_count;
+    logic [2:0]               ident_avg_log2;
     logic signed [SUM_W-1:0]  ident_sum_re;
     logic signed [SUM_W-1:0]  ident_sum_im;
     logic signed [CSUM_W-1:0] centre_sum_re;

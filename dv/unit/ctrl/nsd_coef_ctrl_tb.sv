@@ -310,6 +310,7 @@ module nsd_coef_ctrl_tb;
   bit job_solver_on;
   int updates_seen;
   int worst_residual;
+  int residual_limit[ELEMENTS];
 
   // Event masks of the model, in the order of the count arrays
   localparam int EVENT_MASK[EVENT_KINDS] = '{EV_UPDATE, EV_STALE, EV_IDENT_DONE, EV_IDENT_FAIL,
@@ -342,8 +343,11 @@ module nsd_coef_ctrl_tb;
           $display("%s: element %0d trip by %s in %s at cycle %0d", test_name, e,
                    ctrl_bank_status[e].trip_cause.name(), seq_ctrl_mode[e].name(), cycle);
 
-        // residual invariant and bounds of the committed code
+        // Residual invariant and bounds of the committed code. The update
+        // event follows the residual write, so the limit takes the larger of
+        // the hysteresis at the last update event and the current one.
         hyst = int'(cfg.track_hyst);
+        if (residual_limit[e] > hyst) hyst = residual_limit[e];
         res  = int'(ctrl_bank_status[e].res_i);
         if (res < 0) res = -res;
         if (res > worst_residual) worst_residual = res;
@@ -363,6 +367,7 @@ module nsd_coef_ctrl_tb;
       end
       if (ctrl_event.update) begin
         dut_events[ctrl_event.elem][event_index(EV_UPDATE)]++;
+        residual_limit[ctrl_event.elem] = int'(cfg.track_hyst);
         updates_seen++;
       end
       if (ctrl_event.stale) dut_events[ctrl_event.elem][event_index(EV_STALE)]++;
@@ -435,6 +440,11 @@ module nsd_coef_ctrl_tb;
   int       result_log2n;
   bit       result_seeding;
 
+  // With avg_held_on, each element's results reach the model with the
+  // ident_avg_log2 that the element sampled at its identification start.
+  bit       avg_held_on;
+  int       avg_held[ELEMENTS];
+
   // One result pulse, applied to the model in the cycle the DUT takes it
   task automatic send_result(input bit jacobian, input res_status_e status,
                              input logic [ELEM_W-1:0] elem, input logic [SEQ_W-1:0] seq,
@@ -462,6 +472,7 @@ module nsd_coef_ctrl_tb;
     solver_result.kinv.k_exp     = K_EXP_W'(k_exp);
     @(posedge clk);
     target = jacobian ? job_target() : int'(elem);
+    if (avg_held_on) nsd_loop_cfg_set("ident_avg_log2", longint'(avg_held[target]));
     events = nsd_loop_ctrl_take(int'(jacobian), int'(status),
                                 int'(!jacobian && result_seeding), int'(elem), int'(seq),
                                 result_log2n, r3_re, r3_im, k[0], k[1], k[2], k[3], k_exp,
@@ -502,6 +513,10 @@ module nsd_coef_ctrl_tb;
       default: seq_ctrl_abandon[elem] = 1'b1;
     endcase
     @(posedge clk);
+    if (kind == 1 && avg_held_on) begin
+      avg_held[elem] = int'(cfg.ident_avg_log2);
+      nsd_loop_cfg_set("ident_avg_log2", longint'(cfg.ident_avg_log2));
+    end
     case (kind)
       0: nsd_loop_ctrl_enable(elem);
       1: nsd_loop_ctrl_ident_start(elem);
@@ -676,6 +691,7 @@ module nsd_coef_ctrl_tb;
     sync_cfg();
     result_log2n   = LOG2N_MIN;
     result_seeding = 1'b0;
+    avg_held_on    = 1'b0;
     job_solver_on = 1'b1;
     seq_ctrl_obs_elem = '0;
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
@@ -685,9 +701,10 @@ module nsd_coef_ctrl_tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     for (int e = 0; e < ELEMENTS; e++) begin
-      loads_seen[e]   = 0;
-      dut_clears[e]   = 0;
-      model_clears[e] = 0;
+      loads_seen[e]     = 0;
+      dut_clears[e]     = 0;
+      model_clears[e]   = 0;
+      residual_limit[e] = 0;
       for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
@@ -923,6 +940,121 @@ module nsd_coef_ctrl_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Configuration writes during identification and TRACK
+  // ---------------------------------------------------------------------------
+  // Windows of one element until it has taken results at step
+  task automatic ident_to(input int elem, input ident_step_e step, input int results);
+    int taken;
+
+    taken = 0;
+    for (int i = 0; i < 300 && taken < results; i++) begin
+      if (ctrl_seq_load_pending[elem]) begin
+        grant_pending();
+      end else if (ctrl_seq_jac_pending) begin
+        repeat (20) @(negedge clk);
+      end else begin
+        if (ctrl_bank_status[elem].ident_step == step) taken++;
+        send_window(elem);
+      end
+      compare_all($sformatf("element %0d toward step %0d", elem, step));
+    end
+    if (ctrl_bank_status[elem].ident_step != step || taken != results)
+      fail($sformatf("element %0d at step %0d after %0d results, expected step %0d after %0d",
+                     elem, ctrl_bank_status[elem].ident_step, taken, step, results));
+  endtask
+
+  task automatic observe(input int elem);
+    seq_ctrl_obs_elem = ELEM_W'(elem);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // IDENT_AVG_LOG2 lowered and raised in mid-point, each element keeping the
+  // value it sampled at its start
+  task automatic test_ident_avg();
+    start_test();
+    plant_set(real'(1 << 15), 30.0, 1'b0, 131.3, 126.6, 500);
+    for (int e = 0; e < ELEMENTS; e++) begin
+      cfg.start_i[e] = 8'(120 + 4 * e);
+      cfg.start_q[e] = 8'(130 - 4 * e);
+    end
+    cfg.ident_avg_log2 = 3'd3;
+    sync_cfg();
+    avg_held_on = 1'b1;
+
+    // lowered from 3 to 1 after three results at PLUS_I
+    enable_element(0);
+    ident_to(0, IDENT_PLUS_I, 3);
+    cfg.ident_avg_log2 = 3'd1;
+    identify(0, 40);
+    adapt(0, 4);
+
+    // raised from 1 to 3 after one result at PLUS_Q
+    observe(1);
+    enable_element(1);
+    ident_to(1, IDENT_PLUS_Q, 1);
+    cfg.ident_avg_log2 = 3'd3;
+    identify(1, 80);
+    adapt(1, 4);
+
+    // lowered from 4 to 0 after 13 results at MINUS_Q, while element 3
+    // starts under the new value
+    cfg.ident_avg_log2 = 3'd4;
+    observe(2);
+    enable_element(2);
+    ident_to(2, IDENT_MINUS_Q, 13);
+    cfg.ident_avg_log2 = 3'd0;
+    observe(3);
+    enable_element(3);
+    identify(3, 20);
+    observe(2);
+    identify(2, 40);
+    adapt(2, 4);
+
+    // the next identification of element 0 takes the new value
+    observe(0);
+    seq_ctrl_mode[0] <= MODE_IDENTIFY;
+    pulse_command(1, 0);
+    identify(0, 20);
+    adapt(0, 4);
+  endtask
+
+  // TRACK_HYST lowered below the residual of an element in TRACK
+  task automatic test_track_hyst();
+    int res;
+
+    start_test();
+    cfg.track_hyst     = 11'h7FF;
+    cfg.conv_filt_log2 = 3'd2;
+    cfg.good_thresh    = 16'h0C00;
+    sync_cfg();
+    plant_set(real'(1 << 15), 20.0, 1'b0, 140.0, 120.0, 100);
+    enable_element(0);
+    identify(0);
+    for (int i = 0; i < 100 && seq_ctrl_mode[0] != MODE_TRACK; i++) adapt(0, 1);
+    if (seq_ctrl_mode[0] != MODE_TRACK) fail("element did not reach TRACK");
+
+    // drift of 0.8 code, held by the wide hysteresis
+    plant_opt_i -= 3277;
+    res = 0;
+    for (int i = 0; i < 60 && res <= HALF_CODE + 256; i++) begin
+      adapt(0, 1);
+      res = -int'(ctrl_bank_status[0].res_i);
+    end
+    if (res <= HALF_CODE + 256 || seq_ctrl_mode[0] != MODE_TRACK)
+      fail($sformatf("I residual %0d in %s, expected beyond 0.5 + 1/16 code in TRACK",
+                     -res, seq_ctrl_mode[0].name()));
+
+    cfg.track_hyst = 11'h100;
+    sync_cfg();
+    repeat (20) @(negedge clk);
+    adapt(0, 1);
+    res = int'(ctrl_bank_status[0].res_i);
+    if (res > HALF_CODE + 256 || res < -(HALF_CODE + 256))
+      fail($sformatf("I residual %0d after the update, beyond 0.5 + 1/16 code", res));
+    adapt(0, 10);
+  endtask
+
   // Reset in mid-update, then a result in the first cycle after reset
   task automatic test_reset();
     start_test();
@@ -945,9 +1077,10 @@ module nsd_coef_ctrl_tb;
     void'(nsd_loop_ctrl_clears());
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
     for (int e = 0; e < ELEMENTS; e++) begin
-      loads_seen[e]   = 0;
-      dut_clears[e]   = 0;
-      model_clears[e] = 0;
+      loads_seen[e]     = 0;
+      dut_clears[e]     = 0;
+      model_clears[e]   = 0;
+      residual_limit[e] = 0;
       for (int i = 0; i < EVENT_KINDS; i++) begin
         dut_events[e][i]   = 0;
         model_events[e][i] = 0;
@@ -1513,6 +1646,8 @@ module nsd_coef_ctrl_tb;
       "ctrl_schedule":    test_schedule();
       "ctrl_ident_cases": test_ident_cases();
       "ctrl_elements":    test_elements();
+      "ctrl_ident_avg":   test_ident_avg();
+      "ctrl_track_hyst":  test_track_hyst();
       "ctrl_reset":       test_reset();
       "ctrl_wd_start":    test_wd_start();
       "ctrl_wd_restore":  test_wd_restore();
