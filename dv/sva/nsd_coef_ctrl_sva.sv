@@ -75,6 +75,21 @@ module nsd_coef_ctrl_sva
   end
 
   // ---------------------------------------------------------------------------
+  // Hysteresis of the update
+  // ---------------------------------------------------------------------------
+  // The move stage forms its threshold one cycle before the bank write, so a
+  // residual is bounded by the hysteresis of that cycle, not the live field.
+  logic [CODE_FRAC-2:0] track_hyst_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_hyst_prev <= '0;
+    end else begin
+      track_hyst_prev <= cfg.track_hyst;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
   logic window_result;
@@ -135,6 +150,7 @@ module nsd_coef_ctrl_sva
     logic [CODE_W-1:0] code_q_prev;
     logic [       3:0] step_max_prev;
     int                limit_all;
+    int                limit_next;
     int                res_i;
     int                res_q;
     int                step_i;
@@ -152,17 +168,27 @@ module nsd_coef_ctrl_sva
       end
     end
 
-    assign limit_all = HALF_CODE + int'(cfg.track_hyst);
+    // Band of the last update, kept until the next one
+    assign limit_next = HALF_CODE + (upd_track_q ? int'(track_hyst_prev) : 0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        limit_all <= HALF_CODE;
+      end else if (bank_update[e]) begin
+        limit_all <= limit_next;
+      end
+    end
+
     assign res_i     = int'(ctrl_bank_status[e].res_i);
     assign res_q     = int'(ctrl_bank_status[e].res_q);
     assign step_i    = int'(ctrl_bank_status[e].code_i) - int'(code_i_prev);
     assign step_q    = int'(ctrl_bank_status[e].code_q) - int'(code_q_prev);
 
-    // Accumulator stays within 0.5 + h of the committed code
+    // Accumulator stays within 0.5 + h of the committed code, h of the update
     a_residual_track :
     assert property (@(posedge clk) disable iff (!rst_n)
         (res_i <= limit_all && res_i >= -limit_all && res_q <= limit_all && res_q >= -limit_all))
-    else $error("element %0d residual beyond 0.5 + track hysteresis", e);
+    else $error("element %0d residual beyond 0.5 + hysteresis of its update", e);
 
     a_residual_adapt :
     assert property (@(posedge clk) disable iff (!rst_n)
