@@ -919,14 +919,45 @@ module nsd_loop_checker
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
+  // An update reads the hysteresis two cycles before its residual shows, and
+  // a later write of the field applies from the next update, so each residual
+  // is held to the largest hysteresis of the three cycles up to its change.
+  logic [CODE_FRAC-2:0] track_hyst_prev[2];
+
+  always @(posedge clk) begin
+    track_hyst_prev[0] <= cfg.track_hyst;
+    track_hyst_prev[1] <= track_hyst_prev[0];
+  end
+
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_element
+    logic signed [RES_W-1:0] res_i_prev;
+    logic signed [RES_W-1:0] res_q_prev;
+    int                      limit_held;
+    int                      residual_limit;
+    int                      hyst_recent;
+
+    always_comb begin
+      hyst_recent = int'(cfg.track_hyst);
+      if (int'(track_hyst_prev[0]) > hyst_recent) hyst_recent = int'(track_hyst_prev[0]);
+      if (int'(track_hyst_prev[1]) > hyst_recent) hyst_recent = int'(track_hyst_prev[1]);
+      residual_limit = limit_held;
+      if (ctrl_bank_status[e].res_i != res_i_prev || ctrl_bank_status[e].res_q != res_q_prev)
+        residual_limit = HALF_CODE + hyst_recent;
+    end
+
+    always @(posedge clk) begin
+      res_i_prev <= ctrl_bank_status[e].res_i;
+      res_q_prev <= ctrl_bank_status[e].res_q;
+      limit_held <= rst_n ? residual_limit : HALF_CODE + int'(cfg.track_hyst);
+    end
+
     residual_within_hysteresis :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ($signed(ctrl_bank_status[e].res_i) <= HALF_CODE + int'(cfg.track_hyst)) &&
-      ($signed(ctrl_bank_status[e].res_i) >= -HALF_CODE - int'(cfg.track_hyst)) &&
-      ($signed(ctrl_bank_status[e].res_q) <= HALF_CODE + int'(cfg.track_hyst)) &&
-      ($signed(ctrl_bank_status[e].res_q) >= -HALF_CODE - int'(cfg.track_hyst)))
-    else mismatch("residual", $sformatf("element %0d residual beyond half a code plus hysteresis", e));
+      ($signed(ctrl_bank_status[e].res_i) <= residual_limit) &&
+      ($signed(ctrl_bank_status[e].res_i) >= -residual_limit) &&
+      ($signed(ctrl_bank_status[e].res_q) <= residual_limit) &&
+      ($signed(ctrl_bank_status[e].res_q) >= -residual_limit))
+    else mismatch("residual", $sformatf("element %0d residual beyond half a code plus the hysteresis of its update", e));
 
     codes_within_bounds :
     assert property (@(posedge clk) disable iff (!rst_n)
