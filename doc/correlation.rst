@@ -46,7 +46,7 @@ Table 1 lists the ports of nsd_corr.
    * - fe_bus
      - in
      - sample_bus_t
-     - Pairs and window flags from the front end
+     - Pairs, window flags and clamp margin from the front end
    * - corr_close
      - out
      - corr_close_t
@@ -72,8 +72,9 @@ Table 1 lists the ports of nsd_corr.
 ============
 
 The front end delivers x and y as 10-bit two's complement words after DC
-removal, \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow), and the phi scale p
-of the window in fe_bus.tag.phi_shift (0 to 15). With the product
+removal, \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow), the phi scale p
+of the window in fe_bus.tag.phi_shift (0 to 15) and its clamp margin m in
+fe_bus.phi_margin (0 to 2). With the product
 v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
 
     phi_full = floor((v * 2^p + 2^12) / 2^13)
@@ -96,17 +97,19 @@ The peak phi of a window is the largest \|phi\|^2 = phi_r^2 + phi_i^2 over
 its unclipped pairs, taken from the saturated phi, which is the per-pair term
 of C. The window flag phi_low is set when
 
-    p < 15 and every unclipped pair of the window has phi_r^2 + phi_i^2 < 2^18
+    p < 15 and every unclipped pair of the window has phi_r^2 + phi_i^2 < 2^(18 + 2 m)
 
-that is, when the peak \|phi\| lies below 2^9. A window with no unclipped
-pair has phi_low = 1 unless p = 15. The front end chooses p so that the
-expected peak \|phi\| lies between 2^12 and 2^13 (Front End Specification,
-section 9), so a window with phi_low set lies below that prediction by more
-than the two octaves of headroom plus one step. Its phi carries at least
-three more bits of rounding error than its level needs, and the qualifier
-refuses it with CAUSE_PHI_SCALE. A window at p = 15 cannot be scaled further
-and never sets phi_low. No window has both flags, because a saturated pair
-has a \|phi\| of at least 2^15 - 1.
+that is, when the peak \|phi\| lies below 2^(9 + m). p and m are taken from
+the pair itself. A window with no unclipped pair has phi_low = 1 unless
+p = 15. The front end predicts a peak \|phi\| between 2^(12 + m) and
+2^(13 + m), where m > 0 only when the scale of the level before the window
+was clamped at p = 0 (Front End Specification, section 9), so a window with
+phi_low set lies below that prediction by more than the two octaves of
+headroom plus one step. Its phi carries more rounding error than its own
+level needs, at least three bits more when m = 0, and the qualifier refuses
+it with CAUSE_PHI_SCALE. A window at p = 15 cannot be scaled further and never sets
+phi_low. No window has both flags, because a saturated pair has a \|phi\|
+of at least 2^15 - 1, above the highest threshold of 2^11.
 
 4. Products and accumulators
 ============================
@@ -205,7 +208,7 @@ output is valid.
      - Multiply the four B, two C and four c2 products
    * - t + 5
      - Add the products into the B, C and c2 terms, and compare the C term
-       with 2^18
+       with 2^(18 + 2 m)
    * - t + 6
      - Accumulate, collect phi_sat and phi_low, capture the snapshot and
        report the close
@@ -239,7 +242,7 @@ their value between reports.
      - An unclipped pair of the window had a saturated phi component
    * - phi_low
      - 1
-     - The peak phi of the window lies below 2^9 with p below 15
+     - The peak phi of the window lies below 2^(9 + m) with p below 15
    * - tag
      - 19
      - Tag of the closed window

@@ -464,7 +464,11 @@ The block's scale is then
 
     z = lg16(S) - 16 b + K(L)
 
-    p_block = min(max(floor((832 - 3 z) / 32), 0), 15)
+    q = floor((832 - 3 z) / 32)
+
+    p_block = min(max(q, 0), 15)
+
+    m_block = min(max(-q, 0), 2)
 
 where floor() of a negative value rounds toward minus infinity. K(L) is the
 peak-to-mean ratio of \|x\|^2 expected over N = 2^L pairs, in the same
@@ -521,52 +525,66 @@ exponentially distributed powers. Table 7 lists it.
 z/16 estimates log2 of the expected window peak \|x\|^2, and the expected
 peak \|phi\| at scale p is 2^(1.5 z/16 + p - 13). p_block is the largest p
 that keeps it at or below 2^13, two octaves of phi below full scale, so it
-lies above 2^12 unless the clamp acts. The linear mantissa and its truncation
+lies above 2^12 unless the clamp acts. m_block is the clamp margin, the
+number of steps by which the clamp at p = 0 leaves the expected peak above
+2^13. It is capped at 2 because phi cannot exceed 16 bits, so a prediction
+above 2^15 means no more than 2^15. The linear mantissa and its truncation
 read the level low by at most 0.15 octave, which K(L) absorbs. With the 64
 pairs of a block as the estimate and Gaussian-like x, a clean window at a
 steady level then saturates phi less than once in 10^4 windows at every L
 from 10 to 16 (3.5 x 10^-5 at L = 10 in the worst position of the level
-against the steps of p). Table 8 gives p for the nominal block sum at a few levels.
+against the steps of p). Table 8 gives p and m for the nominal block sum at a
+few levels.
 
 .. list-table:: Table 8. Phi scale against the level at N = 4,096
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 31 27 21 21
 
    * - x rms, fraction of full scale
      - Block sum S
      - p
+     - m
+   * - 0.35
+     - 2,055,209
+     - 0
+     - 2
    * - 0.25 (-12 dBFS)
      - 1,048,576
+     - 0
      - 0
    * - 0.10
      - 167,772
      - 4
+     - 0
    * - 0.05
      - 41,943
      - 7
+     - 0
    * - 0.031
      - 16,122
      - 9
+     - 0
 
 9.3 Store and window scale
 --------------------------
 
-Each element k keeps its own scale p_k (4 bit). The block result of element
-k replaces p_k at the end of the block's last slot. Nothing else writes p_k.
-An element switch, a gap, HOLD, an aborted window and the windows of other
-elements leave it as it is.
+Each element k keeps its own scale p_k (4 bit) and clamp margin m_k (2 bit).
+The block result of element k replaces both, with p_block and m_block, at the
+end of the block's last slot. Nothing else writes them. An element switch, a
+gap, HOLD, an aborted window and the windows of other elements leave them as
+they are.
 
-A window of element k takes p = p_k as it stands after the slot before its
-first pair. A window that opens on the slot after the end of a block of its
+A window of element k takes p = p_k and m = m_k as they stand after the slot
+before its first pair. A window that opens on the slot after the end of a block of its
 own element, for example back to back after a close, therefore uses that
 block. A window that opens with no block of its element measured since the
 element was last observed (the first window after reset, or the first after
 a switch before the new element's first block ends) uses the p_k left by
 the element's earlier blocks. Every fe_bus entry of a window (its pairs and
-its abort) and its fe_tail event carry the same p. fe_status.phi_shift
-reports p_k for every element.
+its abort) carries the same p and m, and its fe_tail event carries the same
+p. fe_status.phi_shift reports p_k for every element.
 
-Reset sets every p_k to 0, the scale that fits the reference level of
+Reset sets every p_k and m_k to 0, the scale that fits the reference level of
 -12 dBFS. A first window at that level or above is therefore solved as any
 other. A first window whose expected peak \|phi\| at p = 0 lies below the
 PHI_SCALE threshold of 2^9 (Correlation Engine Specification, section 3),
@@ -582,17 +600,22 @@ whose level departs from the block before it is not rescaled. A window
 louder than that block by more than the headroom saturates phi and is
 refused with CAUSE_PHI_SAT. A window quieter than the prediction by more
 than the headroom plus one step is refused with CAUSE_PHI_SCALE by the
-correlation engine. A burst that is louder than the one before therefore
-costs its first window, and the windows after it take the new level.
+correlation engine. The prediction is a peak \|phi\| of 2^(12 + m) to
+2^(13 + m) at the window's p, so the engine refuses a peak below 2^(9 + m).
+A burst that is louder than the one before therefore costs its first window,
+and the windows after it take the new level. So does a burst quieter than
+the prediction by more than 6 to 8 dB of level, depending on where the level
+lies against the steps of p, for example a burst at 0.10 of full scale rms
+after one at 0.35.
 
 9.4 Timing
 ----------
 
 The block accumulator and the store sit in S3. A block whose last pair is in
 S3 in cycle c + 4 (slot c) has its sum registered at the end of that cycle.
-p_block is formed in cycle c + 5 and written to the store at its end, and a
-window whose first pair is slot c + 1 takes p_block by a bypass in the same
-cycle. The framer's own state, the delay line and the timing of every event
+p_block and m_block are formed in cycle c + 5 and written to the store at
+its end, and a window whose first pair is slot c + 1 takes them by a bypass
+in the same cycle. The framer's own state, the delay line and the timing of every event
 are unchanged by p.
 
 10. Outputs
@@ -603,7 +626,7 @@ window entry when pair or abort is set, and a service entry when service is
 set. The sample fields (clip, rail_hit, x, y, x_pow, y_pow) are filled in every
 service entry and are 0 otherwise, so they are 0 in an abort entry unless the
 abort is a halt during a switch drain. The window fields (first, last,
-abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
+abort_cause, tag, phi_margin) are 0 in an entry that is not a window entry. Every field is
 0 in an entry that is neither.
 
 .. list-table:: Table 9. fe_bus fields
@@ -641,6 +664,9 @@ abort_cause, tag) are 0 in an entry that is not a window entry. Every field is
    * - tag
      - 19
      - Sequence number, element, log2n and phi scale p of the window
+   * - phi_margin
+     - 2
+     - Clamp margin m of the window (section 9.3)
    * - x, y
      - 20 each
      - Corrected and saturated reference and observation pair
@@ -723,7 +749,7 @@ Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
 the pair count and next_seq are 0, no window is open, no tail guard or level
-block runs, and the stored scale p_k of every element is 0 (section 9.3).
+block runs, and the stored scale p_k and margin m_k of every element are 0 (section 9.3).
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
 12. Limitations
@@ -741,6 +767,12 @@ solver's own distance from the double-precision solve of the same sums is
 below 0.03 LSB-equivalent (Solver Specification, section 4), so the rest
 comes from phi. A larger p would saturate clean windows, and only a wider
 phi would remove the error.
+
+A window whose level lies below the prediction by less than 6 to 8 dB is solved
+at the p of the block before it, up to three steps below its own scale, with
+up to eight times the rounding error of phi that its own scale would give.
+This is the case for the first window of a burst at 0.05 of full scale rms
+after one at 0.10, and its r3 can then exceed the accuracy of a steady level.
 
 A tx_delay written while windows are enabled is not applied until the window
 enable has been low for 64 cycles, so the delay of a burst stays the one in
