@@ -55,9 +55,11 @@ module nsd_corr
   localparam logic signed [PHI_FULL_W-1:0] PHI_LOW = -PHI_FULL_W'(1 << (PHI_W - 1));
   localparam logic [PHI_SHIFT_W-1:0] PHI_SHIFT_TOP = '1;
 
-  // A peak |phi| below 2^9 lies more than the headroom plus one step below
-  // the front end's prediction of 2^12 to 2^13.
+  // A peak |phi| below 2^(9 + m) lies more than the headroom plus one step
+  // below the front end's prediction of 2^(12 + m) to 2^(13 + m).
   localparam logic [2*PHI_W-1:0] PHI_LOUD = 1 << 18;
+  localparam logic [2*PHI_W-1:0] PHI_LOUD_MARGIN_1 = 1 << 20;
+  localparam logic [2*PHI_W-1:0] PHI_LOUD_MARGIN_2 = 1 << 22;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -67,6 +69,7 @@ module nsd_corr
   logic                          last_s           [STAGES];
   logic                          clip_s           [STAGES];
   win_tag_t                      tag_s            [STAGES];
+  phi_margin_t                   margin_s         [STAGES];
 
   cplx_sample_t                  x_s1;
   cplx_sample_t                  y_s1;
@@ -104,6 +107,7 @@ module nsd_corr
   logic                          window_sat;
   logic                          window_sat_next;
   logic         [       C_W-1:0] phi_power_s4;
+  logic         [       C_W-1:0] loud_limit_s4;
   logic                          loud_s5;
   logic                          window_loud;
   logic                          window_loud_next;
@@ -149,27 +153,30 @@ module nsd_corr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < STAGES; stage++) begin
-        valid_s[stage] <= 1'b0;
-        first_s[stage] <= 1'b0;
-        last_s[stage]  <= 1'b0;
-        clip_s[stage]  <= 1'b0;
-        tag_s[stage]   <= '0;
+        valid_s[stage]  <= 1'b0;
+        first_s[stage]  <= 1'b0;
+        last_s[stage]   <= 1'b0;
+        clip_s[stage]   <= 1'b0;
+        tag_s[stage]    <= '0;
+        margin_s[stage] <= '0;
       end
     end else begin
       valid_s[0] <= fe_bus.pair;
       if (fe_bus.pair) begin
-        first_s[0] <= fe_bus.first;
-        last_s[0]  <= fe_bus.last;
-        clip_s[0]  <= fe_bus.clip;
-        tag_s[0]   <= fe_bus.tag;
+        first_s[0]  <= fe_bus.first;
+        last_s[0]   <= fe_bus.last;
+        clip_s[0]   <= fe_bus.clip;
+        tag_s[0]    <= fe_bus.tag;
+        margin_s[0] <= fe_bus.phi_margin;
       end
       for (int stage = 1; stage < STAGES; stage++) begin
         valid_s[stage] <= valid_s[stage-1];
         if (valid_s[stage-1]) begin
-          first_s[stage] <= first_s[stage-1];
-          last_s[stage]  <= last_s[stage-1];
-          clip_s[stage]  <= clip_s[stage-1];
-          tag_s[stage]   <= tag_s[stage-1];
+          first_s[stage]  <= first_s[stage-1];
+          last_s[stage]   <= last_s[stage-1];
+          clip_s[stage]   <= clip_s[stage-1];
+          tag_s[stage]    <= tag_s[stage-1];
+          margin_s[stage] <= margin_s[stage-1];
         end
       end
     end
@@ -259,10 +266,18 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   assign phi_power_s4 = $unsigned(phi_sq_re_s4 + phi_sq_im_s4);
 
+  always_comb begin
+    case (margin_s[3])
+      2'd0:    loud_limit_s4 = PHI_LOUD;
+      2'd1:    loud_limit_s4 = PHI_LOUD_MARGIN_1;
+      default: loud_limit_s4 = PHI_LOUD_MARGIN_2;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s[3]) begin
       sat_s5  <= sat_s4 && !clip_s[3];
-      loud_s5 <= !clip_s[3] && (phi_power_s4 >= PHI_LOUD);
+      loud_s5 <= !clip_s[3] && (phi_power_s4 >= loud_limit_s4);
       if (clip_s[3]) begin
         a_term_s5     <= '0;
         py_term_s5    <= '0;

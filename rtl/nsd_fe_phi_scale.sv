@@ -22,6 +22,7 @@ module nsd_fe_phi_scale
     input logic        [ELEM_W-1:0] elem_s3,
 
     output logic [ PHI_SHIFT_W-1:0]                  bus_phi_shift,
+    output logic [PHI_MARGIN_W-1:0]                  bus_phi_margin,
     output logic [ PHI_SHIFT_W-1:0]                  tail_phi_shift,
     output logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift
 );
@@ -39,10 +40,12 @@ module nsd_fe_phi_scale
   localparam int LEVEL_W = 12;
   localparam int SCALE_SHIFT = 5;
   localparam logic [PHI_SHIFT_W-1:0] SHIFT_MAX = '1;
+  localparam logic [PHI_MARGIN_W-1:0] MARGIN_MAX = 2'd2;
 
   // p = floor((832 - 3 z) / 32) puts the expected peak |phi| in (2^12, 2^13]
   localparam logic signed [LEVEL_W-1:0] SCALE_OFFSET = 832;
   localparam logic signed [LEVEL_W-1:0] SCALE_TOP = 15;
+  localparam logic signed [LEVEL_W-1:0] MARGIN_TOP = -2;
   localparam logic [LOG_W-1:0] SUM_TOP = LOG_W'(SUM_W - 1);
 
   // Expected peak-to-mean ratio of |x|^2 by L, in 1/16 octave
@@ -139,17 +142,18 @@ module nsd_fe_phi_scale
   // Scale of the block
   // ---------------------------------------------------------------------------
   // lg16(S) = 16 e + the four bits below the leading one, and 0 for S = 0
-  logic        [      LOG_W-1:0] level_exp;
+  logic        [       LOG_W-1:0] level_exp;
   // Only the four bits below the leading one are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      SUM_W-1:0] level_norm;
+  logic        [       SUM_W-1:0] level_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [     MANT_W-1:0] level_mant;
-  logic signed [    LEVEL_W-1:0] level_log;
-  logic signed [    LEVEL_W-1:0] peak_log;
-  logic signed [    LEVEL_W-1:0] scale_diff;
-  logic signed [    LEVEL_W-1:0] scale_full;
-  logic        [PHI_SHIFT_W-1:0] block_shift;
+  logic        [      MANT_W-1:0] level_mant;
+  logic signed [     LEVEL_W-1:0] level_log;
+  logic signed [     LEVEL_W-1:0] peak_log;
+  logic signed [     LEVEL_W-1:0] scale_diff;
+  logic signed [     LEVEL_W-1:0] scale_full;
+  logic        [ PHI_SHIFT_W-1:0] block_shift;
+  logic        [PHI_MARGIN_W-1:0] block_margin;
 
   always_comb begin
     level_exp = '0;
@@ -176,45 +180,69 @@ module nsd_fe_phi_scale
     end
   end
 
+  // Steps by which the clamp at p = 0 leaves the prediction above 2^13
+  always_comb begin
+    if (scale_full < MARGIN_TOP) begin
+      block_margin = MARGIN_MAX;
+    end else if (scale_full < 0) begin
+      block_margin = PHI_MARGIN_W'(unsigned'(-scale_full));
+    end else begin
+      block_margin = '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Store per element
   // ---------------------------------------------------------------------------
   // The store resets to the smallest scale, which fits the reference level.
   // A weak first window then lies below the scale's reach and is refused.
-  logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] store_now;
+  logic [MAX_ELEMENTS-1:0][ PHI_SHIFT_W-1:0] store_now;
+  logic [MAX_ELEMENTS-1:0][PHI_MARGIN_W-1:0] elem_phi_margin;
+  logic [MAX_ELEMENTS-1:0][PHI_MARGIN_W-1:0] margin_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elem_phi_shift <= '0;
+      elem_phi_shift  <= '0;
+      elem_phi_margin <= '0;
     end else if (level_valid) begin
-      elem_phi_shift[level_elem] <= block_shift;
+      elem_phi_shift[level_elem]  <= block_shift;
+      elem_phi_margin[level_elem] <= block_margin;
     end
   end
 
   // A block that ended on the slot before a window's first pair reaches the
   // store only at the end of this cycle, so it is passed around it.
   always_comb begin
-    store_now = elem_phi_shift;
-    if (level_valid) store_now[level_elem] = block_shift;
+    store_now  = elem_phi_shift;
+    margin_now = elem_phi_margin;
+    if (level_valid) begin
+      store_now[level_elem]  = block_shift;
+      margin_now[level_elem] = block_margin;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Scale of the window
   // ---------------------------------------------------------------------------
-  logic [PHI_SHIFT_W-1:0] open_shift;
-  logic [PHI_SHIFT_W-1:0] window_shift;
-  logic [PHI_SHIFT_W-1:0] closed_shift;
-  logic                   tail_own;
+  logic [ PHI_SHIFT_W-1:0] open_shift;
+  logic [ PHI_SHIFT_W-1:0] window_shift;
+  logic [ PHI_SHIFT_W-1:0] closed_shift;
+  logic [PHI_MARGIN_W-1:0] open_margin;
+  logic [PHI_MARGIN_W-1:0] window_margin;
+  logic                    tail_own;
 
-  assign open_shift = store_now[bus_s3.tag.elem];
+  assign open_shift  = store_now[bus_s3.tag.elem];
+  assign open_margin = margin_now[bus_s3.tag.elem];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_shift <= '0;
-      closed_shift <= '0;
+      window_shift  <= '0;
+      window_margin <= '0;
+      closed_shift  <= '0;
     end else begin
       if (bus_s3.pair && bus_s3.first) begin
-        window_shift <= open_shift;
+        window_shift  <= open_shift;
+        window_margin <= open_margin;
       end
       if (bus_s3.pair && bus_s3.last) begin
         closed_shift <= bus_phi_shift;
@@ -230,11 +258,14 @@ module nsd_fe_phi_scale
   assign tail_own = bus_s3.pair && bus_s3.last && (tail_s3.tag.seq == bus_s3.tag.seq);
 
   always_comb begin
-    bus_phi_shift = '0;
+    bus_phi_shift  = '0;
+    bus_phi_margin = '0;
     if (bus_s3.pair && bus_s3.first) begin
-      bus_phi_shift = open_shift;
+      bus_phi_shift  = open_shift;
+      bus_phi_margin = open_margin;
     end else if (bus_s3.pair || bus_s3.abort) begin
-      bus_phi_shift = window_shift;
+      bus_phi_shift  = window_shift;
+      bus_phi_margin = window_margin;
     end
   end
 

@@ -292,6 +292,7 @@ module nsd_obs_frontend
   // Power sums and phi scale
   // ---------------------------------------------------------------------------
   logic [ PHI_SHIFT_W-1:0]                  bus_phi_shift_s3;
+  logic [PHI_MARGIN_W-1:0]                  bus_phi_margin_s3;
   logic [ PHI_SHIFT_W-1:0]                  tail_phi_shift_s3;
   logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift;
 
@@ -309,6 +310,7 @@ module nsd_obs_frontend
       .x_pow_s3      (x_pow_s3),
       .elem_s3       (elem_s3),
       .bus_phi_shift (bus_phi_shift_s3),
+      .bus_phi_margin(bus_phi_margin_s3),
       .tail_phi_shift(tail_phi_shift_s3),
       .elem_phi_shift(elem_phi_shift)
   );
@@ -325,6 +327,7 @@ module nsd_obs_frontend
       fe_bus.x_pow          <= x_pow_s3;
       fe_bus.y_pow          <= y_pow_s3;
       fe_bus.tag.phi_shift  <= bus_phi_shift_s3;
+      fe_bus.phi_margin     <= bus_phi_margin_s3;
       fe_tail               <= tail_s3;
       fe_tail.tag.phi_shift <= tail_phi_shift_s3;
     end

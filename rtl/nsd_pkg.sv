@@ -14,6 +14,7 @@ package nsd_pkg;
   localparam int POW_W           = 20;
   localparam int PHI_W           = 16;
   localparam int PHI_SHIFT_W     = 4;
+  localparam int PHI_MARGIN_W    = 2;
   localparam int ACC_W           = 48;
   localparam int SEQ_W           = 8;
   localparam int LOG2N_W         = 5;
@@ -50,6 +51,8 @@ package nsd_pkg;
     sample_t re;
     sample_t im;
   } cplx_sample_t;
+
+  typedef logic [PHI_MARGIN_W-1:0] phi_margin_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
@@ -101,7 +104,8 @@ package nsd_pkg;
   // One entry per cycle. pair marks a pair of the open window. abort marks a
   // cycle without a pair in which the open window (tag) ends early. service
   // marks an in-service pair while the engine runs, inside a window or not,
-  // and feeds the qualifier's look-ahead block.
+  // and feeds the qualifier's look-ahead block. phi_margin counts the steps
+  // by which the window's scale was clamped at p = 0.
   typedef struct packed {
     logic             service;
     logic             pair;
@@ -112,6 +116,7 @@ package nsd_pkg;
     logic             abort;
     cause_e           abort_cause;
     win_tag_t         tag;
+    phi_margin_t      phi_margin;
     cplx_sample_t     x;
     cplx_sample_t     y;
     logic [POW_W-1:0] x_pow;
