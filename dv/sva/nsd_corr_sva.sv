@@ -152,7 +152,8 @@ module nsd_corr_sva
   // ---------------------------------------------------------------------------
   // Scale flag
   // ---------------------------------------------------------------------------
-  // Peak |phi|^2 of the unclipped pairs against 2^18, from the saturated phi
+  // Peak |phi|^2 of the unclipped pairs against 2^(18 + 2 m), from the
+  // saturated phi
   longint bus_phi_re_sat;
   longint bus_phi_im_sat;
   logic   bus_loud;
@@ -162,7 +163,8 @@ module nsd_corr_sva
   assign bus_phi_re_sat = bus_phi_re > PHI_MAX ? PHI_MAX : bus_phi_re < PHI_MIN ? PHI_MIN : bus_phi_re;
   assign bus_phi_im_sat = bus_phi_im > PHI_MAX ? PHI_MAX : bus_phi_im < PHI_MIN ? PHI_MIN : bus_phi_im;
   assign bus_loud = !fe_bus.clip
-      && (bus_phi_re_sat * bus_phi_re_sat + bus_phi_im_sat * bus_phi_im_sat >= (longint'(1) << 18));
+      && (bus_phi_re_sat * bus_phi_re_sat + bus_phi_im_sat * bus_phi_im_sat
+          >= (longint'(1) << (18 + 2 * int'(fe_bus.phi_margin))));
   assign window_loud_now = fe_bus.first ? bus_loud : (window_loud_model || bus_loud);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,6 +203,7 @@ module nsd_corr_sva
   cover property (corr_close.valid && corr_close.phi_sat);
   cover property (fe_bus.pair && fe_bus.tag.phi_shift != '0);
   cover property (corr_close.valid && corr_close.phi_low);
+  cover property (bus_close && fe_bus.phi_margin != '0 && !window_loud_now);
   cover property (corr_close.valid && corr_close.tag.phi_shift == 4'd15 && !corr_close.phi_sat);
 
 endmodule

@@ -210,6 +210,9 @@ module nsd_obs_frontend_sva
 
   int                 scale_store       [MAX_ELEMENTS];
   int                 scale_store_next  [MAX_ELEMENTS];
+  int                 margin_store      [MAX_ELEMENTS];
+  int                 margin_store_next [MAX_ELEMENTS];
+  int                 block_steps;
   int                 scale_count;
   int                 scale_count_next;
   int                 scale_sum;
@@ -229,6 +232,7 @@ module nsd_obs_frontend_sva
     return int'($ceil(16.0 * $ln(ratio) / $ln(2.0) - 1.0e-9));
   endfunction
 
+  // Unclamped scale q of a block
   function automatic int block_scale(input int sum, input int block_log2, input int window_log2);
     int exponent;
     int level;
@@ -244,8 +248,6 @@ module nsd_obs_frontend_sva
     peak  = level - 16 * block_log2 + expected_peak_ratio(window_log2);
     scale = 832 - 3 * peak;
     scale = (scale >= 0) ? scale / 32 : -((31 - scale) / 32);
-    if (scale < 0) scale = 0;
-    if (scale > 15) scale = 15;
     return scale;
   endfunction
 
@@ -257,14 +259,17 @@ module nsd_obs_frontend_sva
     scale_slot_elem   = int'(elem_history[slot_delay]);
 
     scale_store_next  = scale_store;
+    margin_store_next = margin_store;
+    block_steps       = 0;
     scale_active_next = 1'b0;
     scale_start       = !scale_active || fe_bus.first || scale_slot_elem != scale_elem;
     scale_count_next  = scale_start ? 1 : scale_count + 1;
     scale_sum_next    = (scale_start ? 0 : scale_sum) + int'(fe_bus.x_pow);
     if (fe_bus.service) begin
       if (scale_count_next >= (1 << scale_block_log2)) begin
-        scale_store_next[scale_slot_elem] =
-            block_scale(scale_sum_next, scale_block_log2, scale_log2n);
+        block_steps = block_scale(scale_sum_next, scale_block_log2, scale_log2n);
+        scale_store_next[scale_slot_elem] = block_steps < 0 ? 0 : block_steps > 15 ? 15 : block_steps;
+        margin_store_next[scale_slot_elem] = block_steps < -2 ? 2 : block_steps < 0 ? -block_steps : 0;
       end else begin
         scale_active_next = 1'b1;
       end
@@ -276,12 +281,14 @@ module nsd_obs_frontend_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_store  <= '{default: STORE_RESET};
+      margin_store <= '{default: 0};
       scale_active <= 1'b0;
       scale_count  <= 0;
       scale_sum    <= 0;
       scale_elem   <= 0;
     end else begin
       scale_store  <= scale_store_next;
+      margin_store <= margin_store_next;
       scale_active <= scale_active_next;
       if (fe_bus.service) begin
         scale_count <= scale_count_next;
@@ -298,6 +305,30 @@ module nsd_obs_frontend_sva
     a_phi_store :
     assert property (int'(fe_phi_shift[elem]) == scale_store[elem]);
   end
+
+  // Clamp margin of the window
+  phi_margin_t model_margin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_margin <= '0;
+    end else if (fe_bus.first) begin
+      model_margin <= fe_bus.phi_margin;
+    end
+  end
+
+  a_phi_margin_at_open :
+  assert property (fe_bus.first |-> int'(fe_bus.phi_margin) == margin_store[fe_bus.tag.elem]);
+
+  a_phi_margin_in_window :
+  assert property ((fe_bus.pair && !fe_bus.first) || fe_bus.abort
+                   |-> fe_bus.phi_margin == model_margin);
+
+  a_phi_margin_outside :
+  assert property (!fe_bus.pair && !fe_bus.abort |-> fe_bus.phi_margin == '0);
+
+  a_phi_margin_clamped :
+  assert property (fe_bus.phi_margin != '0 |-> fe_bus.tag.phi_shift == '0 && fe_bus.phi_margin <= 2'd2);
 
   // ---------------------------------------------------------------------------
   // Tail events
@@ -419,6 +450,10 @@ module nsd_obs_frontend_sva
   cover property (fe_bus.first && fe_bus.tag.phi_shift != '0);
   c_phi_shift_high :
   cover property (fe_bus.first && fe_bus.tag.phi_shift > 4'd7);
+  c_phi_margin :
+  cover property (fe_bus.first && fe_bus.phi_margin == 2'd1);
+  c_phi_margin_top :
+  cover property (fe_bus.first && fe_bus.phi_margin == 2'd2);
   c_phi_block_before_open :
   cover property (fe_bus.service && !fe_bus.pair ##1 fe_bus.first);
 
