@@ -250,6 +250,7 @@ module nsd_qualifier
   tail_flags_t                      tail_in;
   corr_flags_t                      corr_in;
   tail_flags_t                      tail_held;
+  tail_flags_t                      tail_next;
   corr_flags_t                      corr_held;
   pending_t                         pending;
   win_end_t                         end_join;
@@ -577,7 +578,9 @@ module nsd_qualifier
   // Verdict join
   // ---------------------------------------------------------------------------
   // Tail events and close reports can arrive before their window end reaches
-  // the join, so each is held in a one-entry buffer and also bypassed.
+  // the join, so they are held and also bypassed. In the reduced build a
+  // look-ahead can end with the next window, whose tail event then comes
+  // before this window's verdict, so tail events queue two deep.
   assign tail_in          = '{valid: fe_tail.valid, ok: fe_tail.ok, halt: fe_tail.halt};
   assign corr_in.valid    = corr_close.valid;
   assign corr_in.overrun  = corr_close.overrun;
@@ -653,6 +656,7 @@ module nsd_qualifier
     if (!rst_n) begin
       pending      <= '0;
       tail_held    <= '0;
+      tail_next    <= '0;
       corr_held    <= '0;
       look_held    <= '0;
       qual_verdict <= '0;
@@ -668,9 +672,15 @@ module nsd_qualifier
       end
 
       if (inputs_take && tail_held.valid) begin
+        tail_held <= tail_next.valid ? tail_next : tail_in;
+      end else if (!inputs_take && !tail_held.valid && tail_in.valid) begin
         tail_held <= tail_in;
-      end else if (!inputs_take && tail_in.valid) begin
-        tail_held <= tail_in;
+      end
+
+      if (inputs_take && tail_next.valid) begin
+        tail_next <= tail_in;
+      end else if (!inputs_take && tail_held.valid && tail_in.valid) begin
+        tail_next <= tail_in;
       end
 
       if (inputs_take && corr_held.valid) begin

@@ -24,6 +24,7 @@ module nsd_qualifier_sva
     input logic                                  pending_valid,
     input win_tag_t                              pending_tag,
     input logic                                  tail_held_valid,
+    input logic                                  tail_next_valid,
     input logic                                  inputs_take,
     input logic                                  seg_win_valid,
     input logic     [HIST_BINS-1:0][COUNT_W-1:0] closed_count,
@@ -59,8 +60,6 @@ module nsd_qualifier_sva
   logic                  verdict_seen;
   logic     [ SEQ_W-1:0] verdict_seq_last;
   logic     [      31:0] ends_open;
-  win_tag_t              tail_tag_held;
-  win_tag_t              tail_tag_now;
   logic     [CAUSES-1:0] lowest_bit;
   logic                  bus_close;
 
@@ -71,7 +70,6 @@ module nsd_qualifier_sva
       verdict_seen     <= 1'b0;
       verdict_seq_last <= '0;
       ends_open        <= '0;
-      tail_tag_held    <= '0;
     end else begin
       if (qual_verdict.valid) begin
         verdict_seen     <= 1'b1;
@@ -79,15 +77,10 @@ module nsd_qualifier_sva
       end
 
       ends_open <= ends_open + 32'(bus_close || fe_bus.abort) - 32'(qual_verdict.valid);
-
-      if (fe_tail.valid && !(inputs_take && !tail_held_valid)) begin
-        tail_tag_held <= fe_tail.tag;
-      end
     end
   end
 
-  assign tail_tag_now = tail_held_valid ? tail_tag_held : fe_tail.tag;
-  assign lowest_bit   = qual_verdict.cause_mask & (~qual_verdict.cause_mask + CAUSES'(1'b1));
+  assign lowest_bit = qual_verdict.cause_mask & (~qual_verdict.cause_mask + CAUSES'(1'b1));
 
   // ---------------------------------------------------------------------------
   // Verdict contents
@@ -132,13 +125,71 @@ module nsd_qualifier_sva
   // reach the join until its tail has come.
   assert property (end_join_valid |-> !pending_valid);
 
-  assert property (fe_tail.valid && tail_held_valid |-> inputs_take);
-
-  assert property (inputs_take |-> tail_tag_now == (pending_valid ? pending_tag : end_join_tag));
-
   assert property (end_join_valid && end_join_closed |-> seg_win_valid);
 
   assert property (seg_win_valid |-> end_join_valid && end_join_closed);
+
+  // ---------------------------------------------------------------------------
+  // Tail events
+  // ---------------------------------------------------------------------------
+  // Every tail event is queued here in arrival order until a verdict takes
+  // it. The qualifier must hold exactly as many, never more than two, and
+  // give each closed window the tag and flags of the event at the head.
+  localparam int TAIL_SLOTS = 4;
+  localparam int TAIL_HELD_MAX = 2;
+
+  tail_event_t       tail_slots [TAIL_SLOTS];
+  logic        [1:0] tail_read;
+  logic        [1:0] tail_write;
+  logic        [2:0] tails_held;
+  logic              tail_store;
+  logic              tail_pop;
+  tail_event_t       tail_due;
+  win_tag_t          join_tag;
+
+  assign tail_pop   = inputs_take && (tails_held != '0);
+  assign tail_store = fe_tail.valid && !(inputs_take && (tails_held == '0));
+  assign tail_due   = (tails_held != '0) ? tail_slots[tail_read] : fe_tail;
+  assign join_tag   = pending_valid ? pending_tag : end_join_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_read  <= '0;
+      tail_write <= '0;
+      tails_held <= '0;
+    end else begin
+      if (tail_store) tail_write <= tail_write + 1'b1;
+      if (tail_pop) tail_read <= tail_read + 1'b1;
+      tails_held <= tails_held + 3'(tail_store) - 3'(tail_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_store) tail_slots[tail_write] <= fe_tail;
+  end
+
+  assert property (tails_held <= 3'(TAIL_HELD_MAX));
+
+  assert property (tails_held == 3'(tail_held_valid) + 3'(tail_next_valid));
+
+  assert property (tail_next_valid |-> tail_held_valid);
+
+  // A tail event that finds the queue full is never written over it.
+  assert property (fe_tail.valid && tail_next_valid |-> inputs_take);
+
+  assert property (inputs_take |-> tail_due.valid && tail_due.tag == join_tag);
+
+  property tail_verdict_p;
+    logic ok;
+    logic halt;
+    (inputs_take,
+    ok = tail_due.ok,
+    halt = tail_due.halt
+    ) |=> qual_verdict.valid && qual_verdict.cause_mask[CAUSE_HALT] == halt &&
+        qual_verdict.cause_mask[CAUSE_TAIL] == (!ok && !halt);
+  endproperty
+
+  assert property (tail_verdict_p);
 
   // ---------------------------------------------------------------------------
   // Look-ahead and block test
@@ -358,6 +409,7 @@ bind nsd_qualifier nsd_qualifier_sva u_qualifier_sva (
     .pending_valid  (pending.valid),
     .pending_tag    (pending.tag),
     .tail_held_valid(tail_held.valid),
+    .tail_next_valid(tail_next.valid),
     .inputs_take    (inputs_take),
     .seg_win_valid  (seg_win_valid),
     .closed_count   (u_hist.closed_count),
