@@ -862,11 +862,22 @@ window's verdict, qual_stats therefore holds that window's statistics, and its
 tag identifies the window. An aborted window leaves qual_stats unchanged.
 
 The qualifier keeps at most one closed window waiting for its tail event or
-its look-ahead.
+its look-ahead, and holds at most two tail events, in order.
 This relies on the front end ending a window's tail guard no later than the
 end of the next window, and on its delivering fe_tail no more than 6 cycles
 after that next window's end is on fe_bus. Both hold for the front end of
 this block, and an assertion checks the second.
+
+A second tail event is held only in the reduced build, where window n + 1
+can be shorter than B + 6 pairs of window n. The look-ahead of window n then
+ends at most 5 entries before the end of window n + 1, and the verdict of
+window n comes up to 7 cycles after that end. With a tail guard shorter than
+6 pairs, the tail event of window n + 1 can arrive before that verdict, and
+it waits behind the tail event of window n. The tail event of window n + 2
+comes no earlier than the end of window n + 2, which is after that verdict.
+In the product builds a window holds at least 1,024 pairs and the verdict
+comes within 256 cycles of the close (Table 9), so one tail event at most is
+held.
 
 qual_seq_busy is asserted from cycle t + 1 up to the cycle before the
 window's verdict, while any window end is waiting for its verdict.
