@@ -1504,19 +1504,116 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // High-word latch over one-word read frames
+  // ---------------------------------------------------------------------------
+  // Each frame below shifts out exactly one data word. The slave still fetches
+  // the word after it, which must leave the latch alone.
+  task automatic expect_word(input reg_addr_t address, input int unsigned expected,
+                             input string what);
+    int unsigned value;
+    read_word(address, value);
+    expect_true(value == expected, $sformatf(
+                "%s: 0x%04h read alone gives 0x%04h, expected 0x%04h", what, address, value,
+                expected));
+  endtask
+
+  task automatic test_regs_high_latch();
+    // Latched copy kept over a frame whose next word is another low word
+    reg_write(REG_PWR_MIN, 32'h3_1111);
+    expect_word(REG_PWR_MIN, 16'h1111, "PWR_MIN low word");
+    reg_write(REG_PWR_MIN, 32'h7_2222);
+    expect_word(REG_PWR_MIN + 1, 16'h0003, "PWR_MIN high word, first read");
+    expect_word(REG_PWR_MIN + 1, 16'h0003, "PWR_MIN high word, second read");
+    expect_word(REG_PWR_MIN, 16'h2222, "PWR_MIN low word after the write");
+    expect_word(REG_PWR_MIN + 1, 16'h0007, "PWR_MIN high word after the low word");
+
+    // Live value while no low word of the register was shifted out
+    reg_write(REG_GAP_FLOOR, 32'h7_1234);
+    expect_word(REG_OCC_MIN + 1, 16'h0000, "OCC_MIN high word");
+    expect_word(REG_GAP_FLOOR + 1, 16'h0007, "GAP_FLOOR high word, first read");
+    reg_write(REG_GAP_FLOOR, 32'h2_6D84);
+    expect_word(REG_GAP_FLOOR + 1, 16'h0002, "GAP_FLOOR high word after a new write");
+
+    cfg.pwr_min   = POW_W'(32'h7_2222);
+    cfg.gap_floor = POW_W'(32'h2_6D84);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Skew search started by COMMAND.SKEW_SEARCH
+  // ---------------------------------------------------------------------------
+  localparam int REGS_SKEW_BUDGET = 4;
+
+  // One commanded search of elem, started from IDENTIFY
+  task automatic skew_command(input int elem, input int unsigned command, input longint limit);
+    int unsigned value;
+    int          start = int'(cfg.skew_start[elem]);
+    bit          seen_lower;
+    bit          seen_upper;
+    longint      stop;
+
+    stop = cycle + limit;
+    while (nsd_loop_pkg::loop_mode[elem] != int'(MODE_IDENTIFY) && cycle < stop) @(posedge clk);
+    expect_true(nsd_loop_pkg::loop_mode[elem] == int'(MODE_IDENTIFY), $sformatf(
+                "element %0d not in IDENTIFY before the command", elem));
+    reg_write(REG_COMMAND, command);
+    cycles(4);
+    reg_read(elem_addr(elem, ELEM_STATE_OFFSET), value);
+    expect_true(value[STATE_MODE_LSB+:STATE_MODE_W] == MODE_SKEW, $sformatf(
+                "element %0d STATE 0x%04h after COMMAND 0x%04h, mode not SKEW", elem, value,
+                command));
+
+    // Both neighbours of the start code are measured before the first decision
+    seen_lower = 1'b0;
+    seen_upper = 1'b0;
+    while (nsd_loop_pkg::loop_mode[elem] == int'(MODE_SKEW) && cycle < stop) begin
+      @(posedge clk);
+      if (obs_sel == elem && obs_skew == SKEW_W'(start - 1)) seen_lower = 1'b1;
+      if (obs_sel == elem && obs_skew == SKEW_W'(start + 1)) seen_upper = 1'b1;
+    end
+    expect_true(nsd_loop_pkg::loop_mode[elem] == int'(MODE_IDENTIFY), $sformatf(
+                "element %0d search not ended within %0d cycles", elem, limit));
+    expect_true(seen_lower && seen_upper, $sformatf(
+                "element %0d search from %0d never set obs_skew to both neighbours", elem, start));
+    reg_read(elem_addr(elem, ELEM_SKEW_CODE_OFFSET), value);
+    $display("%s: COMMAND 0x%04h, element %0d searched from %0d to %0d", test_name, command, elem,
+             start, value);
+    expect_true(int'(value) >= start - REGS_SKEW_BUDGET && int'(value) <= start + REGS_SKEW_BUDGET,
+                $sformatf("element %0d search from %0d ended at %0d, budget %0d", elem, start,
+                          value, REGS_SKEW_BUDGET));
+  endtask
+
+  task automatic test_regs_skew_command();
+    longint limit = 200 * window_cycles();
+
+    cfg.skew_avg_log2 = 3'd0;
+    cfg.skew_budget   = 6'(REGS_SKEW_BUDGET);
+    foreach (cfg.skew_start[e]) cfg.skew_start[e] = SKEW_W'(30 + e);
+    start_engine();
+    skew_command(0, 32'h0010, limit);
+    if (ELEMENTS == 1) begin
+      // Bits of elements the build does not have are ignored
+      skew_command(0, 32'h00F0, limit);
+    end else begin
+      skew_command(2, 32'h0040, limit);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_regs_test(input string name, output bit known);
     known = 1'b1;
     nsd_random_seed(seed);
     case (name)
-      "regs_header":      test_regs_header();
-      "regs_spi_timing":  test_regs_spi_timing();
-      "regs_map":         test_regs_map();
-      "regs_wide_atomic": test_regs_wide_atomic();
-      "regs_hist_tlm":    test_regs_hist_tlm();
-      "regs_irq":         test_regs_irq();
-      "regs_reset":       test_regs_reset();
-      default:            known = 1'b0;
+      "regs_header":       test_regs_header();
+      "regs_spi_timing":   test_regs_spi_timing();
+      "regs_map":          test_regs_map();
+      "regs_wide_atomic":  test_regs_wide_atomic();
+      "regs_hist_tlm":     test_regs_hist_tlm();
+      "regs_irq":          test_regs_irq();
+      "regs_reset":        test_regs_reset();
+      "regs_high_latch":   test_regs_high_latch();
+      "regs_skew_command": test_regs_skew_command();
+      default:             known = 1'b0;
     endcase
   endtask
