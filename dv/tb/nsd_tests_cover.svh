@@ -444,6 +444,62 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // 16-pair windows after a longer window, reduced build
+  // ---------------------------------------------------------------------------
+  // PWR_MIN above every window's mean power rejects every window, so no
+  // accepted window can wait behind a running solve and the hold bound of
+  // the product builds applies to the drain.
+  localparam int TAIL_SHORT_WINDOWS = 24;
+  localparam int TAIL_HOLD_LIMIT    = 50_000;
+
+  task automatic tail_short_round(input int first_log2, input int guard);
+    int unsigned entries;
+    longint      stop;
+
+    cfg.win_log2  = 5'(first_log2);
+    cfg.guard_off = 8'(RESET_GUARD_OFF);
+    write_config();
+
+    // Short windows and the guard written while the first window is open
+    set_tx(1'b1);
+    cfg.win_log2  = 5'(LOG2N_MIN_SMALL);
+    cfg.guard_off = 8'(guard);
+    reg_write(REG_WIN_LOG2, cfg.win_log2);
+    reg_write(REG_GUARD_OFF, cfg.guard_off);
+    wait_verdicts(TAIL_SHORT_WINDOWS, (longint'(1) << first_log2) + 200 * TAIL_SHORT_WINDOWS);
+
+    // HOLD within the bound after tx_en falls
+    entries = nsd_loop_pkg::loop_hold_entries;
+    set_tx(1'b0);
+    stop = cycle + TAIL_HOLD_LIMIT;
+    while (nsd_loop_pkg::loop_hold_entries == entries && cycle < stop) @(posedge clk);
+    if (nsd_loop_pkg::loop_hold_entries == entries) begin
+      fail($sformatf("first window of %0d pairs, guard_off %0d: no HOLD within %0d cycles of TX-off",
+                     1 << first_log2, guard, TAIL_HOLD_LIMIT));
+      return;
+    end
+    $display("%s: first window of %0d pairs, guard_off %0d: %0d verdicts, HOLD after %0d cycles, bound %0d",
+             test_name, 1 << first_log2, guard, obs_verdicts, nsd_loop_pkg::loop_hold_worst,
+             nsd_loop_pkg::loop_hold_bound);
+    expect_true(nsd_loop_pkg::loop_hold_worst <= nsd_loop_pkg::loop_hold_bound, $sformatf(
+                "first window of %0d pairs, guard_off %0d: HOLD %0d cycles after TX-off, bound %0d",
+                1 << first_log2, guard, nsd_loop_pkg::loop_hold_worst,
+                nsd_loop_pkg::loop_hold_bound));
+    cycles(DRAIN_CYCLES);
+  endtask
+
+  task automatic test_tail_short();
+    if (LOG2N_LOW != LOG2N_MIN_SMALL) begin
+      fail("the test needs the reduced build");
+      return;
+    end
+    cfg.pwr_min = '1;
+    tail_short_round(LOG2N_MIN, 0);
+    tail_short_round(8, 1);
+    expect_true(obs_accepts == 0, $sformatf("%0d windows accepted", obs_accepts));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   task automatic run_cover_test(input string name, output bit known);
@@ -460,6 +516,7 @@
       "wd_wrong_sign_max_delta8":  test_wrong_sign_bound(1'b1, 3, 4);
       "solve_out_of_range":        test_out_of_range(8);
       "regs_coincide":             test_regs_coincide(400);
+      "tail_short":                test_tail_short();
       default:                     known = 1'b0;
     endcase
   endtask
