@@ -500,6 +500,227 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // SKEW_AVG_LOG2 lowered during a skew search, Nisida-DPD-1
+  // ---------------------------------------------------------------------------
+  // The model below follows the Skew Search Specification for element 0 from
+  // the unit's own inputs: it takes the same results, keeps the sums and
+  // makes each decision from the configuration of its cycle.
+  localparam int SKEW_POINTS = 3;
+  localparam int SKEW_CENTRE = 0;
+  localparam int SKEW_LOWER  = 1;
+  localparam int SKEW_UPPER  = 2;
+
+  result_t          skew_result;
+  logic [SEQ_W-1:0] skew_next_seq;
+  logic             skew_blank_start;
+  logic             skew_settled;
+
+  if (ELEMENTS == 1) begin : g_skew_dpd1
+    assign skew_result      = g_dpd1.u_dut.u_core.solver_result;
+    assign skew_next_seq    = g_dpd1.u_dut.u_core.fe_status.next_seq;
+    assign skew_blank_start = g_dpd1.u_dut.u_core.seq_fe_blank_start;
+    assign skew_settled     = g_dpd1.u_dut.u_core.seq_ctrl_obs_settled;
+  end else begin : g_skew_dpd4
+    assign skew_result      = '0;
+    assign skew_next_seq    = '0;
+    assign skew_blank_start = 1'b0;
+    assign skew_settled     = 1'b0;
+  end
+
+  bit               skew_model_on;
+  bit               skew_active;
+  int               skew_c;
+  bit               skew_have    [SKEW_POINTS];
+  longint           skew_sum     [SKEW_POINTS];
+  int               skew_count;
+  int               skew_steps;
+  logic [SEQ_W-1:0] skew_base_seq;
+  bit               skew_seq_check;
+  int               skew_taken   [SKEW_POINTS];
+  int               skew_path    [$];
+  int               skew_seen    [$];
+  int               skew_misses;
+  int               skew_decisions;
+
+  function automatic bit skew_exists(input int point);
+    if (point == SKEW_LOWER) return skew_c > 0;
+    if (point == SKEW_UPPER) return skew_c < 63;
+    return 1'b1;
+  endfunction
+
+  // Point under measurement, or -1 once every existing point is complete
+  function automatic int skew_measured();
+    for (int point = 0; point < SKEW_POINTS; point++) begin
+      if (skew_exists(point) && !skew_have[point]) return point;
+    end
+    return -1;
+  endfunction
+
+  function automatic int skew_code(input int point);
+    if (point == SKEW_LOWER) return skew_c - 1;
+    if (point == SKEW_UPPER) return skew_c + 1;
+    return skew_c;
+  endfunction
+
+  function automatic void skew_model_start(input int start);
+    skew_active = core_cfg.skew_budget != 0;
+    skew_c      = start;
+    foreach (skew_have[point]) begin
+      skew_have[point]  = 1'b0;
+      skew_sum[point]   = 0;
+      skew_taken[point] = 0;
+    end
+    skew_count     = 0;
+    skew_steps     = 0;
+    skew_misses    = 0;
+    skew_decisions = 0;
+    skew_path.delete();
+    skew_path.push_back(start);
+    skew_seen.delete();
+    skew_seen.push_back(int'(obs_skew));
+  endfunction
+
+  function automatic void skew_decide();
+    int     shift  = int'(core_cfg.skew_avg_log2);
+    longint margin = longint'(core_cfg.skew_margin);
+    longint centre = skew_sum[SKEW_CENTRE] >> shift;
+    longint lower  = skew_sum[SKEW_LOWER] >> shift;
+    longint upper  = skew_sum[SKEW_UPPER] >> shift;
+    bit     lower_wins = skew_exists(SKEW_LOWER) && lower > centre + margin;
+    bit     upper_wins = skew_exists(SKEW_UPPER) && upper > centre + margin;
+
+    $display("%s: decision at %0d, a = %0d, A = %0d %0d %0d from sums %0d %0d %0d of %0d %0d %0d results",
+             test_name, skew_c, shift, lower, centre, upper, skew_sum[SKEW_LOWER],
+             skew_sum[SKEW_CENTRE], skew_sum[SKEW_UPPER], skew_taken[SKEW_LOWER],
+             skew_taken[SKEW_CENTRE], skew_taken[SKEW_UPPER]);
+    skew_decisions++;
+    if (!lower_wins && !upper_wins) begin
+      skew_active = 1'b0;
+      return;
+    end
+    if (upper_wins && (!lower_wins || upper > lower)) begin
+      skew_sum[SKEW_LOWER]    = skew_sum[SKEW_CENTRE];
+      skew_have[SKEW_LOWER]   = skew_have[SKEW_CENTRE];
+      skew_taken[SKEW_LOWER]  = skew_taken[SKEW_CENTRE];
+      skew_sum[SKEW_CENTRE]   = skew_sum[SKEW_UPPER];
+      skew_have[SKEW_CENTRE]  = skew_have[SKEW_UPPER];
+      skew_taken[SKEW_CENTRE] = skew_taken[SKEW_UPPER];
+      skew_c++;
+      skew_sum[SKEW_UPPER]    = 0;
+      skew_have[SKEW_UPPER]   = 1'b0;
+      skew_taken[SKEW_UPPER]  = 0;
+    end else begin
+      skew_sum[SKEW_UPPER]    = skew_sum[SKEW_CENTRE];
+      skew_have[SKEW_UPPER]   = skew_have[SKEW_CENTRE];
+      skew_taken[SKEW_UPPER]  = skew_taken[SKEW_CENTRE];
+      skew_sum[SKEW_CENTRE]   = skew_sum[SKEW_LOWER];
+      skew_have[SKEW_CENTRE]  = skew_have[SKEW_LOWER];
+      skew_taken[SKEW_CENTRE] = skew_taken[SKEW_LOWER];
+      skew_c--;
+      skew_sum[SKEW_LOWER]    = 0;
+      skew_have[SKEW_LOWER]   = 1'b0;
+      skew_taken[SKEW_LOWER]  = 0;
+    end
+    skew_steps++;
+    if (skew_steps == int'(core_cfg.skew_budget)) skew_active = 1'b0;
+  endfunction
+
+  // Each clock edge closes cycle t: the decision or the result of cycle t
+  // uses the state of cycle t, and the freshness state is updated last
+  always @(posedge clk) begin
+    if (skew_model_on) begin
+      int point;
+      int code;
+
+      point = skew_measured();
+      if (skew_active && point < 0) begin
+        skew_decide();
+      end else if (skew_active && skew_result.valid && !skew_result.jacobian &&
+                   skew_result.status inside {RES_OK, RES_RESIDUAL, RES_BLOCK_STEP} &&
+                   skew_result.tag.elem == 0 && skew_settled &&
+                   !(skew_seq_check && SEQ_W'(skew_result.tag.seq - skew_base_seq) >= 128)) begin
+        code = skew_code(point);
+        if (int'(obs_skew) != code) begin
+          if (skew_misses < 10)
+            $error("%s: result %0d taken at obs_skew %0d, the search measures %0d", test_name,
+                   skew_result.tag.seq, obs_skew, code);
+          skew_misses++;
+        end
+        skew_sum[point] += longint'(skew_result.rho2);
+        skew_taken[point]++;
+        if (skew_count >= (1 << core_cfg.skew_avg_log2) - 1) begin
+          skew_have[point] = 1'b1;
+          skew_count       = 0;
+        end else begin
+          skew_count++;
+        end
+      end
+      point = skew_measured();
+      code  = skew_active && point >= 0 ? skew_code(point) : skew_c;
+      if (code != skew_path[$]) skew_path.push_back(code);
+      if (int'(obs_skew) != skew_seen[$]) skew_seen.push_back(int'(obs_skew));
+    end
+
+    if (skew_blank_start) begin
+      skew_base_seq  = skew_next_seq;
+      skew_seq_check = 1'b1;
+    end else if (SEQ_W'(skew_next_seq - skew_base_seq) >= 64) begin
+      skew_seq_check = 1'b0;
+    end
+  end
+
+  task automatic test_skew_avg_lower(input int start, input int best, input real step,
+                                     input int lower_after);
+    longint      stop;
+    int unsigned value;
+
+    if (ELEMENTS != 1) begin
+      fail("the test needs Nisida-DPD-1");
+      return;
+    end
+    void'(nsd_plant_set("skew_best", real'(best)));
+    void'(nsd_plant_set("skew_step", step));
+    cfg.skew_en       = 1'b1;
+    cfg.skew_start[0] = SKEW_W'(start);
+    cfg.skew_avg_log2 = 3'd3;
+    cfg.skew_margin   = '0;
+    write_config();
+    set_tx(1'b1);
+    cfg.enable = 1;
+    reg_write(REG_CTRL, ctrl_word());
+    stop = cycle + 200 * window_cycles();
+    while (nsd_loop_pkg::loop_mode[0] != int'(MODE_SKEW) && cycle < stop) @(posedge clk);
+    skew_model_start(start);
+    skew_model_on = 1'b1;
+
+    // Lowered by two once the centre and the lower point are complete and
+    // the upper point lacks one result
+    while (!(skew_have[SKEW_CENTRE] && skew_have[SKEW_LOWER] &&
+             skew_taken[SKEW_UPPER] >= lower_after) && skew_active && cycle < stop)
+      @(posedge clk);
+    expect_true(skew_c == start && skew_taken[SKEW_UPPER] == lower_after, $sformatf(
+                "search did not reach %0d results at %0d before the write", lower_after,
+                start + 1));
+    cfg.skew_avg_log2 = 3'd1;
+    reg_write(REG_SKEW_AVG_LOG2, cfg.skew_avg_log2);
+
+    // obs_skew path and end of the search
+    while (nsd_loop_pkg::loop_mode[0] == int'(MODE_SKEW) && cycle < stop) @(posedge clk);
+    cycles(4);
+    skew_model_on = 1'b0;
+    reg_read(elem_addr(0, ELEM_SKEW_CODE_OFFSET), value);
+    $display("%s: obs_skew path %p, model path %p, end code %0d, model %0d after %0d decisions",
+             test_name, skew_seen, skew_path, value, skew_c, skew_decisions);
+    expect_true(skew_seen == skew_path, $sformatf("obs_skew path %p, expected %p", skew_seen,
+                                                  skew_path));
+    expect_true(int'(value) == skew_c, $sformatf("search ended at %0d, expected %0d", value,
+                                                 skew_c));
+    expect_true(skew_misses == 0, $sformatf("%0d results taken at another code", skew_misses));
+    expect_true(nsd_loop_pkg::loop_mode[0] != int'(MODE_SKEW), "search not ended");
+    expect_true(!skew_active, "the search ended before the specification ends it");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   task automatic run_cover_test(input string name, output bit known);
@@ -517,6 +738,7 @@
       "solve_out_of_range":        test_out_of_range(8);
       "regs_coincide":             test_regs_coincide(400);
       "tail_short":                test_tail_short();
+      "skew_avg_lower":            test_skew_avg_lower(30, 36, 0.125, 7);
       default:                     known = 1'b0;
     endcase
   endtask
