@@ -474,11 +474,13 @@
     stop = cycle + TAIL_HOLD_LIMIT;
     while (nsd_loop_pkg::loop_hold_entries == entries && cycle < stop) @(posedge clk);
     if (nsd_loop_pkg::loop_hold_entries == entries) begin
-      fail($sformatf("first window of %0d pairs, guard_off %0d: no HOLD within %0d cycles of TX-off",
-                     1 << first_log2, guard, TAIL_HOLD_LIMIT));
+      fail($sformatf(
+           "first window of %0d pairs, guard_off %0d: no HOLD within %0d cycles of TX-off",
+           1 << first_log2, guard, TAIL_HOLD_LIMIT));
       return;
     end
-    $display("%s: first window of %0d pairs, guard_off %0d: %0d verdicts, HOLD after %0d cycles, bound %0d",
+    $display({"%s: first window of %0d pairs, guard_off %0d: %0d verdicts, ",
+              "HOLD after %0d cycles, bound %0d"},
              test_name, 1 << first_log2, guard, obs_verdicts, nsd_loop_pkg::loop_hold_worst,
              nsd_loop_pkg::loop_hold_bound);
     expect_true(nsd_loop_pkg::loop_hold_worst <= nsd_loop_pkg::loop_hold_bound, $sformatf(
@@ -589,7 +591,8 @@
     bit     lower_wins = skew_exists(SKEW_LOWER) && lower > centre + margin;
     bit     upper_wins = skew_exists(SKEW_UPPER) && upper > centre + margin;
 
-    $display("%s: decision at %0d, a = %0d, A = %0d %0d %0d from sums %0d %0d %0d of %0d %0d %0d results",
+    $display({"%s: decision at %0d, a = %0d, A = %0d %0d %0d ",
+              "from sums %0d %0d %0d of %0d %0d %0d results"},
              test_name, skew_c, shift, lower, centre, upper, skew_sum[SKEW_LOWER],
              skew_sum[SKEW_CENTRE], skew_sum[SKEW_UPPER], skew_taken[SKEW_LOWER],
              skew_taken[SKEW_CENTRE], skew_taken[SKEW_UPPER]);

@@ -1506,8 +1506,8 @@
   // ---------------------------------------------------------------------------
   // High-word latch over one-word read frames
   // ---------------------------------------------------------------------------
-  // Each frame below shifts out exactly one data word. The slave still fetches
-  // the word after it, which must leave the latch alone.
+  // Each untimed frame below shifts out exactly one data word. The slave still
+  // fetches the word after it, which must leave the latch alone.
   task automatic expect_word(input reg_addr_t address, input int unsigned expected,
                              input string what);
     int unsigned value;
@@ -1518,6 +1518,9 @@
   endtask
 
   task automatic test_regs_high_latch();
+    reg_data_t words[$];
+    reg_data_t none [$];
+
     // Latched copy kept over a frame whose next word is another low word
     reg_write(REG_PWR_MIN, 32'h3_1111);
     expect_word(REG_PWR_MIN, 16'h1111, "PWR_MIN low word");
@@ -1534,7 +1537,20 @@
     reg_write(REG_GAP_FLOOR, 32'h2_6D84);
     expect_word(REG_GAP_FLOOR + 1, 16'h0002, "GAP_FLOOR high word after a new write");
 
+    // One bit of a low word clocked before spi_cs_n rises takes the latch
+    reg_write(REG_PWR_MAX, 32'h5_4321);
+    timed_take();
+    u_spi_timed.nominal();
+    u_spi_timed.frame(1'b1, REG_PWR_MIN + 1, none, 2, 1, words);
+    timed_release();
+    expect_true(words[0] == 16'h0007, $sformatf(
+                "PWR_MIN high word in the cut frame reads 0x%04h, expected 0x0007", words[0]));
+    reg_write(REG_PWR_MAX, 32'h6_4321);
+    expect_word(REG_PWR_MAX + 1, 16'h0005, "PWR_MAX high word after one bit of its low word");
+    expect_word(REG_PWR_MIN + 1, 16'h0007, "PWR_MIN high word after the cut frame");
+
     cfg.pwr_min   = POW_W'(32'h7_2222);
+    cfg.pwr_max   = POW_W'(32'h6_4321);
     cfg.gap_floor = POW_W'(32'h2_6D84);
   endtask
 
