@@ -938,6 +938,19 @@ placed to a fraction of the clk period, and check MISO timing at every edge.
        load pending, pins held during reset, an SPI access and a pair in the
        first cycle after reset
      - 74,930
+   * - regs_high_latch_dpd1, regs_high_latch_dpd4
+     - Single-word read frames of PWR_MIN, OCC_MIN and GAP_FLOOR, each
+       fetching a next word that is never shifted out, and a frame cut after
+       one bit of the PWR_MAX low word. Each high word reads the latched copy
+       or the live value that section 5.2 of the Interface Specification gives
+     - 11,126
+   * - regs_skew_command_dpd1, regs_skew_command_dpd4
+     - COMMAND.SKEW_SEARCH written for element 0 (and 0x00F0 in
+       Nisida-DPD-1, element 2 in Nisida-DPD-4) while the element
+       identifies. The element enters SKEW, measures both neighbours of its
+       start code, returns to IDENTIFY within the step budget, and no bound
+       checker fires
+     - 28,468 and 41,379
 
 13. Target Tests with Chosen Settings
 =====================================
@@ -1478,6 +1491,19 @@ the cycle counts of the simulator run.
        event (Interface Specification, section 7). A CODE_MIN_I write
        while enabled is then dropped and sets ERROR.LOCKED_WRITE
      - 138,970
+   * - tail_short_dpd1r
+     - WIN_LOG2 = 4 written during a first window of 1,024 pairs with
+       GUARD_OFF = 0, and of 256 pairs with GUARD_OFF = 1, then 24 windows
+       of 16 pairs, all rejected on mean power. Every verdict matches the
+       observation model and HOLD comes within d + 768 cycles of TX-off
+     - 34,880
+   * - skew_avg_lower_dpd1
+     - Skew search of element 0 from code 30 with the plant's optimum at 36
+       and 1/8 sample per code. SKEW_AVG_LOG2 goes from 3 to 1 when the
+       upper point has 7 of its 8 results. The obs_skew path, the code of
+       every taken result and the end code match a model of the Skew Search
+       Specification fed by the unit's inputs
+     - 46,250
    * - cover_phi_clamp_{dpd1,dpd4}
      - x at 0.005 of full scale rms with the power, gap and occupancy limits
        off. The first window opens at p = 0 and is refused by PHI_SCALE.
