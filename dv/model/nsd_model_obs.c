@@ -36,6 +36,7 @@
 #define PHI_SHIFT_MAX  15
 #define PHI_SHIFT_RESET 0
 #define PHI_LOW_POWER  (1 << 18)
+#define PHI_MARGIN_MAX 2
 
 /* ---------------------------------------------------------------------------
  * Types
@@ -54,7 +55,7 @@ typedef struct {
 } port_t;
 
 typedef struct {
-  int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag;
+  int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag, phi_margin;
   int x_re, x_im, y_re, y_im, x_pow, y_pow;
   int elem_d; /* element of the slot, for the level blocks only */
 } fe_entry_t;
@@ -153,6 +154,7 @@ static struct {
   int     open;
   int     count;
   int     open_tag;
+  int     open_margin;
   int     open_guard;
   int     next_seq;
   int     tail_active;
@@ -163,6 +165,7 @@ static struct {
   int     level_count;
   int64_t level_sum;
   int     phi_store[MAX_ELEMENTS];
+  int     margin_store[MAX_ELEMENTS];
   int     phi_history[SCHEDULE][MAX_ELEMENTS];
 
   fe_entry_t   fe_sched[SCHEDULE];
@@ -294,6 +297,7 @@ static void clear_state(void) {
   m.open = 0;
   m.count = 0;
   m.open_tag = 0;
+  m.open_margin = 0;
   m.open_guard = 0;
   m.next_seq = 0;
   m.tail_active = 0;
@@ -305,6 +309,7 @@ static void clear_state(void) {
   m.level_sum = 0;
   for (int elem = 0; elem < MAX_ELEMENTS; elem++) {
     m.phi_store[elem] = PHI_SHIFT_RESET;
+    m.margin_store[elem] = 0;
     for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_RESET;
   }
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
@@ -413,26 +418,33 @@ static int lg16(int64_t sum) {
   return 16 * exponent + (int)mantissa - 16;
 }
 
-static int phi_shift_of_block(int64_t sum, int log2n, int block_log2) {
+/* Unclamped scale q of a block: p is q clamped to 0..15, and the clamp
+ * margin m is -q clamped to 0..2 */
+static int phi_steps_of_block(int64_t sum, int log2n, int block_log2) {
   int z = lg16(sum) - 16 * block_log2 + peak_to_mean[log2n];
   int numerator = 832 - 3 * z;
-  int shift = numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
-  return clamp_int(shift, 0, PHI_SHIFT_MAX);
+  return numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
 }
 
 static void tag_set_phi(int *tag, int shift) {
   *tag = (*tag & ~(0xF << OBS_TAG_PHI_SHIFT_LSB)) | ((shift & 0xF) << OBS_TAG_PHI_SHIFT_LSB);
 }
 
-/* The framer opened the window in S1 with a placeholder p. Its first pair
- * takes p here, two slots later, so the entries already scheduled for it
- * are given that p too. */
-static void window_takes_phi(int64_t slot, int seq, int shift) {
+/* The framer opened the window in S1 with a placeholder p and m. Its first
+ * pair takes them here, two slots later, so the entries already scheduled
+ * for it are given them too. */
+static void window_takes_phi(int64_t slot, int seq, int shift, int margin) {
   for (int64_t s = slot; s <= slot + LEVEL_DELAY; s++) {
     fe_entry_t *e = &m.fe_sched[(s + FE_LATENCY) % SCHEDULE];
-    if ((e->pair || e->abort_flag) && tag_seq(e->tag) == seq) tag_set_phi(&e->tag, shift);
+    if ((e->pair || e->abort_flag) && tag_seq(e->tag) == seq) {
+      tag_set_phi(&e->tag, shift);
+      e->phi_margin = margin;
+    }
   }
-  if (tag_seq(m.open_tag) == seq) tag_set_phi(&m.open_tag, shift);
+  if (tag_seq(m.open_tag) == seq) {
+    tag_set_phi(&m.open_tag, shift);
+    m.open_margin = margin;
+  }
 }
 
 static void level_slot(int64_t slot) {
@@ -440,7 +452,9 @@ static void level_slot(int64_t slot) {
   int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
   int block_log2 = log2n - 3 < BLOCK_LOG2MAX ? log2n - 3 : BLOCK_LOG2MAX;
 
-  if (e->first) window_takes_phi(slot, tag_seq(e->tag), m.phi_store[e->elem_d & 3]);
+  if (e->first)
+    window_takes_phi(slot, tag_seq(e->tag), m.phi_store[e->elem_d & 3],
+                     m.margin_store[e->elem_d & 3]);
 
   if (!e->service) {
     m.level_active = 0;
@@ -454,7 +468,9 @@ static void level_slot(int64_t slot) {
     m.level_count++;
     m.level_sum += e->x_pow;
     if (m.level_count >= 1 << block_log2) {
-      m.phi_store[m.level_elem & 3] = phi_shift_of_block(m.level_sum, log2n, block_log2);
+      int steps = phi_steps_of_block(m.level_sum, log2n, block_log2);
+      m.phi_store[m.level_elem & 3] = clamp_int(steps, 0, PHI_SHIFT_MAX);
+      m.margin_store[m.level_elem & 3] = clamp_int(-steps, 0, PHI_MARGIN_MAX);
       m.level_active = 0;
     }
   }
@@ -546,6 +562,7 @@ static void frontend_slot(int64_t slot) {
     case OPEN: {
       int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
       m.open_tag = tag_make(m.next_seq, control->elem, log2n, 0);
+      m.open_margin = 0;
       m.open_guard = m.cfg.guard_off;
       m.next_seq = (m.next_seq + 1) & 0xFF;
       m.open = 1;
@@ -576,6 +593,7 @@ static void frontend_slot(int64_t slot) {
       entry.abort_flag = 1;
       entry.abort_cause = action == ABORT ? OBS_CAUSE_ABORT : OBS_CAUSE_HALT;
       entry.tag = m.open_tag;
+      entry.phi_margin = m.open_margin;
       break;
     default: break;
   }
@@ -591,7 +609,10 @@ static void frontend_slot(int64_t slot) {
     entry.x_pow = entry.x_re * entry.x_re + entry.x_im * entry.x_im;
     entry.y_pow = entry.y_re * entry.y_re + entry.y_im * entry.y_im;
   }
-  if (entry.pair) entry.tag = m.open_tag;
+  if (entry.pair) {
+    entry.tag = m.open_tag;
+    entry.phi_margin = m.open_margin;
+  }
   entry.elem_d = control->elem;
 
   int64_t out_cycle = slot + FE_LATENCY;
@@ -904,7 +925,7 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       int     shift = tag_phi_shift(e->tag);
       int64_t pr = round_phi(xr * e->x_pow, shift, &m.acc_phi_sat);
       int64_t pi = round_phi(xi * e->x_pow, shift, &m.acc_phi_sat);
-      if (pr * pr + pi * pi >= PHI_LOW_POWER) m.acc_phi_big = 1;
+      if (pr * pr + pi * pi >= (int64_t)PHI_LOW_POWER << (2 * e->phi_margin)) m.acc_phi_big = 1;
       m.acc.a += e->x_pow;
       m.acc.b_re += xr * pr + xi * pi;
       m.acc.b_im += xr * pi - xi * pr;
