@@ -737,6 +737,7 @@ typedef struct {
   int step;
   int centre[2];
   int count;
+  int avg_log2;
   long long sum[2];
   int mu_log2;
   int halve_count;
@@ -921,8 +922,11 @@ static void start_point(bank_t *b, int step)
   }
 }
 
+/* Every start and restart samples the averaging exponent, and the points,
+ * the columns and the centre error of that identification all use it */
 static void restart_ident(bank_t *b)
 {
+  b->avg_log2 = (int)cfg("ident_avg_log2");
   b->res[0] = b->res[1] = 0;
   b->sum[0] = b->sum[1] = 0;
   b->centre_sum[0] = b->centre_sum[1] = 0;
@@ -987,7 +991,7 @@ static int stale(const bank_t *b, int seq)
 
 static void write_column(bank_t *b, int column)
 {
-  int shift = 3 - min_int((int)cfg("delta_log2"), 4) - (int)cfg("ident_avg_log2");
+  int shift = 3 - min_int((int)cfg("delta_log2"), 4) - b->avg_log2;
 
   for (int row = 0; row < 2; row++) {
     wide_t value = b->sum[row];
@@ -1085,7 +1089,7 @@ static long long magnitude_of(long long value) { return value < 0 ? -value : val
 /* Error at the identification centre, written once K is known */
 static void centre_write(bank_t *b)
 {
-  int a = (int)cfg("ident_avg_log2");
+  int a = b->avg_log2;
   int r3[2];
 
   for (int axis = 0; axis < 2; axis++)
@@ -1311,7 +1315,7 @@ static int update(bank_t *b, int mode, int log2n, int r3_re, int r3_im)
 static int measure(bank_t *b, int r3_re, int r3_im)
 {
   int sign = (b->step == NSD_STEP_PLUS_I || b->step == NSD_STEP_PLUS_Q) ? 1 : -1;
-  int needed = 1 << cfg("ident_avg_log2");
+  int needed = 1 << b->avg_log2;
 
   b->sum[0] += sign * r3_re;
   b->sum[1] += sign * r3_im;
@@ -1520,7 +1524,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     "good_metric", "dac_i", "dac_q", "load_count", "held_i", "held_q",
     "centre_i", "centre_q", "job_outstanding", "good_run", "count",
     "adapt_ref", "wd_armed", "wd_run", "adapt_count", "trip_count", "filt_i",
-    "filt_q", "centre_err_i", "centre_err_q", "trip_cause", "excluded", NULL
+    "filt_q", "centre_err_i", "centre_err_q", "trip_cause", "excluded", "ident_avg_log2",
+    NULL
   };
   long long values[] = {
     b->code[0], b->code[1], b->res[0], b->res[1], b->err[0], b->err[1],
@@ -1530,7 +1535,8 @@ long long nsd_loop_ctrl_get(int elem, const char *field)
     b->good_metric, b->dac[0], b->dac[1], b->load_count, b->held[0],
     b->held[1], b->centre[0], b->centre[1], job_outstanding, b->good_run, b->count,
     b->adapt_ref, b->wd_armed, b->wd_run, b->adapt_count, b->trip_count, b->filt[0],
-    b->filt[1], b->centre_err[0], b->centre_err[1], b->trip_cause, b->excluded
+    b->filt[1], b->centre_err[0], b->centre_err[1], b->trip_cause, b->excluded,
+    b->avg_log2
   };
 
   for (int i = 0; names[i]; i++)
