@@ -110,6 +110,428 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Short loop settings
+  // ---------------------------------------------------------------------------
+  // N = 1,024 with two results per identification point and a short filter,
+  // so that TRACK and a seeded reference come within about a hundred windows.
+  // The one-window watchdog test is off, because the tests move the plant.
+  localparam int AUDIT_CODE_ONE = 4096;
+
+  function automatic void audit_loop_cfg();
+    loop_cfg(10);
+    cfg.ident_avg_log2 = 3'd1;
+    cfg.conv_filt_log2 = 3'd3;
+    cfg.wd_floor       = '1;
+    loop_strobe_on     = 1'b1;
+    nsd_loop_pkg::loop_update_log_on = 1'b1;
+  endfunction
+
+  task automatic audit_enable(input int mask);
+    cfg.enable = mask[MAX_ELEMENTS-1:0];
+    reg_write(REG_CTRL, ctrl_word());
+  endtask
+
+  task automatic audit_read_elem(input int elem, input int offset, output int value,
+                                 input int width = 32);
+    int unsigned word;
+    reg_read(elem_addr(elem, offset), word);
+    value = int'(word << (32 - width)) >>> (32 - width);
+  endtask
+
+  function automatic int audit_model(input int elem, input string field);
+    return int'(nsd_loop_pkg::nsd_loop_ctrl_get(elem, field));
+  endfunction
+
+  // b3 of element 0 is moved until the plant's least-squares optimum lands on
+  // the target codes
+  function automatic void audit_place(input real target_i, input real target_q);
+    for (int pass = 0; pass < 8; pass++) begin
+      void'(nsd_plant_set_elem(0, "b3_re", nsd_plant_get(0, "b3_re") +
+                               (nsd_plant_get(0, "lsq_opt_i") - target_i) * LOOP_A3_LSB));
+      void'(nsd_plant_set_elem(0, "b3_im", nsd_plant_get(0, "b3_im") +
+                               (nsd_plant_get(0, "lsq_opt_q") - target_q) * LOOP_A3_LSB));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // First window after a level drop
+  // ---------------------------------------------------------------------------
+  // Bursts of two windows at 0.35 of full scale rms alternate with bursts of
+  // one window at 0.10, with 600 cycles of TX-off between them. The quiet
+  // window opens with p = 0 from the loud burst's last block, four steps below
+  // the scale of its own level. Where its peak phi still reaches 2^9 it must be
+  // refused with PHI_SCALE or be solved as well as a window at its own scale.
+  // The bound for such a window is the error that windows at 0.10 of full
+  // scale and N = 4,096 show at their own scale, a known issue of both builds.
+  // The loud windows are held to the 1/8 LSB-equivalent target.
+  localparam real AUDIT_LOUD_RMS     = 0.35;
+  localparam real AUDIT_QUIET_RMS    = 0.10;
+  localparam int  AUDIT_LOUD_WINDOWS = 2;
+  localparam int  AUDIT_DROP_GAP     = 600;
+  localparam int  AUDIT_DROPS        = 32;
+  localparam int  AUDIT_DROP_LOG2N   = 12;
+  localparam real AUDIT_QUIET_LSB    = ELEMENTS == 1 ? 0.12 : 0.35;
+
+  task automatic audit_burst(input real rms_fs, input int windows, output int seqs[$]);
+    longint stop = cycle + longint'(windows + 2) * window_cycles() + 20_000;
+
+    seqs.delete();
+    void'(nsd_plant_set("x_gain", rms_fs / OBS2_STIM_RMS));
+    set_tx(1'b1);
+    while (seqs.size() < windows && cycle < stop) begin
+      @(posedge clk);
+      if (obs2_fe_bus.last === 1'b1) seqs.push_back(int'(obs2_fe_bus.tag.seq));
+    end
+
+    // The tail guard must pass after the last close
+    cycles(int'(cfg.guard_off) + OBS2_BURST_TAIL);
+    set_tx(1'b0);
+    if (seqs.size() < windows)
+      fail($sformatf("a burst at %0.2f FS rms closed %0d of %0d windows", rms_fs, seqs.size(),
+                     windows));
+    cycles(AUDIT_DROP_GAP);
+  endtask
+
+  function automatic int audit_result_index(input int seq);
+    for (int i = nsd_loop_pkg::loop_results.size() - 1; i >= 0; i--)
+      if (nsd_loop_pkg::loop_results[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  // Writes the solved windows of the list and returns their count
+  function automatic int audit_write_results(input string path, input int seqs[$]);
+    int file = $fopen(path, "w");
+    int count = 0;
+
+    foreach (seqs[index]) begin
+      int found = audit_result_index(seqs[index]);
+      if (found < 0 || nsd_loop_pkg::loop_results[found].status != int'(RES_OK)) continue;
+      $fdisplay(file, "%0d %0d %0d %0d", seqs[index], nsd_loop_pkg::loop_results[found].r3_re,
+                nsd_loop_pkg::loop_results[found].r3_im, nsd_loop_pkg::loop_results[found].rho2);
+      count++;
+    end
+    $fclose(file);
+    return count;
+  endfunction
+
+  task automatic audit_reference(input string results, input real tolerance, input string label);
+    string command;
+    int    rc;
+
+    command = $sformatf("python3 %s/dv/model/ls_ref.py audit_pairs.txt --results %s --lsb %f --tolerance %f --name %s_%s_%s",
+                        loop_repo, results, OPERATING_ACCURACY_A3, tolerance, test_name,
+                        build_name, label);
+    rc = $system({command, " > audit_", label, "_reference.txt 2>&1"});
+    void'($system({"grep -v '^TEST' audit_", label, "_reference.txt"}));
+    if (rc != 0) fail($sformatf("%s windows: r3 beyond %0.3f LSB-equivalent of the double-precision fit, see audit_%s_reference.txt",
+                                label, tolerance, label));
+  endtask
+
+  task automatic test_audit_phi_drop();
+    int seqs[$];
+    int loud[$];
+    int quiet[$];
+    int solved_quiet = 0;
+    int refused = 0;
+    int high_peak = 0;
+
+    void'(nsd_plant_set("a3_lsb", OPERATING_ACCURACY_A3));
+    cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
+    cfg.occ_min  = '0;
+    obs2_clear();
+    nsd_loop_pkg::loop_pair_file = $fopen("audit_pairs.txt", "w");
+    obs2_start();
+    set_tx(1'b0);
+    cycles(AUDIT_DROP_GAP);
+
+    for (int drop = 0; drop < AUDIT_DROPS && !test_failed; drop++) begin
+      audit_burst(AUDIT_LOUD_RMS, AUDIT_LOUD_WINDOWS, seqs);
+      if (seqs.size() == AUDIT_LOUD_WINDOWS) loud.push_back(seqs[AUDIT_LOUD_WINDOWS - 1]);
+      audit_burst(AUDIT_QUIET_RMS, 1, seqs);
+      if (seqs.size() == 1) quiet.push_back(seqs[0]);
+    end
+    cycles(2000);
+    $fclose(nsd_loop_pkg::loop_pair_file);
+    nsd_loop_pkg::loop_pair_file = 0;
+    expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
+                "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
+
+    // Verdicts of the first quiet windows
+    foreach (quiet[index]) begin
+      obs2_window_t w = obs2_window(quiet[index]);
+      int           found = audit_result_index(quiet[index]);
+      real          peak_phi = 1.5 * $ln(real'(w.peak_x > 0 ? w.peak_x : 1)) / $ln(2.0) - 13.0
+                               + real'(w.tag.phi_shift);
+
+      obs2_report("phi_drop", quiet[index]);
+      if (!w.seen) continue;
+      if (peak_phi >= 9.0) high_peak++;
+      if (w.accept && found >= 0 && nsd_loop_pkg::loop_results[found].status == int'(RES_OK)) begin
+        solved_quiet++;
+        $display("%s: window %0d solved at p %0d, peak |phi| about 2^%0.2f, r3 %0d %0d", test_name,
+                 quiet[index], w.tag.phi_shift, peak_phi,
+                 nsd_loop_pkg::loop_results[found].r3_re, nsd_loop_pkg::loop_results[found].r3_im);
+      end
+      if (w.mask[CAUSE_PHI_SCALE]) refused++;
+      expect_true(w.closed && (w.accept || w.mask[CAUSE_PHI_SCALE]), $sformatf(
+                  "first quiet window %0d ended with %s, mask 0x%05x", quiet[index],
+                  cause_name(int'(w.cause)), w.mask));
+    end
+    $display("%s: %0d drops, %0d first quiet windows with peak |phi| at or above 2^9, %0d refused with PHI_SCALE, %0d solved",
+             test_name, quiet.size(), high_peak, refused, solved_quiet);
+    expect_true(quiet.size() == AUDIT_DROPS, $sformatf("%0d of %0d drops ran", quiet.size(),
+                                                       AUDIT_DROPS));
+
+    // r3 against the double-precision fit of each window's own pairs
+    if (audit_write_results("audit_loud.txt", loud) == 0) fail("no loud window solved");
+    else audit_reference("audit_loud.txt", OPERATING_ACCURACY_LSB, "loud");
+    if (audit_write_results("audit_quiet.txt", quiet) != 0)
+      audit_reference("audit_quiet.txt", AUDIT_QUIET_LSB, "quiet");
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference clear after a poor fit of another element
+  // ---------------------------------------------------------------------------
+  // Elements 0 and 1 seed their references from two windows each. Element 1 is
+  // disabled, and a tiny absolute limit with POOR_FIT_RESEED = 1 turns every
+  // window of element 0 into a poor fit, the first of them a reseed. With a
+  // poor fit of element 0 as the last result, enabling element 1 again must
+  // clear its reference, and its identification must seed a new one from the
+  // first two RES_OK windows once the limit is back.
+  localparam int AUDIT_TINY_RESID_MAX = 1;
+
+  task automatic audit_wait_ref_valid(input int elem, input bit valid, input longint limit);
+    longint stop = cycle + limit;
+    int     state;
+
+    audit_read_elem(elem, ELEM_STATE_OFFSET, state);
+    while (state[STATE_REF_VALID_BIT] != valid && cycle < stop) begin
+      cycles(2000);
+      audit_read_elem(elem, ELEM_STATE_OFFSET, state);
+    end
+    if (state[STATE_REF_VALID_BIT] != valid)
+      fail($sformatf("element %0d REF_VALID not %0d within %0d cycles", elem, valid, limit));
+  endtask
+
+  task automatic test_audit_ref_clear();
+    longint n;
+    int     state;
+    int     reference;
+    int     first_result;
+    int     seeds[$];
+    longint stop;
+
+    audit_loop_cfg();
+    cfg.resid_ref_log2 = 3'd1;
+    write_config();
+    audit_enable(4'b0011);
+    set_tx(1'b1);
+    n = window_cycles();
+    audit_wait_ref_valid(0, 1'b1, 60 * n);
+    audit_wait_ref_valid(1, 1'b1, 60 * n);
+    if (test_failed) return;
+
+    audit_enable(4'b0001);
+    cfg.poor_fit_reseed = 8'd1;
+    reg_write(REG_POOR_FIT_RESEED, cfg.poor_fit_reseed);
+    cfg.resid_max = 16'(AUDIT_TINY_RESID_MAX);
+    reg_write(REG_RESID_MAX, cfg.resid_max);
+    first_result = nsd_loop_pkg::loop_results.size();
+
+    // A reseed of element 0, then a poor fit of it as the last result
+    stop = cycle + 20 * n;
+    while (cycle < stop && (nsd_loop_pkg::loop_reseeds[0] == 0 ||
+                            nsd_loop_pkg::loop_results.size() == 0 ||
+                            nsd_loop_pkg::loop_results[$].status != int'(RES_RESIDUAL) ||
+                            nsd_loop_pkg::loop_results[$].elem != 0))
+      @(posedge clk);
+    if (nsd_loop_pkg::loop_reseeds[0] == 0) begin
+      fail("no reseed of element 0");
+      return;
+    end
+    $display("%s: element 0 reseeded, last result window %0d with status %0d at cycle %0d",
+             test_name, nsd_loop_pkg::loop_results[$].seq, nsd_loop_pkg::loop_results[$].status,
+             cycle);
+
+    audit_enable(4'b0011);
+    audit_read_elem(1, ELEM_STATE_OFFSET, state);
+    audit_read_elem(1, ELEM_RESID_REF_OFFSET, reference);
+    $display("%s: element 1 enabled again, STATE 0x%04h, RESID_REF %0d", test_name, state,
+             reference);
+    expect_true(!state[STATE_REF_VALID_BIT] && reference == 0, $sformatf(
+                "element 1 enabled again with REF_VALID %0d and RESID_REF %0d",
+                state[STATE_REF_VALID_BIT], reference));
+
+    // New seed once the identification runs and the limit is back
+    wait_step(1, int'(IDENT_PLUS_I), 40 * n);
+    first_result = nsd_loop_pkg::loop_results.size();
+    cfg.resid_max = 16'(RESET_RESID_MAX);
+    reg_write(REG_RESID_MAX, cfg.resid_max);
+    audit_wait_ref_valid(1, 1'b1, 60 * n);
+    if (test_failed) return;
+    audit_read_elem(1, ELEM_RESID_REF_OFFSET, reference);
+    for (int i = first_result; i < nsd_loop_pkg::loop_results.size() && seeds.size() < 2; i++)
+      if (nsd_loop_pkg::loop_results[i].elem == 1 &&
+          nsd_loop_pkg::loop_results[i].status == int'(RES_OK)) begin
+        expect_true(nsd_loop_pkg::loop_results[i].seeding, $sformatf(
+                    "element 1 window %0d solved without seeding before its new seed",
+                    nsd_loop_pkg::loop_results[i].seq));
+        seeds.push_back(nsd_loop_pkg::loop_results[i].resid);
+      end
+    $display("%s: element 1 seeded again, RESID_REF %0d from %0d windows %p", test_name,
+             reference, seeds.size(), seeds);
+    expect_true(seeds.size() == 2 && reference == (seeds[0] + seeds[1]) / 2, $sformatf(
+                "RESID_REF %0d, expected the mean of the first two RES_OK windows %p",
+                reference, seeds));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // IDENT_AVG_LOG2 written during identification
+  // ---------------------------------------------------------------------------
+  // The field is lowered from 3 to 1 when the PLUS_I point has taken three
+  // results, and in a second identification raised from 1 to 3 after the
+  // first result. Each identification keeps the value that it started with,
+  // so it ends after 4 M of its own results, and the Jacobian read back
+  // matches the model.
+  localparam int AUDIT_IDENT_SLACK = 24;
+
+  task automatic audit_ident_write(input int old_log2, input int new_log2, input int taken);
+    longint n = window_cycles();
+    int     results;
+    int     needed = 4 << old_log2;
+    int     jac[4];
+    int     expected[4];
+    longint stop;
+
+    wait_step(0, int'(IDENT_PLUS_I), 40 * n);
+    results = int'(nsd_loop_pkg::loop_window_results);
+    stop = cycle + 20 * n;
+    while (audit_model(0, "count") < taken && cycle < stop) @(posedge clk);
+    if (audit_model(0, "count") < taken) begin
+      fail($sformatf("PLUS_I point never took %0d results", taken));
+      return;
+    end
+    cfg.ident_avg_log2 = 3'(new_log2);
+    reg_write(REG_IDENT_AVG_LOG2, cfg.ident_avg_log2);
+    $display("%s: IDENT_AVG_LOG2 %0d -> %0d at cycle %0d, PLUS_I count %0d", test_name, old_log2,
+             new_log2, cycle, audit_model(0, "count"));
+
+    stop = cycle + longint'(needed + AUDIT_IDENT_SLACK) * (n + 200);
+    while (nsd_loop_pkg::loop_mode[0] == int'(MODE_IDENTIFY) && cycle < stop) @(posedge clk);
+    $display("%s: identification ended after %0d window results, %0d needed, mode %0d",
+             test_name, int'(nsd_loop_pkg::loop_window_results) - results, needed,
+             nsd_loop_pkg::loop_mode[0]);
+    expect_true(nsd_loop_pkg::loop_mode[0] == int'(MODE_ADAPT), $sformatf(
+                "element 0 still in mode %0d after %0d window results, identification needs %0d",
+                nsd_loop_pkg::loop_mode[0], int'(nsd_loop_pkg::loop_window_results) - results,
+                needed));
+
+    audit_read_elem(0, ELEM_J00_OFFSET, jac[0], 24);
+    audit_read_elem(0, ELEM_J01_OFFSET, jac[1], 24);
+    audit_read_elem(0, ELEM_J10_OFFSET, jac[2], 24);
+    audit_read_elem(0, ELEM_J11_OFFSET, jac[3], 24);
+    expected = '{audit_model(0, "j00"), audit_model(0, "j01"), audit_model(0, "j10"),
+                 audit_model(0, "j11")};
+    $display("%s: J %0d %0d %0d %0d, model %0d %0d %0d %0d", test_name, jac[0], jac[1], jac[2],
+             jac[3], expected[0], expected[1], expected[2], expected[3]);
+    expect_true(jac == expected, "Jacobian read back differs from the model");
+  endtask
+
+  task automatic test_audit_ident_avg();
+    audit_loop_cfg();
+    cfg.ident_avg_log2 = 3'd3;
+    write_config();
+    audit_enable(1);
+    set_tx(1'b1);
+    audit_ident_write(3, 1, 3);
+    if (test_failed) return;
+
+    // A new identification, started by enabling the element again
+    audit_enable(0);
+    cycles(3000);
+    audit_enable(1);
+    audit_ident_write(1, 3, 1);
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TRACK_HYST lowered in TRACK
+  // ---------------------------------------------------------------------------
+  // Element 0 tracks with TRACK_HYST = 0x7FF while its optimum sits 0.8 code
+  // off the held codes on both axes, so a residual grows past the band of
+  // 0x100. The field is lowered right after an update, and the next update
+  // must bring both residuals inside +-(0.5 + h) codes with the codes of the
+  // model.
+  localparam int  AUDIT_HYST_HIGH  = 'h7FF;
+  localparam int  AUDIT_HYST_LOW   = 'h100;
+  localparam real AUDIT_HYST_SHIFT = 0.8;
+
+  task automatic test_audit_track_hyst();
+    longint      n;
+    longint      stop;
+    int unsigned updates;
+    int          residual[2];
+    int          band = AUDIT_CODE_ONE / 2 + AUDIT_HYST_LOW;
+    int          state;
+    bit          wide = 1'b0;
+
+    audit_loop_cfg();
+    cfg.track_hyst = 11'(AUDIT_HYST_HIGH);
+    audit_place(128.3, 128.3);
+    write_config();
+    audit_enable(1);
+    set_tx(1'b1);
+    n = window_cycles();
+    wait_mode(0, MODE_TRACK, 150 * n);
+    if (test_failed) return;
+    audit_place(real'(dac_i[0]) + AUDIT_HYST_SHIFT, real'(dac_q[0]) + AUDIT_HYST_SHIFT);
+    $display("%s: TRACK at codes %0d %0d, optimum moved to %.2f %.2f at cycle %0d", test_name,
+             dac_i[0], dac_q[0], nsd_plant_get(0, "lsq_opt_i"), nsd_plant_get(0, "lsq_opt_q"),
+             cycle);
+
+    // Lowered just after an update that leaves a residual outside the new band
+    stop = cycle + 150 * n;
+    while (!wide && cycle < stop && nsd_loop_pkg::loop_mode[0] == int'(MODE_TRACK)) begin
+      updates = nsd_loop_pkg::loop_updates;
+      while (nsd_loop_pkg::loop_updates == updates && cycle < stop) @(posedge clk);
+      cycles(2);
+      residual = '{audit_model(0, "res_i"), audit_model(0, "res_q")};
+      foreach (residual[axis])
+        if (residual[axis] > band + AUDIT_CODE_ONE / 16 || residual[axis] < -band - AUDIT_CODE_ONE / 16)
+          wide = 1'b1;
+    end
+    if (!wide) begin
+      fail($sformatf("no residual beyond %0d in TRACK", band));
+      return;
+    end
+    cfg.track_hyst = 11'(AUDIT_HYST_LOW);
+    updates = nsd_loop_pkg::loop_updates;
+    reg_write(REG_TRACK_HYST, cfg.track_hyst);
+    $display("%s: TRACK_HYST 0x%03h at cycle %0d with residuals %0d %0d, model %0d %0d",
+             test_name, AUDIT_HYST_LOW, cycle, residual[0], residual[1],
+             audit_model(0, "res_i"), audit_model(0, "res_q"));
+    expect_true(nsd_loop_pkg::loop_updates == updates, "an update came before the write landed");
+
+    // Next update
+    stop = cycle + 8 * n;
+    while (nsd_loop_pkg::loop_updates == updates && cycle < stop) @(posedge clk);
+    cycles(4);
+    audit_read_elem(0, ELEM_STATE_OFFSET, state);
+    audit_read_elem(0, ELEM_RES_I_OFFSET, residual[0], 14);
+    audit_read_elem(0, ELEM_RES_Q_OFFSET, residual[1], 14);
+    $display("%s: after the next update STATE 0x%04h, RES %0d %0d, codes %0d %0d", test_name,
+             state, residual[0], residual[1], dac_i[0], dac_q[0]);
+    expect_true(nsd_loop_pkg::loop_updates != updates, "no update after the write");
+    foreach (residual[axis])
+      expect_true(residual[axis] <= band && residual[axis] >= -band, $sformatf(
+                  "residual %0d of axis %0d outside +-%0d after the update", residual[axis],
+                  axis, band));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   // The wrong-sign runs with the Q optimum at the centre, at the window
@@ -120,6 +542,10 @@
       "short_fault_priority": test_audit_short_priority();
       "wd_wrong_sign_16k":    test_track_wrong_sign(14, 0, 1'b0);
       "wd_wrong_sign_64k":    test_track_wrong_sign(16, 0, 1'b0);
+      "phi_drop_first":       test_audit_phi_drop();
+      "ref_clear_poor_fit":   test_audit_ref_clear();
+      "ident_avg_write":      test_audit_ident_avg();
+      "track_hyst_lower":     test_audit_track_hyst();
       default:                known = 1'b0;
     endcase
   endtask
