@@ -1031,6 +1031,14 @@ counts are those of one run under the simulator.
        are refused. The accepted fraction and the causes per level are
        printed.
      - 117,000 to 119,000
+   * - phi_drop_first_dpd1, phi_drop_first_dpd4
+     - Listed in dv/tests/audit.list. 32 drops from two windows at 0.35 of
+       full scale rms to one at 0.10 after 600 cycles of TX-off, at
+       N = 4,096. Every first quiet window is refused with PHI_SCALE or is
+       solved within 0.12 (dpd1) or 0.35 (dpd4) LSB-equivalent of the
+       double-precision fit, the error of a window at its own scale at that
+       level, and every loud window within 1/8.
+     - 460,000
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
        rounds. After its first window no window of any element is refused
@@ -1182,6 +1190,26 @@ in make nightly.
      - 0.40 M (q15, dpd1, 1k), 2.2 M (q15, dpd4, 1k), 1.7 M (q15, dpd1,
        16k), 0.20 M (wd_wrong_sign_1k_dpd1), 1.0 M (wd_wrong_sign_1k_dpd4),
        1.7 M (wd_wrong_sign_16k_dpd1)
+   * - ident_avg_write_{dpd1,dpd4}
+     - Listed in dv/tests/audit.list. IDENT_AVG_LOG2 is lowered from 3 to 1
+       after three results of the PLUS_I point, and in a second
+       identification raised from 1 to 3 after one. Each identification
+       ends after 4 M results of the value sampled at its start, and the
+       Jacobian read back equals the model's.
+     - 66,000 to 67,000
+   * - track_hyst_lower_{dpd1,dpd4}
+     - Listed in dv/tests/audit.list. TRACK_HYST is lowered from 0x7FF to
+       0x100 while a residual of element 0 in TRACK lies beyond the new
+       band, and the next update brings both residuals within
+       +-(0.5 + h) codes with no assertion.
+     - 142,000 to 231,000
+   * - ref_clear_poor_fit_dpd4
+     - Listed in dv/tests/audit.list. Element 1 is enabled again while a
+       poor fit of element 0, after its reseed with POOR_FIT_RESEED = 1, is
+       the last result. REF_VALID and RESID_REF of element 1 read 0, and
+       its identification seeds a new reference equal to the mean of its
+       first two RES_OK windows.
+     - Not measured, the test fails before its end
    * - wd_exclusion_1k_{dpd1,dpd4}
      - As wd_wrong_sign_q15_1k. At the bound f rises through zero toward
        the outward error, and at least one update there has both axes within
