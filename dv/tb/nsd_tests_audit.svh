@@ -297,11 +297,12 @@
   // disabled, and a tiny absolute limit with POOR_FIT_RESEED = 1 turns every
   // window of element 0 into a poor fit, the first of them a reseed. With a
   // poor fit of element 0 as the last result, enabling element 1 again must
-  // clear its reference, and its identification must seed a new one from the
-  // first two RES_OK windows once the limit is back.
+  // clear its reference, and its identification must seed a new one from its
+  // first two RES_OK windows once the limits are back.
   localparam int AUDIT_TINY_RESID_MAX = 1;
 
-  task automatic audit_wait_ref_valid(input int elem, input bit valid, input longint limit);
+  task automatic audit_wait_ref_valid(input int elem, input bit valid, input longint limit,
+                                      output bit seen);
     longint stop = cycle + limit;
     int     state;
 
@@ -310,7 +311,8 @@
       cycles(2000);
       audit_read_elem(elem, ELEM_STATE_OFFSET, state);
     end
-    if (state[STATE_REF_VALID_BIT] != valid)
+    seen = state[STATE_REF_VALID_BIT] == valid;
+    if (!seen)
       fail($sformatf("element %0d REF_VALID not %0d within %0d cycles", elem, valid, limit));
   endtask
 
@@ -320,6 +322,7 @@
     int     reference;
     int     first_result;
     int     seeds[$];
+    bit     seen;
     longint stop;
 
     audit_loop_cfg();
@@ -328,9 +331,9 @@
     audit_enable(4'b0011);
     set_tx(1'b1);
     n = window_cycles();
-    audit_wait_ref_valid(0, 1'b1, 60 * n);
-    audit_wait_ref_valid(1, 1'b1, 60 * n);
-    if (test_failed) return;
+    audit_wait_ref_valid(0, 1'b1, 60 * n, seen);
+    if (seen) audit_wait_ref_valid(1, 1'b1, 60 * n, seen);
+    if (!seen) return;
 
     audit_enable(4'b0001);
     cfg.poor_fit_reseed = 8'd1;
@@ -363,27 +366,48 @@
                 "element 1 enabled again with REF_VALID %0d and RESID_REF %0d",
                 state[STATE_REF_VALID_BIT], reference));
 
-    // New seed once the identification runs and the limit is back
+    // New seed once the identification runs and the limit is back. The
+    // reference is read with TX off, so that no result moves it during the
+    // read, and is rebuilt from the element's results by the update rule.
     wait_step(1, int'(IDENT_PLUS_I), 40 * n);
     first_result = nsd_loop_pkg::loop_results.size();
-    cfg.resid_max = 16'(RESET_RESID_MAX);
+    cfg.resid_max       = 16'(RESET_RESID_MAX);
+    cfg.poor_fit_reseed = 8'(RESET_POOR_FIT_RESEED);
     reg_write(REG_RESID_MAX, cfg.resid_max);
-    audit_wait_ref_valid(1, 1'b1, 60 * n);
-    if (test_failed) return;
+    reg_write(REG_POOR_FIT_RESEED, cfg.poor_fit_reseed);
+    audit_wait_ref_valid(1, 1'b1, 60 * n, seen);
+    if (!seen) return;
+    set_tx(1'b0);
+    cycles(3000);
+    audit_read_elem(1, ELEM_STATE_OFFSET, state);
     audit_read_elem(1, ELEM_RESID_REF_OFFSET, reference);
-    for (int i = first_result; i < nsd_loop_pkg::loop_results.size() && seeds.size() < 2; i++)
-      if (nsd_loop_pkg::loop_results[i].elem == 1 &&
-          nsd_loop_pkg::loop_results[i].status == int'(RES_OK)) begin
-        expect_true(nsd_loop_pkg::loop_results[i].seeding, $sformatf(
-                    "element 1 window %0d solved without seeding before its new seed",
-                    nsd_loop_pkg::loop_results[i].seq));
-        seeds.push_back(nsd_loop_pkg::loop_results[i].resid);
+
+    begin
+      longint sum = 0;
+      int     expected = 0;
+      bit     valid = 1'b0;
+
+      for (int i = first_result; i < nsd_loop_pkg::loop_results.size(); i++) begin
+        nsd_loop_pkg::loop_result_t result = nsd_loop_pkg::loop_results[i];
+        if (result.elem != 1 || result.status != int'(RES_OK)) continue;
+        expect_true(result.seeding == !valid, $sformatf(
+                    "element 1 window %0d has seeding %0d with the reference %s", result.seq,
+                    result.seeding, valid ? "seeded" : "collecting"));
+        if (!valid) begin
+          seeds.push_back(result.resid);
+          sum += result.resid;
+          valid = seeds.size() == 2;
+        end else begin
+          sum = sum - (sum >>> 1) + result.resid;
+        end
+        expected = int'(sum >>> 1);
       end
-    $display("%s: element 1 seeded again, RESID_REF %0d from %0d windows %p", test_name,
-             reference, seeds.size(), seeds);
-    expect_true(seeds.size() == 2 && reference == (seeds[0] + seeds[1]) / 2, $sformatf(
-                "RESID_REF %0d, expected the mean of the first two RES_OK windows %p",
-                reference, seeds));
+      $display("%s: element 1 seeded again from %p, STATE 0x%04h, RESID_REF %0d, expected %0d",
+               test_name, seeds, state, reference, expected);
+      expect_true(valid && state[STATE_REF_VALID_BIT] && reference == expected, $sformatf(
+                  "element 1 REF_VALID %0d and RESID_REF %0d, expected 1 and %0d from its results",
+                  state[STATE_REF_VALID_BIT], reference, expected));
+    end
     loop_summary(test_name);
   endtask
 
