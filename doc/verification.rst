@@ -1032,13 +1032,13 @@ counts are those of one run under the simulator.
        printed.
      - 117,000 to 119,000
    * - phi_drop_first_dpd1, phi_drop_first_dpd4
-     - Listed in dv/tests/audit.list. 32 drops from two windows at 0.35 of
+     - Listed in dv/tests/audit.list. 16 drops from two windows at 0.35 of
        full scale rms to one at 0.10 after 600 cycles of TX-off, at
        N = 4,096. Every first quiet window is refused with PHI_SCALE or is
        solved within 0.12 (dpd1) or 0.35 (dpd4) LSB-equivalent of the
        double-precision fit, the error of a window at its own scale at that
        level, and every loud window within 1/8.
-     - 460,000
+     - 240,000 to 241,500
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
        rounds. After its first window no window of any element is refused

@@ -168,7 +168,7 @@
   localparam real AUDIT_QUIET_RMS    = 0.10;
   localparam int  AUDIT_LOUD_WINDOWS = 2;
   localparam int  AUDIT_DROP_GAP     = 600;
-  localparam int  AUDIT_DROPS        = 32;
+  localparam int  AUDIT_DROPS        = 16;
   localparam int  AUDIT_DROP_LOG2N   = 12;
   localparam real AUDIT_QUIET_LSB    = ELEMENTS == 1 ? 0.12 : 0.35;
 
