@@ -1213,7 +1213,7 @@ in make nightly.
        the last result. REF_VALID and RESID_REF of element 1 read 0, and
        its identification seeds a new reference equal to the mean of its
        first two RES_OK windows.
-     - Not measured, the test fails before its end
+     - 44,000
    * - wd_exclusion_1k_{dpd1,dpd4}
      - As wd_wrong_sign_q15_1k. At the bound f rises through zero toward
        the outward error, and at least one update there has both axes within
