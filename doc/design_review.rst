@@ -16,13 +16,14 @@ faults they could show. A second reading of the fixed plan found three more
 cases, and the fixes of those were read once more. The revisions after the
 first build had a reading of their own, and one more case was found while the
 revised build was tested. The revisions after release 1.0 were read by one
-more reviewer. Each row below names the failing case, its
+more reviewer. Runs at the ports found nine more faults before release
+1.1. Each row below names the failing case, its
 severity, the fix now in the specification and the test, proof or make target
 that covers it. Where a covering test still fails, a proof finds a
 counterexample or a case has no test of its own, the row says so. The
 failing tests stand in the known issues of the README.
 
-The record holds findings 1 to 31, numbered across its tables. A test is
+The record holds findings 1 to 40, numbered across its tables. A test is
 named as in its list, and a name with a part in braces stands for every
 choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
 look_freeze_dpd4).
@@ -490,3 +491,110 @@ N = 1,024, so the clean refusal allowance of one in 200 holds at every N, and
 the two limits widen with L, because a fault of fixed size harms r3 as
 1/sqrt(N). It is covered by the clean-window runs of the short-fault tests
 (reject4_clean tests).
+
+8. Faults found at the ports before release 1.1
+===============================================
+
+Runs at the ports of both builds, with the registers at their reset values
+unless the case says otherwise, found nine faults in the revised RTL and its
+constraints before release 1.1. Table 7 lists them with their repairs. The
+repairs of findings 34 and 38 change the specification and have not had a
+reading by a reviewer with no part in them.
+
+.. list-table:: Table 7. Faults found at the ports before release 1.1
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - A read frame of a low word alone, then a frame of its high word, then
+       that high word again. The slave had fetched and loaded the word after
+       each frame's last word, and the latch moved on that load although the
+       host never clocked a bit of it, so the second high-word read returned
+       the live value and a high word of another register returned a stale
+       copy.
+     - Wrong result
+     - The latch moves at the first SCLK rising edge of the low word's slot,
+       when the host clocks its first bit. A fetched word that is never
+       clocked moves nothing.
+     - regs_high_latch_{dpd1,dpd4}
+   * - 33
+     - Reduced build. A 1,024-pair or 256-pair window followed by 16-pair
+       windows with GUARD_OFF 0 or 1. The look-ahead of a window ended with
+       the next window's close, whose tail event then overwrote the first
+       window's in the one-entry tail register, so one verdict took the
+       wrong tail and the next window never had a verdict. The sequencer
+       stayed in DRAIN.
+     - Hang, wrong result
+     - Tail events queue two deep in the qualifier, the bound that the
+       Qualifier Specification states, and the checker asserts that no tail
+       event is dropped.
+     - tail_short_dpd1r
+   * - 34
+     - Two-window bursts at 0.35 of full scale, a 600-cycle gap and a burst
+       at 0.10. The loud level clamped p at 0, the prediction lay above the
+       fixed phi_low threshold's reach, and about one first quiet window in
+       six was accepted and solved four steps below its own scale, 0.36 to
+       1.62 LSB-equivalent off.
+     - Wrong result
+     - The front end carries the clamp margin of the prediction (0 to 2
+       steps) with each window, and phi_low compares the peak with
+       2^(9 + m), so the refusal follows the prediction.
+     - phi_drop_first_{dpd1,dpd4}
+   * - 35
+     - Nisida-DPD-4 with POOR_FIT_RESEED 1. After any poor fit, the held
+       status made the reference's result-write block replace the clear
+       pulse of every valid element with its write, so re-enabling an
+       element left its old reference in place.
+     - Wrong result
+     - The reseed of a poor-fit run adds to the clear pulse, which always
+       clears.
+     - solver_ref_clear_poor, solver_ref_clear_poor_one and
+       ref_clear_poor_fit_dpd4
+   * - 36
+     - A write of COMMAND.SKEW_SEARCH with assertions on. The register
+       checker required every change of regs_cfg to follow a write, and the
+       self-clearing command pulse fell back by itself.
+     - Checker fault
+     - The self-clearing pulses have properties of their own and are left
+       out of that property.
+     - regs_skew_command_{dpd1,dpd4}
+   * - 37
+     - SKEW_AVG_LOG2 lowered by two during a search. The averages were cut
+       to 16 bits, so a point summed over more results wrapped and the
+       search stepped away from the better code.
+     - Wrong result
+     - A(p) and its comparisons keep the 23 bits of the sums.
+     - skew_avg_lower_dpd1
+   * - 38
+     - IDENT_AVG_LOG2 lowered while a point had taken more results than the
+       new M. The point ran on until its 8-bit count wrapped, and the column
+       was scaled for another M than its sums.
+     - Hang (stalled identification), wrong result
+     - Each element samples the exponent at every identification start and
+       uses that value for the point ends, the column scale and the centre
+       mean.
+     - ctrl_ident_avg and ident_avg_write_{dpd1,dpd4}
+   * - 39
+     - TRACK_HYST lowered while an element tracked with a residual inside
+       the old band. The controller checker compared the residual with the
+       live field in every cycle and fired, though the design met the rule
+       at its next update.
+     - Checker fault
+     - The checkers bound each residual by the hysteresis of the update that
+       formed it.
+     - ctrl_track_hyst and track_hyst_lower_{dpd1,dpd4}
+   * - 40
+     - The SPI inputs were false paths into their synchronizers, so no
+       layout report bounded the wire from a pin to its first flop. A MOSI
+       path 2.5 ns longer than SCLK would take each bit one slot late at
+       20 MHz.
+     - Timing escape
+     - Each SPI input is bounded to its first synchronizer flop by the
+       input pad and synchronizer items of the interface budget, out of the
+       clocked timing, and the report check fails on a miss.
+     - make pnr
