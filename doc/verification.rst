@@ -125,6 +125,18 @@ every register of nsd_core to a value drawn from the test's seed before the
 first reset, and Verilator does the same through --x-initial unique and
 +verilator+rand+reset+2.
 
+A test that fails on a known difference stays in its list and is named in
+dv/tests/known_failures.list with its expected failure: a pattern that the
+reason of its TEST FAILED line must match in full, and the patterns of any
+checker error lines that this failure raises. dv/run_tests.py counts such a
+test as a known failure only when the simulator exits with the status of an
+error, the log holds exactly that one TEST FAILED line, and every other
+error, assertion, model mismatch, watchdog, fatal or crash line is the
+testbench's own report of the same reason or matches one of the entry's error
+patterns. Any other end of a listed test, a time-out or a missing result
+among them, fails the run. A listed test that passes is reported and does not
+fail the run. An entry without a pattern is an error of the list.
+
 Every stimulus draw that the testbench makes comes from the seeded generator
 of dv/model/nsd_random.c, so both simulators run the same stimulus. It keeps
 one stream per user, seeded with the test's seed: the fault draws of the

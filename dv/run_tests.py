@@ -9,8 +9,18 @@
 
 A test passes only when its simulator exits 0 and its log holds exactly one
 "TEST PASSED <name>" line and no "TEST FAILED", error or assertion line.
-Tests named in the known-failures list are run and reported, but their result
-does not fail the run. Anything that cannot run counts as a failure. A test
+Anything that cannot run counts as a failure.
+
+The known-failures list pins each listed test to its expected failure: a
+regular expression that the reason of its "TEST FAILED <name> <reason>" line
+must match in full, and the patterns of the checker error lines that this
+failure raises. A listed test is a known failure, which does not fail the
+run, only when the simulator exits 1 and the log holds that one TEST FAILED
+line and no other error, assertion, model mismatch, watchdog, fatal or crash
+line, except the error that the testbench raises with the same reason and
+error lines that match the entry's error patterns. Any other end of a listed
+test fails the run. A listed test that passes is reported and does not fail
+it. The list's own header gives its format. A test
 marked nightly is left to the nightly run (--nightly), which runs only such
 tests. --names takes a file that names the tests to run, one a line, and
 fails when a name is in none of the lists.
@@ -57,6 +67,13 @@ SLOT_POLL = 0.2
 BAD_LINE = re.compile(r"(TEST FAILED|%Error|Error:|\$error|Assertion failed|assertion .* failed|FATAL)",
                       re.IGNORECASE)
 
+# Further lines that no known failure may show: model mismatches reported
+# without an error line of their own, the reference script's crash and the
+# simulator's
+KNOWN_BAD_LINE = re.compile(r"(mismatch|differs from the model|Traceback|Segmentation fault|core dumped|"
+                            r"internal error|out of memory|Killed|Aborted)", re.IGNORECASE)
+KNOWN_EXIT = 1
+
 
 def read_list(path):
     tests = []
@@ -85,14 +102,54 @@ def read_list(path):
     return tests
 
 
-def read_known(path):
+def read_names(path):
+    """Names of a names file, one a line, with comments after #."""
     if not path or not Path(path).exists():
         return set()
-    known = set()
+    names = set()
     for line in Path(path).read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
-            known.add(line.split()[0])
+            names.add(line.split()[0])
+    return names
+
+
+def read_known(path):
+    """The known-failures list, as a map from test name to its pin: the
+    pattern of the reason of its TEST FAILED line, matched in full, and the
+    patterns of the checker error lines that the failure raises, each searched
+    for in the line."""
+    if not path:
+        return {}
+    if not Path(path).exists():
+        sys.exit(f"no known-failures list {path}")
+    known = {}
+    errors = {}
+    for lineno, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 1)
+        if len(words) != 2:
+            sys.exit(f"{path}:{lineno}: {words[0]} has no pinned failure")
+        name, text = words
+        is_error = text.startswith("error:")
+        if is_error:
+            text = text[len("error:"):].strip()
+        try:
+            pattern = re.compile(text)
+        except re.error as err:
+            sys.exit(f"{path}:{lineno}: bad pattern for {name}: {err}")
+        if is_error:
+            errors.setdefault(name, []).append(pattern)
+        elif name in known:
+            sys.exit(f"{path}:{lineno}: {name} has two pinned failures")
+        else:
+            known[name] = {"reason": pattern, "errors": []}
+    for name, patterns in errors.items():
+        if name not in known:
+            sys.exit(f"{path}: {name} has error lines but no pinned failure")
+        known[name]["errors"] = patterns
     return known
 
 
@@ -106,6 +163,34 @@ def judge(name, rc, log):
     if len(passed) != 1:
         return False, "no single TEST PASSED line"
     return True, "passed"
+
+
+def judge_known(name, base, rc, log, pin):
+    """Whether a listed test that did not pass ended on its pinned failure and
+    nothing else, with the reason when it did not."""
+    lines = log.splitlines()
+    failed = [l.strip() for l in lines if l.strip().startswith("TEST FAILED")]
+    if len(failed) != 1:
+        return False, f"{len(failed)} TEST FAILED lines, pinned failure expected"
+    prefix = f"TEST FAILED {name} "
+    reason = failed[0][len(prefix):].strip() if failed[0].startswith(prefix) else ""
+    if not pin["reason"].fullmatch(reason):
+        return False, f"not the pinned failure: {failed[0][:160]}"
+    if rc != KNOWN_EXIT:
+        return False, f"exit code {rc}"
+    # The testbench raises an error with the reason of every failed check
+    echo = f"{base}: "
+    for line in lines:
+        text = line.strip()
+        if text == failed[0] or not (BAD_LINE.search(text) or KNOWN_BAD_LINE.search(text)):
+            continue
+        at = text.find(echo)
+        if at >= 0 and pin["reason"].fullmatch(text[at + len(echo):].strip()):
+            continue
+        if any(pattern.search(text) for pattern in pin["errors"]):
+            continue
+        return False, f"beside the pinned failure: {text[:160]}"
+    return True, reason[:160]
 
 
 def prebuild(tests, args):
@@ -223,7 +308,17 @@ def run_timed(cmd, cwd, timeout):
         return proc.returncode, output.read().decode(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
-def run_one(test, args, root=ROOT):
+def test_base(test):
+    """The name that the testbench calls the test by, without its build."""
+    for word in test["args"]:
+        if word.startswith("+test="):
+            return word.split("=", 1)[1]
+    return test["name"]
+
+
+def run_one(test, args, known, root=ROOT):
+    """Runs one test and returns its name, its result (pass, known or fail),
+    the reason and its wall-clock and processor seconds."""
     work = Path(args.out).resolve() / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "sim.log"
@@ -236,7 +331,7 @@ def run_one(test, args, root=ROOT):
             rc, log, cpu = run_timed(stim_cmd, root, 600)
             if rc != 0:
                 log_path.write_text(log)
-                return test["name"], False, "stimulus generation failed", time.time() - start, cpu
+                return test["name"], "fail", "stimulus generation failed", time.time() - start, cpu
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
         cmd = (shlex.split(args.sim.replace("{seed}", str(test["seed"])))
                + ["-F", str(root / test["filelist"]), "--top", test["top"], "--seed", str(test["seed"])] + plusargs)
@@ -244,11 +339,15 @@ def run_one(test, args, root=ROOT):
         cpu += sim_cpu
         log_path.write_text(" ".join(shlex.quote(c) for c in cmd) + "\n" + log)
         ok, why = judge(test["name"], rc, log)
+        result = "pass" if ok else "fail"
+        if not ok and test["name"] in known:
+            pinned, why = judge_known(test["name"], test_base(test), rc, log, known[test["name"]])
+            result = "known" if pinned else "fail"
     except subprocess.TimeoutExpired:
-        ok, why = False, f"wall-clock time-out after {test['timeout'] * args.timeout_scale:.0f} s"
+        result, why = "fail", f"wall-clock time-out after {test['timeout'] * args.timeout_scale:.0f} s"
     except OSError as err:
-        ok, why = False, f"cannot run: {err}"
-    return test["name"], ok, why, time.time() - start, cpu
+        result, why = "fail", f"cannot run: {err}"
+    return test["name"], result, why, time.time() - start, cpu
 
 
 # -----------------------------------------------------------------------------
@@ -337,7 +436,7 @@ def main():
     if args.compare:
         if args.names and not Path(args.names).is_file():
             sys.exit(f"no file {args.names}")
-        compare(*args.compare, names=read_known(args.names) if args.names else None)
+        compare(*args.compare, names=read_names(args.names) if args.names else None)
     if not (args.list and args.sim and args.out):
         parser.error("--list, --sim and --out are needed to run tests")
 
@@ -347,7 +446,7 @@ def main():
     if args.names:
         if not Path(args.names).is_file():
             sys.exit(f"no file {args.names}")
-        wanted = read_known(args.names)
+        wanted = read_names(args.names)
         unknown = wanted - {t["name"] for t in tests if t["nightly"] == args.nightly}
         if unknown:
             sys.exit(f"{args.names}: not in the lists: {' '.join(sorted(unknown))}")
@@ -367,26 +466,28 @@ def main():
     results = []
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args) for t in order]
+        futures = [pool.submit(run_one, t, args, known) for t in order]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, why, secs, cpu = future.result()
-            tag = "PASS" if ok else ("KNOWN-FAIL" if name in known else "FAIL")
-            if ok and name in known:
+            name, result, why, secs, cpu = future.result()
+            tag = {"pass": "PASS", "known": "KNOWN-FAIL", "fail": "FAIL"}[result]
+            if result == "pass" and name in known:
                 tag = "PASS (listed as known failure)"
+            elif result == "fail" and name in known:
+                tag = "FAIL (listed)"
             print(f"{tag:12s} {name:36s} {secs:7.1f} s {cpu:7.1f} s cpu  {why}", flush=True)
-            results.append((name, ok, secs, cpu))
+            results.append((name, result, secs, cpu))
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if ok else 'fail'}\t{secs:.1f}\t{cpu:.1f}\n"
-                                             for name, ok, secs, cpu in sorted(results)))
+    (out / "results.tsv").write_text("".join(f"{name}\t{'pass' if result == 'pass' else 'fail'}\t{secs:.1f}\t{cpu:.1f}\n"
+                                             for name, result, secs, cpu in sorted(results)))
 
     if args.save_times:
         save_times(args.save_times, results)
 
-    failed = [n for n, ok, _, _ in results if not ok and n not in known]
-    print(f"{len(results)} tests, {sum(ok for _, ok, _, _ in results)} passed, "
-          f"{sum(1 for n, ok, _, _ in results if not ok and n in known)} known failures, {len(failed)} failed, "
+    failed = [n for n, result, _, _ in results if result == "fail"]
+    print(f"{len(results)} tests, {sum(r[1] == 'pass' for r in results)} passed, "
+          f"{sum(r[1] == 'known' for r in results)} known failures, {len(failed)} failed, "
           f"{time.time() - start:.0f} s on {args.jobs} jobs, {sum(r[3] for r in results) / 60:.1f} processor minutes")
     sys.exit(1 if failed else 0)
 
