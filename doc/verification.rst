@@ -335,7 +335,8 @@ excluded.
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
 outcome of the lists in the last per-landing run (434 tests, 372 passing,
-62 listed failures). Tests marked nightly run
+62 listed failures), with operating_converge_16k_sweep_s6_dpd1 added from
+its nightly run (435 tests, 63 listed failures). Tests marked nightly run
 in make nightly and are not counted here.
 
 .. list-table:: Table 6. Test results under the simulator
@@ -385,13 +386,14 @@ in make nightly and are not counted here.
      - 38
      - accuracy at -30 dBFS and with the occupancy limits open
    * - operating.list
-     - 122
+     - 123
      - 102
-     - seven four-element convergence seeds near a half code, accuracy
-       at 0.05 and 0.10 of full scale, the four-element TRACK band, one
-       -15 dBFS stability seed, one rollback run, drift
+     - seven four-element convergence seeds near a half code, one
+       Nisida-DPD-1 convergence seed of the sweep, accuracy at 0.05 and
+       0.10 of full scale, the four-element TRACK band, one -15 dBFS
+       stability seed, one rollback run, drift
    * - operating_nightly.list
-     - 22 nightly
+     - 85 nightly
      - not counted
      - operating_stable_16k_m15_s3_dpd4 when last run
    * - reject2.list
@@ -1143,6 +1145,27 @@ in make nightly.
      - As above with the DAC axes rotated by 88 and −92 degrees, and
        swapped at 88 degrees
      - as above
+   * - operating_converge_16k_sweep_{s1,s2,s3,s4,s5,s6}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s7,s8,s9,s10,s11,s12}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s13,s14,s15,s16,s17,s18}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s19,s20,s21,s22,s23,s24}_{dpd1,dpd4}
+     - As above with each optimum 44 to 50 codes from mid-scale on each
+       axis and 0.15 code from the nearest code, the DAC axes rotated by
+       0.3 rad, 1.2 rad, 88 or −92 degrees, chosen by the seed, and TX in
+       bursts of two windows with gaps of 1,000 to 3,000 cycles. All runs
+       but operating_converge_16k_sweep_s6_dpd1 are in
+       operating_nightly.list
+     - 1.0 M (dpd1)
+   * - operating_accuracy_64k_steps_{s1,s2,s3,s4,s5,s6}_dpd1,
+       operating_accuracy_64k_steps_{s7,s8,s9,s10,s11,s12}_dpd1,
+       operating_accuracy_64k_steps_{s13,s14,s15,s16}_dpd1
+     - At N = 65,536 with the power and occupancy limits at 0, the level
+       steps from 0.25 to 0.10 and 0.05 of full scale rms after 2 and 3
+       solved windows, and 6 windows are solved at 0.05. r3 of every solved
+       window within 1/8 LSB-equivalent of the double-precision fit of its
+       own pairs, per level. The window open at a step and the first window
+       after it are not compared. All runs are in operating_nightly.list
+     - 1.0 M
    * - operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}
      - At 0.05, 0.10, 0.25 and 0.35 of full scale rms and 2^-11 a3 per code,
        r3 of every solved window within 1/8 LSB-equivalent of the

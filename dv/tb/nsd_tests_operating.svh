@@ -21,6 +21,12 @@
   localparam int  OPERATING_CONVERGE_WINDOWS = 120;
   localparam int  OPERATING_CHANGE_CAP       = 1024;
   localparam int  OPERATING_WINDOW_GAP       = 1000;
+  localparam real OPERATING_SWEEP_OFFSET     = 0.15;
+  localparam real OPERATING_STEP_LEVEL[3]    = '{0.25, 0.10, 0.05};
+  localparam int  OPERATING_STEP_WINDOWS[3]  = '{2, 3, 6};
+
+  // Sweep rotations in degrees: 0.3 rad, 1.2 rad, 88 and -92 degrees
+  localparam real OPERATING_SWEEP_TURN[4]    = '{17.1887, 68.7549, 88.0, -92.0};
 
   // Optima 44 to 50 codes from mid-scale and off the code grid
   real operating_far[4][2] = '{'{81.3, 173.4}, '{178.4, 120.3}, '{109.7, 83.6},
@@ -280,15 +286,24 @@
   // ---------------------------------------------------------------------------
   // b3 is moved until the least-squares optimum lands on the target. The
   // optimum moves about 1.1 to 1.3 codes per code of -b3, so the correction
-  // converges by a factor of about 0.2 a pass.
-  function automatic void operating_place(input int elem, input real target[2]);
+  // converges by a factor of about 0.2 a pass. With the DAC axes turned, the
+  // correction is turned with them.
+  function automatic void operating_place(input int elem, input real target[2],
+                                          input real rotation = 0.0);
+    real turn_cos;
+    real turn_sin;
+
+    turn_cos = $cos(rotation * 3.14159265358979 / 180.0);
+    turn_sin = $sin(rotation * 3.14159265358979 / 180.0);
     for (int pass = 0; pass < 6; pass++) begin
+      real error_re;
+      real error_im;
       real b3_re;
       real b3_im;
-      b3_re = nsd_plant_get(elem, "b3_re") +
-              (nsd_plant_get(elem, "lsq_opt_i") - target[0]) * LOOP_A3_LSB;
-      b3_im = nsd_plant_get(elem, "b3_im") +
-              (nsd_plant_get(elem, "lsq_opt_q") - target[1]) * LOOP_A3_LSB;
+      error_re = (nsd_plant_get(elem, "lsq_opt_i") - target[0]) * LOOP_A3_LSB;
+      error_im = (nsd_plant_get(elem, "lsq_opt_q") - target[1]) * LOOP_A3_LSB;
+      b3_re = nsd_plant_get(elem, "b3_re") + error_re * turn_cos - error_im * turn_sin;
+      b3_im = nsd_plant_get(elem, "b3_im") + error_re * turn_sin + error_im * turn_cos;
       void'(nsd_plant_set_elem(elem, "b3_re", b3_re));
       void'(nsd_plant_set_elem(elem, "b3_im", b3_im));
     end
@@ -380,7 +395,27 @@
     return -1;
   endfunction
 
-  task automatic test_operating_converge(input real rotation, input bit swap, input bit far);
+  // Bursts of two windows with gaps of 1,000 to 3,000 cycles, for the sweep
+  bit operating_bursts_on;
+  bit operating_bursts_busy;
+
+  task automatic operating_bursts();
+    int unsigned verdicts;
+
+    operating_bursts_busy = 1'b1;
+    while (operating_bursts_on) begin
+      verdicts = obs_verdicts;
+      while (operating_bursts_on && obs_verdicts < verdicts + 2) @(posedge clk);
+      if (!operating_bursts_on) break;
+      set_tx(1'b0);
+      cycles(int'(nsd_random_range(3000, 1000)));
+      set_tx(1'b1);
+    end
+    operating_bursts_busy = 1'b0;
+  endtask
+
+  task automatic test_operating_converge(input real rotation, input bit swap, input bit far,
+                                         input bit sweep = 1'b0);
     int     updates[4];
     int     own_updates;
     int     count;
@@ -392,17 +427,40 @@
     void'(nsd_plant_set("snr_db", 35.0));
     void'(nsd_plant_set("rotation_deg", rotation));
     void'(nsd_plant_set("swap_axes", real'(swap)));
-    if (far) for (int e = 0; e < ELEMENTS; e++) operating_place(e, operating_far[e]);
+    if (sweep) begin
+      for (int e = 0; e < ELEMENTS; e++) begin
+        real target[2];
+        for (int axis = 0; axis < 2; axis++) begin
+          real distance;
+          distance = real'(nsd_random_range(49, 44)) +
+                     (nsd_random_range(1, 0) != 0 ? OPERATING_SWEEP_OFFSET :
+                                                    1.0 - OPERATING_SWEEP_OFFSET);
+          target[axis] = nsd_random_range(1, 0) != 0 ? 128.0 + distance : 128.0 - distance;
+        end
+        operating_place(e, target, rotation);
+      end
+    end else if (far) begin
+      for (int e = 0; e < ELEMENTS; e++) operating_place(e, operating_far[e]);
+    end
     operating_start(14);
 
     limit = longint'(OPERATING_CONVERGE_WINDOWS) * ELEMENTS *
             (window_cycles() + OPERATING_WINDOW_GAP);
+    if (sweep) limit = 2 * limit;
+    operating_bursts_on = sweep;
+    if (sweep) begin
+      fork
+        operating_bursts();
+      join_none
+    end
     fork
       operating_converge_watch(0, limit);
       if (ELEMENTS == 4) operating_converge_watch(1, limit);
       if (ELEMENTS == 4) operating_converge_watch(2, limit);
       if (ELEMENTS == 4) operating_converge_watch(3, limit);
     join
+    operating_bursts_on = 1'b0;
+    wait (!operating_bursts_busy);
     loop_strobe_on = 1'b0;
 
     worst      = 0;
@@ -508,6 +566,94 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Accuracy as the level steps down through 0.25, 0.10 and 0.05 of full scale
+  // ---------------------------------------------------------------------------
+  // The level changes just after a result, so the window then open mixes two
+  // levels and the one after it is the first of its level. Neither is
+  // compared. The power and occupancy limits are off so that the weak windows
+  // are solved.
+  task automatic test_operating_accuracy_steps(input int log2n);
+    string  pair_path;
+    string  command;
+    int     result_file[3];
+    int     level;
+    int     solved;
+    int     scanned;
+    int     skip_to;
+    int     rc;
+    longint stop;
+
+    pair_path = "operating_pairs.txt";
+    void'(nsd_plant_set("a3_lsb", OPERATING_ACCURACY_A3));
+    cfg.pwr_min = '0;
+    cfg.occ_min = '0;
+    operating_clear();
+    loop_cfg(log2n);
+    loop_strobe_on = 1'b1;
+    nsd_loop_pkg::loop_pair_file = $fopen(pair_path, "w");
+    for (int index = 0; index < 3; index++)
+      result_file[index] = $fopen($sformatf("operating_results_%0d.txt", index), "w");
+    start_engine();
+
+    // Eight window times for each of the 11 judged and 4 skipped windows, and one spare
+    stop    = cycle + 16 * 8 * longint'(window_cycles() + OPERATING_WINDOW_GAP);
+    level   = 0;
+    solved  = 0;
+    scanned = 0;
+    skip_to = -1;
+    while (level < 3 && cycle < stop && obs_verdicts < OPERATING_SEQ_LIMIT - 8) begin
+      @(posedge clk);
+      while (scanned < nsd_loop_pkg::loop_results.size() && level < 3) begin
+        nsd_loop_pkg::loop_result_t result;
+        result = nsd_loop_pkg::loop_results[scanned];
+        scanned++;
+        if (result.status != int'(RES_OK) || result.seq <= skip_to) continue;
+        $fdisplay(result_file[level], "%0d %0d %0d %0d", result.seq, result.r3_re, result.r3_im,
+                  result.rho2);
+        $display("%s: window %0d at %.2f of full scale, phi scale %0d", test_name, result.seq,
+                 OPERATING_STEP_LEVEL[level], result.phi_shift);
+        solved++;
+        if (solved == OPERATING_STEP_WINDOWS[level]) begin
+          level++;
+          solved = 0;
+          if (level < 3) begin
+            void'(nsd_plant_set("x_gain", OPERATING_STEP_LEVEL[level] / OPERATING_STEP_LEVEL[0]));
+            skip_to = result.seq + 2;
+          end
+        end
+      end
+    end
+    loop_strobe_on = 1'b0;
+    set_tx(1'b0);
+    cycles(1000);
+    $fclose(nsd_loop_pkg::loop_pair_file);
+    nsd_loop_pkg::loop_pair_file = 0;
+    for (int index = 0; index < 3; index++) $fclose(result_file[index]);
+    expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
+                "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
+    $display("%s: N = %0d, %0d windows, %0d accepted", test_name, 1 << log2n, obs_verdicts,
+             obs_accepts);
+    if (level < 3) begin
+      fail($sformatf("%0d of %0d windows solved at %.2f of full scale", solved,
+                     OPERATING_STEP_WINDOWS[level], OPERATING_STEP_LEVEL[level]));
+      return;
+    end
+
+    for (int index = 0; index < 3; index++) begin
+      command = $sformatf("python3 %s/dv/model/ls_ref.py %s --results operating_results_%0d.txt --lsb %f --tolerance %f --name \"%s_%s at %.2f of full scale\"",
+                          loop_repo, pair_path, index, OPERATING_ACCURACY_A3,
+                          OPERATING_ACCURACY_LSB, test_name, build_name,
+                          OPERATING_STEP_LEVEL[index]);
+      rc = $system({command, $sformatf(" > operating_reference_%0d.txt 2>&1", index)});
+      void'($system($sformatf("grep -v '^TEST' operating_reference_%0d.txt", index)));
+      if (rc != 0)
+        fail($sformatf("r3 at %.2f of full scale differs from the double-precision reference",
+                       OPERATING_STEP_LEVEL[index]));
+    end
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Codes held within one LSB of the optimum in TRACK
   // ---------------------------------------------------------------------------
   // At -9 dBFS the element with b3 = -0.08 + 0.035j needs a3 near 63 codes, and
@@ -600,8 +746,14 @@
       "operating_converge_16k_r88":  test_operating_converge(88.0, 1'b0, 1'b0);
       "operating_converge_16k_rm92": test_operating_converge(-92.0, 1'b0, 1'b0);
       "operating_converge_16k_swap": test_operating_converge(88.0, 1'b1, 1'b0);
+      "operating_converge_16k_sweep": begin
+        nsd_random_seed(seed);
+        test_operating_converge(OPERATING_SWEEP_TURN[nsd_random_range(3, 0)], 1'b0, 1'b0,
+                                1'b1);
+      end
       "operating_accuracy_4k":       test_operating_accuracy(12, ELEMENTS == 1 ? 24 : 40);
       "operating_accuracy_64k":      test_operating_accuracy(16, ELEMENTS == 1 ? 6 : 20);
+      "operating_accuracy_64k_steps": test_operating_accuracy_steps(16);
       "operating_track_band_1k":     test_operating_track_band();
       default:                       run_track_test(name, known);
     endcase

@@ -144,10 +144,10 @@ requirements.
 
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
-| Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on all nine runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1) |
+| Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on the nine fixed runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped; with optima 0.15 code from a code, rotated axes and TX in bursts, 3 to 8 updates on 23 of 24 seeds and 11 on one (optimum 83.85, 79.85), so the worst is 11 (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1), `make nightly` (operating_converge_16k_sweep_*_dpd1) |
 | Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven runs, where one element needs 11 to 19 updates or never reaches the floor because its optimum lies near a half code (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*) |
+| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps, first windows after a drop left out) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
 | Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the two runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
@@ -231,22 +231,29 @@ between the units.
 
 ## Known issues
 
-Failing tests (listed with their reasons in `dv/tests/known_failures.list`,
-run by `make test-sim` or `make nightly` without failing it):
+Failing tests (listed with their reasons and expected failure lines in
+`dv/tests/known_failures.list`, run by `make test-sim` or `make nightly`
+without failing it unless they end on another failure):
 
-- Convergence of Nisida-DPD-4 near a half code (`operating_converge_16k_s1`,
-  `_s2`, `_s3`, `_s4`, `_far_s1`, `_r88`, `_swap_dpd4`). One element's
-  optimum lies near a half code (for example 159.63 against a held 159 on
-  `_s1`, where the element's own windows put it at 159.46), and one window's
-  error at N = 16,384 scatters by 0.5 to 0.9 code per axis, so window noise
-  decides which of the two neighbouring codes is held, and the hold band
-  keeps it. At the held code the element's own windows measure less than
-  half a code of error, so the element never reaches the half-LSB floor of
-  the plant's noise-free optimum that the test judges against. `_s1`,
-  `_far_s1` and `_swap_dpd4` pass with the controller as it was before the
-  TRACK and growth revision, on the present stimulus, so that revision turned
-  them; `_swap_dpd4` needs 13 updates for element 3 against 10. Telling the
-  codes apart at such a margin needs about 80 windows, not 10.
+- Convergence within 10 accepted updates, both builds
+  (`operating_converge_16k_s1`, `_s2`, `_s3`, `_s4`, `_far_s1`, `_r88`,
+  `_swap_dpd4`, `operating_converge_16k_sweep_s6_dpd1`). Near its
+  optimum an axis moves only when its error leaves the hold band
+  (0.5 + h)/g, and one window's error at N = 16,384 scatters by 0.5 to 0.9
+  code per axis, so window noise can hold an axis one code off its optimum
+  for several updates wherever the optimum lies, not only near a half code.
+  With each optimum 0.15 code from a code, the DAC axes rotated and TX in
+  bursts of two windows, Nisida-DPD-1 needs 11 updates on 1 of 24 seeds
+  (optimum 83.85, 79.85). On the fixed Nisida-DPD-4 seeds one
+  element's optimum lies near a half code (for example 159.63 against a held
+  159 on `_s1`, where the element's own windows put it at 159.46), and there
+  the element's own windows measure less than half a code of error at the
+  held code, so it never reaches the half-LSB floor of the plant's
+  noise-free optimum that the test judges against. `_s1`, `_far_s1` and
+  `_swap_dpd4` pass with the controller as it was before the TRACK and growth
+  revision, on the present stimulus, so that revision turned them;
+  `_swap_dpd4` needs 13 updates for element 3 against 10. Telling the codes
+  apart at such a margin needs about 80 windows, not 10.
 - `operating_stable_1k_m15_s3_dpd1`: the identification at -15 dBFS and
   N = 1,024 measures a Q gain near 2, which doubles the noise of f, and the
   TRACK growth test trips on clean data. The other -15 dBFS runs at
@@ -288,13 +295,19 @@ run by `make test-sim` or `make nightly` without failing it):
 - Accuracy at weak input (`operating_accuracy_4k_fs005_*`,
   `operating_accuracy_64k_fs005_*`, `operating_accuracy_4k_fs010_*`,
   `operating_accuracy_64k_fs010_*`, `operating_accuracy_*_fs0032_*`,
-  `accuracy_4k_occ_off_*`): 0.15 to 0.69 LSB-equivalent at 0.05 of full
-  scale, 0.13 to 0.35 at 0.10, 1.05 and 1.20 at -30 dBFS, and 2.1 and 2.2
+  `accuracy_4k_occ_off_*`, `operating_accuracy_64k_steps_*_dpd1`): 0.15 to
+  0.69 LSB-equivalent at 0.05 of full scale, 0.13 to 0.35 at 0.10, 1.05 and 1.20 at -30 dBFS, and 2.1 and 2.2
   with the occupancy limits open, against 1/8. The solver is exact; a
   double-precision solve with phi rounded as the engine rounds it gives the
   same error. phi is 16 bits, and two octaves of headroom put the scale at
-  p = 7 at 0.05 of full scale, where rounding costs about 0.3 to 0.4
-  LSB-equivalent at N = 4,096. No scale meets 1/8 within 16 bits without
+  p = 6 or 7 at 0.05 of full scale, where rounding costs about 0.3 to 0.4
+  LSB-equivalent at N = 4,096. At N = 65,536, with the level stepped from
+  0.25 to 0.10 and 0.05 of full scale and the power and occupancy limits
+  off, windows at 0.05 solved at their own scale differ by up to 0.37
+  (p = 6) on 16 seeds, and 14 of the 16 runs exceed 1/8. The window open at
+  each step and the one after it are not judged, so that figure is the
+  rounding alone and leaves out a first window solved at the scale of the
+  level before it. No scale meets 1/8 within 16 bits without
   saturating clean windows, so meeting it needs a wider phi. At 0.10 of full
   scale and N = 65,536 the first window after reset is solved at the reset
   scale of 0, four steps below its own. At -30 dBFS and N = 4,096 the reset
