@@ -1155,7 +1155,7 @@ in make nightly.
        bursts of two windows with gaps of 1,000 to 3,000 cycles. All runs
        but operating_converge_16k_sweep_s6_dpd1 are in
        operating_nightly.list
-     - 1.0 M (dpd1)
+     - 1.0 M (dpd1), 4.1 to 6.2 M (dpd4)
    * - operating_accuracy_64k_steps_{s1,s2,s3,s4,s5,s6}_dpd1,
        operating_accuracy_64k_steps_{s7,s8,s9,s10,s11,s12}_dpd1,
        operating_accuracy_64k_steps_{s13,s14,s15,s16}_dpd1
