@@ -20,9 +20,10 @@ line and no other error, assertion, model mismatch, watchdog, fatal or crash
 line, except the error that the testbench raises with the same reason and
 error lines that match the entry's error patterns. Any other end of a listed
 test fails the run. A listed test that passes is reported and does not fail
-it. The list's own header gives its format. A test
-marked nightly is left to the nightly run (--nightly), which runs only such
-tests. --names takes a file that names the tests to run, one a line, and
+it. The list's own header gives its format.
+
+A test marked nightly is left to the nightly run (--nightly), which runs only
+such tests. --names takes a file that names the tests to run, one a line, and
 fails when a name is in none of the lists.
 
 With --prebuild, every distinct build of the selected tests (file list, top,
