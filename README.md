@@ -145,7 +145,7 @@ requirements.
 | Item | Measured | Target | Make target (test) |
 |------|----------|--------|--------------------|
 | Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on the nine fixed runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped; with optima 0.15 code from a code, rotated axes and TX in bursts, 3 to 8 updates on 23 of 24 seeds and 11 on one (optimum 83.85, 79.85), so the worst is 11 (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1), `make nightly` (operating_converge_16k_sweep_*_dpd1) |
-| Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven fixed runs, where one element needs 11 to 19 updates or does not reach the floor within 24; with optima 0.15 code from a code, rotated axes and TX in bursts, 4 to 10 updates on 15 of 18 seeds and 11, 11 and 13 on three, so the worst is no floor within 24 updates (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4), `make nightly` (operating_converge_16k_sweep_*_dpd4) |
+| Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven fixed runs, where one element needs 11 to 19 updates or does not reach the floor within 24; with optima 0.15 code from a code, rotated axes and TX in bursts, 4 to 10 updates on 21 of 24 seeds and 11, 11 and 13 on three, so the worst is no floor within 24 updates (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4), `make nightly` (operating_converge_16k_sweep_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
 | Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); missed at 0.10 of full scale (0.12 Nisida-DPD-1 and 0.35 Nisida-DPD-4 at N = 4,096, 0.21 and 0.19 at N = 65,536), at 0.05 (0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps, first windows after a drop left out) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
@@ -246,7 +246,7 @@ without failing it unless they end on another failure):
   With each optimum 0.15 code from a code, the DAC axes rotated and TX in
   bursts of two windows, Nisida-DPD-1 needs 11 updates on 1 of 24 seeds
   (optimum 83.85, 79.85), and Nisida-DPD-4 needs 11, 11 and 13 updates for
-  its worst element on 3 of the 18 seeds run (optima 81.15, 174.85, then
+  its worst element on 3 of 24 seeds (optima 81.15, 174.85, then
   176.15, 78.15, then 78.85, 83.15). On the fixed Nisida-DPD-4 seeds one
   element's optimum lies near a half code (for example 159.63 against a held
   159 on `_s1`, where the element's own windows put it at 159.46), and there
