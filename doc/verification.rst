@@ -125,6 +125,18 @@ every register of nsd_core to a value drawn from the test's seed before the
 first reset, and Verilator does the same through --x-initial unique and
 +verilator+rand+reset+2.
 
+A test that fails on a known difference stays in its list and is named in
+dv/tests/known_failures.list with its expected failure: a pattern that the
+reason of its TEST FAILED line must match in full, and the patterns of any
+checker error lines that this failure raises. dv/run_tests.py counts such a
+test as a known failure only when the simulator exits with the status of an
+error, the log holds exactly that one TEST FAILED line, and every other
+error, assertion, model mismatch, watchdog, fatal or crash line is the
+testbench's own report of the same reason or matches one of the entry's error
+patterns. Any other end of a listed test, a time-out or a missing result
+among them, fails the run. A listed test that passes is reported and does not
+fail the run. An entry without a pattern is an error of the list.
+
 Every stimulus draw that the testbench makes comes from the seeded generator
 of dv/model/nsd_random.c, so both simulators run the same stimulus. It keeps
 one stream per user, seeded with the test's seed: the fault draws of the
@@ -323,7 +335,8 @@ excluded.
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
 outcome of the lists in the last per-landing run (434 tests, 372 passing,
-62 listed failures). Tests marked nightly run
+62 listed failures), with operating_converge_16k_sweep_s6_dpd1 added from
+its nightly run (435 tests, 63 listed failures). Tests marked nightly run
 in make nightly and are not counted here.
 
 .. list-table:: Table 6. Test results under the simulator
@@ -373,13 +386,14 @@ in make nightly and are not counted here.
      - 38
      - accuracy at -30 dBFS and with the occupancy limits open
    * - operating.list
-     - 122
+     - 123
      - 102
-     - seven four-element convergence seeds near a half code, accuracy
-       at 0.05 and 0.10 of full scale, the four-element TRACK band, one
-       -15 dBFS stability seed, one rollback run, drift
+     - seven four-element convergence seeds near a half code, one
+       Nisida-DPD-1 convergence seed of the sweep, accuracy at 0.05 and
+       0.10 of full scale, the four-element TRACK band, one -15 dBFS
+       stability seed, one rollback run, drift
    * - operating_nightly.list
-     - 22 nightly
+     - 85 nightly
      - not counted
      - operating_stable_16k_m15_s3_dpd4 when last run
    * - reject2.list
@@ -1164,6 +1178,27 @@ in make nightly.
      - As above with the DAC axes rotated by 88 and −92 degrees, and
        swapped at 88 degrees
      - as above
+   * - operating_converge_16k_sweep_{s1,s2,s3,s4,s5,s6}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s7,s8,s9,s10,s11,s12}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s13,s14,s15,s16,s17,s18}_{dpd1,dpd4},
+       operating_converge_16k_sweep_{s19,s20,s21,s22,s23,s24}_{dpd1,dpd4}
+     - As above with each optimum 44 to 50 codes from mid-scale on each
+       axis and 0.15 code from the nearest code, the DAC axes rotated by
+       0.3 rad, 1.2 rad, 88 or −92 degrees, chosen by the seed, and TX in
+       bursts of two windows with gaps of 1,000 to 3,000 cycles. All runs
+       but operating_converge_16k_sweep_s6_dpd1 are in
+       operating_nightly.list
+     - 1.0 M (dpd1), 4.1 to 6.2 M (dpd4)
+   * - operating_accuracy_64k_steps_{s1,s2,s3,s4,s5,s6}_dpd1,
+       operating_accuracy_64k_steps_{s7,s8,s9,s10,s11,s12}_dpd1,
+       operating_accuracy_64k_steps_{s13,s14,s15,s16}_dpd1
+     - At N = 65,536 with the power and occupancy limits at 0, the level
+       steps from 0.25 to 0.10 and 0.05 of full scale rms after 2 and 3
+       solved windows, and 6 windows are solved at 0.05. r3 of every solved
+       window within 1/8 LSB-equivalent of the double-precision fit of its
+       own pairs, per level. The window open at a step and the first window
+       after it are not compared. All runs are in operating_nightly.list
+     - 1.0 M
    * - operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}
      - At 0.05, 0.10, 0.25 and 0.35 of full scale rms and 2^-11 a3 per code,
        r3 of every solved window within 1/8 LSB-equivalent of the
