@@ -100,7 +100,7 @@ def main():
         clean = out / ("baseline_" + name)
         export(archive.stdout, clean)
         clean_args = argparse.Namespace(out=str(clean / "run"), sim=args.sim, python=args.python, timeout_scale=1.0)
-        return name, run_tests.run_one(dict(tests[name]), clean_args, root=clean)[1]
+        return name, run_tests.run_one(dict(tests[name]), clean_args, {}, root=clean)[1] == "pass"
 
     needed = sorted({r["test"] for r in rows if not r.get("proof")})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -116,7 +116,8 @@ def main():
         if not apply(row, copy):
             return row, "LINE GONE", f"{row['file']}:{row['line']}"
         run_args = argparse.Namespace(out=str(copy / "run"), sim=args.sim, python=args.python, timeout_scale=1.0)
-        _, ok, why, _, _ = run_tests.run_one(dict(tests[row["test"]]), run_args, root=copy)
+        _, result, why, _, _ = run_tests.run_one(dict(tests[row["test"]]), run_args, {}, root=copy)
+        ok = result == "pass"
         log = (copy / "run" / row["test"] / "sim.log").read_text(errors="replace")
         ran = "TEST PASSED" in log or "TEST FAILED" in log or "Assertion" in log or "assertion" in log
         if (not ok) and ran and "time-out" not in why:
