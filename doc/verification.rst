@@ -1070,6 +1070,16 @@ counts are those of one run under the simulator.
        double-precision fit, the error of a window at its own scale at that
        level, and every loud window within 1/8.
      - 240,000 to 241,500
+   * - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4
+     - Listed in dv/tests/audit.list. As phi_drop_first, with 16 drops from
+       two windows at 0.10 of full scale rms to one at 0.05. Every first
+       quiet window is refused with PHI_SCALE or is solved within 0.69
+       LSB-equivalent of the double-precision fit, and every loud window
+       within 0.12 (dpd1) or 0.35 (dpd4). The verdict, p, own p and r3
+       distance of each first quiet window are printed, with the worst
+       distance and the count of accepted first windows. Both builds fail
+       this bound and are known failures.
+     - 240,000 to 241,500
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
        rounds. After its first window no window of any element is refused

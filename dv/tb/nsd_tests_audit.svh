@@ -156,21 +156,20 @@
   // ---------------------------------------------------------------------------
   // First window after a level drop
   // ---------------------------------------------------------------------------
-  // Bursts of two windows at 0.35 of full scale rms alternate with bursts of
-  // one window at 0.10, with 600 cycles of TX-off between them. The quiet
-  // window opens with p = 0 from the loud burst's last block, four steps below
-  // the scale of its own level. Where its peak phi still reaches 2^9 it must be
+  // Bursts of two loud windows alternate with bursts of one quiet window, with
+  // 600 cycles of TX-off between them. The quiet window opens with the p of the
+  // loud burst's last block, below the scale of its own level. It must be
   // refused with PHI_SCALE or be solved as well as a window at its own scale.
-  // The bound for such a window is the error that windows at 0.10 of full
-  // scale and N = 4,096 show at their own scale, a known issue of both builds.
-  // The loud windows are held to the 1/8 LSB-equivalent target.
-  localparam real AUDIT_LOUD_RMS     = 0.35;
-  localparam real AUDIT_QUIET_RMS    = 0.10;
+  // The bound for such a window, and for loud windows below 0.25 of full
+  // scale, is the error that windows at that level and N = 4,096 show at their
+  // own scale, a known issue of both builds. Loud windows at 0.25 of full scale
+  // or above are held to the 1/8 LSB-equivalent target.
   localparam int  AUDIT_LOUD_WINDOWS = 2;
   localparam int  AUDIT_DROP_GAP     = 600;
   localparam int  AUDIT_DROPS        = 16;
   localparam int  AUDIT_DROP_LOG2N   = 12;
-  localparam real AUDIT_QUIET_LSB    = ELEMENTS == 1 ? 0.12 : 0.35;
+  localparam real AUDIT_FS010_LSB    = ELEMENTS == 1 ? 0.12 : 0.35;
+  localparam real AUDIT_FS005_LSB    = 0.69;
 
   task automatic audit_burst(input real rms_fs, input int windows, output int seqs[$]);
     longint stop = cycle + longint'(windows + 2) * window_cycles() + 20_000;
@@ -218,7 +217,7 @@
     string command;
     int    rc;
 
-    command = $sformatf("python3 %s/dv/model/ls_ref.py audit_pairs.txt --results %s --lsb %f --tolerance %f --name %s_%s_%s",
+    command = $sformatf("python3 %s/dv/model/ls_ref.py audit_pairs.txt --results %s --lsb %.10e --tolerance %f --name %s_%s_%s",
                         loop_repo, results, OPERATING_ACCURACY_A3, tolerance, test_name,
                         build_name, label);
     rc = $system({command, " > audit_", label, "_reference.txt 2>&1"});
@@ -227,13 +226,45 @@
                                 label, tolerance, label));
   endtask
 
-  task automatic test_audit_phi_drop();
-    int seqs[$];
-    int loud[$];
-    int quiet[$];
-    int solved_quiet = 0;
-    int refused = 0;
-    int high_peak = 0;
+  // Double-precision fit of every window in the pair file, by sequence number
+  task automatic audit_fits(output real fit_re[int], output real fit_im[int]);
+    string line;
+    int    file;
+    int    rc;
+
+    fit_re.delete();
+    fit_im.delete();
+    rc = $system($sformatf("python3 %s/dv/model/ls_ref.py audit_pairs.txt > audit_fits.txt 2>&1",
+                           loop_repo));
+    file = rc == 0 ? $fopen("audit_fits.txt", "r") : 0;
+    if (file == 0) begin
+      fail("no double-precision fits of the windows, see audit_fits.txt");
+      return;
+    end
+
+    while ($fgets(line, file)) begin
+      int  window;
+      real re;
+      real im;
+      if ($sscanf(line, "%d %f %f", window, re, im) != 3) continue;
+      fit_re[window] = re;
+      fit_im[window] = im;
+    end
+    $fclose(file);
+  endtask
+
+  task automatic test_audit_phi_drop(input real loud_rms, input real quiet_rms,
+                                     input real loud_lsb, input real quiet_lsb);
+    int  seqs[$];
+    int  loud[$];
+    int  quiet[$];
+    int  own_shift[$];
+    real fit_re[int];
+    real fit_im[int];
+    int  solved_quiet = 0;
+    int  refused = 0;
+    int  high_peak = 0;
+    real worst = 0.0;
 
     void'(nsd_plant_set("a3_lsb", OPERATING_ACCURACY_A3));
     cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
@@ -244,17 +275,22 @@
     set_tx(1'b0);
     cycles(AUDIT_DROP_GAP);
 
+    // The stored scale after the quiet burst is the window's own scale
     for (int drop = 0; drop < AUDIT_DROPS && !test_failed; drop++) begin
-      audit_burst(AUDIT_LOUD_RMS, AUDIT_LOUD_WINDOWS, seqs);
+      audit_burst(loud_rms, AUDIT_LOUD_WINDOWS, seqs);
       if (seqs.size() == AUDIT_LOUD_WINDOWS) loud.push_back(seqs[AUDIT_LOUD_WINDOWS - 1]);
-      audit_burst(AUDIT_QUIET_RMS, 1, seqs);
-      if (seqs.size() == 1) quiet.push_back(seqs[0]);
+      audit_burst(quiet_rms, 1, seqs);
+      if (seqs.size() == 1) begin
+        quiet.push_back(seqs[0]);
+        own_shift.push_back(int'(obs2_stored_phi(int'(obs2_window(seqs[0]).tag.elem))));
+      end
     end
     cycles(2000);
     $fclose(nsd_loop_pkg::loop_pair_file);
     nsd_loop_pkg::loop_pair_file = 0;
     expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
                 "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
+    audit_fits(fit_re, fit_im);
 
     // Verdicts of the first quiet windows
     foreach (quiet[index]) begin
@@ -262,31 +298,54 @@
       int           found = audit_result_index(quiet[index]);
       real          peak_phi = 1.5 * $ln(real'(w.peak_x > 0 ? w.peak_x : 1)) / $ln(2.0) - 13.0
                                + real'(w.tag.phi_shift);
+      string        verdict;
+      string        distance = "no r3";
 
       obs2_report("phi_drop", quiet[index]);
       if (!w.seen) continue;
       if (peak_phi >= 9.0) high_peak++;
+      verdict = w.accept ? "accepted" : $sformatf("refused with %s", cause_name(int'(w.cause)));
+
       if (w.accept && found >= 0 && nsd_loop_pkg::loop_results[found].status == int'(RES_OK)) begin
         solved_quiet++;
-        $display("%s: window %0d solved at p %0d, peak |phi| about 2^%0.2f, r3 %0d %0d", test_name,
-                 quiet[index], w.tag.phi_shift, peak_phi,
-                 nsd_loop_pkg::loop_results[found].r3_re, nsd_loop_pkg::loop_results[found].r3_im);
+        if (fit_re.exists(quiet[index])) begin
+          int  r3_re = nsd_loop_pkg::loop_results[found].r3_re;
+          int  r3_im = nsd_loop_pkg::loop_results[found].r3_im;
+          real error_re = real'(r3_re) * 2.0 ** -20 - fit_re[quiet[index]];
+          real error_im = real'(r3_im) * 2.0 ** -20 - fit_im[quiet[index]];
+          real error = $sqrt(error_re ** 2 + error_im ** 2) / OPERATING_ACCURACY_A3;
+
+          if (error > worst) worst = error;
+          distance = $sformatf("r3 %0d %0d, %0.4f LSB-equivalent from the fit", r3_re, r3_im,
+                               error);
+        end else begin
+          distance = "no double-precision fit";
+          fail($sformatf("first quiet window %0d has no double-precision fit", quiet[index]));
+        end
       end
+      $display("%s: first quiet window %0d %s, p %0d, own p %0d, peak |phi| about 2^%0.2f, %s",
+               test_name, quiet[index], verdict, w.tag.phi_shift, own_shift[index], peak_phi,
+               distance);
+
       if (w.mask[CAUSE_PHI_SCALE]) refused++;
       expect_true(w.closed && (w.accept || w.mask[CAUSE_PHI_SCALE]), $sformatf(
                   "first quiet window %0d ended with %s, mask 0x%05x", quiet[index],
                   cause_name(int'(w.cause)), w.mask));
     end
-    $display("%s: %0d drops, %0d first quiet windows with peak |phi| at or above 2^9, %0d refused with PHI_SCALE, %0d solved",
-             test_name, quiet.size(), high_peak, refused, solved_quiet);
+    $display("%s: %0d drops, %0d first quiet windows with peak |phi| at or above 2^9, %0d refused with PHI_SCALE, %0d of %0d accepted and solved",
+             test_name, quiet.size(), high_peak, refused, solved_quiet, quiet.size());
+    if (solved_quiet == 0) $display("%s: no first quiet window solved", test_name);
+    else
+      $display("%s: worst r3 distance of a solved first quiet window %0.4f LSB-equivalent, bound %0.3f",
+               test_name, worst, quiet_lsb);
     expect_true(quiet.size() == AUDIT_DROPS, $sformatf("%0d of %0d drops ran", quiet.size(),
                                                        AUDIT_DROPS));
 
     // r3 against the double-precision fit of each window's own pairs
     if (audit_write_results("audit_loud.txt", loud) == 0) fail("no loud window solved");
-    else audit_reference("audit_loud.txt", OPERATING_ACCURACY_LSB, "loud");
+    else audit_reference("audit_loud.txt", loud_lsb, "loud");
     if (audit_write_results("audit_quiet.txt", quiet) != 0)
-      audit_reference("audit_quiet.txt", AUDIT_QUIET_LSB, "quiet");
+      audit_reference("audit_quiet.txt", quiet_lsb, "quiet");
     loop_summary(test_name);
   endtask
 
@@ -566,7 +625,10 @@
       "short_fault_priority": test_audit_short_priority();
       "wd_wrong_sign_16k":    test_track_wrong_sign(14, 0, 1'b0);
       "wd_wrong_sign_64k":    test_track_wrong_sign(16, 0, 1'b0);
-      "phi_drop_first":       test_audit_phi_drop();
+      "phi_drop_first":       test_audit_phi_drop(0.35, 0.10, OPERATING_ACCURACY_LSB,
+                                                  AUDIT_FS010_LSB);
+      "phi_drop_first_005":   test_audit_phi_drop(0.10, 0.05, AUDIT_FS010_LSB,
+                                                  AUDIT_FS005_LSB);
       "ref_clear_poor_fit":   test_audit_ref_clear();
       "ident_avg_write":      test_audit_ident_avg();
       "track_hyst_lower":     test_audit_track_hyst();

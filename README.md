@@ -316,6 +316,14 @@ without failing it unless they end on another failure):
   scale of 0, four steps below its own. At -30 dBFS and N = 4,096 the reset
   occupancy limit refuses every window. This target is missed after two
   attempts.
+- First window after a drop from 0.10 to 0.05 of full scale
+  (`phi_drop_first_005_dpd1`, `phi_drop_first_005_dpd4`, `make test-sim`):
+  the window opens at the p of the loud burst (4, and 3 or 5 in a few drops),
+  three steps below its own scale of 7, which is exactly the limit of the
+  PHI_SCALE refusal. 14 of 16 first windows (Nisida-DPD-1) and 16 of 16
+  (Nisida-DPD-4) are accepted, and their r3 lies up to 6.61 and 3.82
+  LSB-equivalent from the double-precision fit of their own pairs, against
+  the 0.69 of a window at its own scale at N = 4,096.
 - Short-fault sizes by the rule (`reject4_rule_raise64`, `_raise16`,
   `_dc_step`, `_dc_lasting`, `_dip10`, each `_1k_dpd1` and `_dpd4`): at the
   size at which a fault moves r3 by half of one window's noise, the block
