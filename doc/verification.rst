@@ -850,11 +850,12 @@ residual. Table 11 lists them.
      - 62,694
    * - defence_const_env_loud_dpd1
      - As above at 0.4 of full scale with the crest limit off too. p stays
-       clamped at 0 and the peak \|phi\| of about 2^10 lies above the
-       threshold, so the phi scale test cannot refuse the windows, and every
-       whole window ends RES_SINGULAR, no update. The run is listed in
+       clamped at 0, and the clamp margin raises the phi scale threshold
+       above the peak \|phi\| of about 2^10, so every whole window is
+       refused with PHI_SCALE (RES_SINGULAR is also accepted, for a tone
+       beyond the margin's reach), no update. The run is listed in
        dv/tests/audit.list
-     - 60,644
+     - 52,319
    * - defence_one_rail_dpd1
      - Observation I rail held at full scale for five windows, all rejected
      - 40,714

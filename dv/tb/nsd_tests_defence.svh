@@ -475,19 +475,21 @@
     expected = 0;
     foreach (seqs[i]) begin
       $display("%s: window %0d inside the tone: %s", test_name, seqs[i], defence_outcome(seqs[i]));
+      // A loud tone is refused by the phi scale test through the clamp
+      // margin, or, above the margin's reach, by the singular test
+      hit = nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_PHI_SCALE);
       if (loud)
-        hit = nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_NONE) &&
-              nsd_defence_pkg::defence_status[seqs[i]] == int'(RES_SINGULAR);
-      else
-        hit = nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_PHI_SCALE);
+        hit = hit || (nsd_defence_pkg::defence_cause[seqs[i]] == int'(CAUSE_NONE) &&
+                      nsd_defence_pkg::defence_status[seqs[i]] == int'(RES_SINGULAR));
       if (hit) expected++;
       else fail($sformatf("window %0d inside the tone ended %s, expected %s", seqs[i],
-                          defence_outcome(seqs[i]), loud ? "RES_SINGULAR" : "CAUSE_PHI_SCALE"));
+                          defence_outcome(seqs[i]),
+                          loud ? "CAUSE_PHI_SCALE or RES_SINGULAR" : "CAUSE_PHI_SCALE"));
     end
     if (seqs.size() < 2) fail($sformatf("only %0d whole windows inside the tone", seqs.size()));
     $display("%s: tone of %.2f of full scale, %0d of %0d whole windows %s, %0d cycles", test_name,
              loud ? DEFENCE_TONE_LOUD : DEFENCE_TONE, expected, seqs.size(),
-             loud ? "RES_SINGULAR" : "refused by CAUSE_PHI_SCALE", cycle);
+             loud ? "refused by CAUSE_PHI_SCALE or RES_SINGULAR" : "refused by CAUSE_PHI_SCALE", cycle);
     defence_summary();
   endtask
 

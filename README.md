@@ -420,6 +420,32 @@ Weaknesses found by tests, proofs or reasoning:
   arms of f, the centre mean, the Jacobian columns and the r3 and rho2
   clamps are reached by no test, and the unreachable case defaults are not
   excluded.
+- A first window after a level drop that does not clamp p (0.10 to 0.05 of
+  full scale) lies at the PHI_SCALE limit of the headroom plus one step and
+  is accepted (above). Refusing it needs a limit of the headroom alone or a
+  test of the window's own level against its scale, which would refuse more
+  steady windows at short N; neither has been measured.
+- The SPI input bounds charge the 0.5 ns that the interface budget gives to
+  synchronizer setup and clock uncertainty with the flop's setup time only,
+  because the timer applies no clock uncertainty to a path-delay bound.
+  Synthesis only warns on a constraint line that it cannot apply, so an SPI
+  bound that was not applied is caught by the layout's report check alone.
+- The proof of code steps and bounds assumes that TRACK_HYST changes only
+  while no element is enabled. A write during TRACK is checked by simulation
+  and the checkers (`track_hyst_lower_*`, `ctrl_track_hyst`), not by the
+  proof.
+- No test lowers IDENT_AVG_LOG2 before a hold-off restart, so the sampling of
+  the exponent at that restart is not exercised.
+- In the reduced build the test of 16-pair windows after a longer window
+  (`tail_short_dpd1r`) refuses every window on mean power to judge the hold
+  bound, so a drain of accepted 16-pair windows after a long one is not run.
+- The accuracy tests filter the reference script's own failure detail out of
+  the log, so a reference failure other than an r3 error (a reused sequence
+  number, too few pairs) ends on the same pinned TEST FAILED line as the
+  listed miss. A crash of the script is caught. The pins of the two nightly
+  known failures (`rollback_optimum_64k_dpd1`,
+  `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
+  confirmed by a run.
 - Fast-corner hold margin after layout: 0.144 ns (Nisida-DPD-1) and
   0.151 ns (Nisida-DPD-4) on the revised RTL, and 0.14 and 0.17 ns on
   release 1.0, below the aim of 0.2 ns but positive. The worst paths are
