@@ -42,6 +42,12 @@ set_keep_hierarchy -all -across
 set_design_rules -same_polarity
 set_thread_count $threads
 
+# Registers keep their RTL names, and constant or equal ones are not joined.
+# Without this the equivalence check has to find partners for several
+# hundred merged registers and ends without an answer.
+set_register_policy keep
+set_keep_registers
+
 read_rtl -top $top -ignore_assertions {*}$sources
 read_sdc syn/nsd.sdc
 
