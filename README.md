@@ -20,14 +20,20 @@ growth tests, held-at-bound rule and ADAPT limit, the phi scale from 0 to 15
 chosen from each element's block level, and four short-fault tests and block
 spans in the qualifier. The register map version is 0x0101.
 
-Synthesis, layout and the gate-level run have been made on the revised RTL
-for both builds, with the constraints and settings of release 1.0: timing
-is met at both corners at 80 MHz, every net is routed and the router reports
-no DRC violation. The equivalence check of the routed netlists against this
-RTL ended without an answer in both builds, so release 1.1 is not stated
-(known issues). No test shows a hang or a corrupted result; the targets that
-are still missed, with their best figures, are listed under the known issues
-below.
+The RTL on main also carries repairs of the SPI high-word latch, the
+qualifier's tail events in the reduced build, the phi scale refusal after a
+level drop, the poor-fit reference clear, the skew search averages and the
+identification averaging, with the SPI inputs now bounded to their
+synchronizers in the constraints. Synthesis, layout, the equivalence check
+and the gate-level run have been made on this RTL for both builds: timing
+is met at both corners at 80 MHz, every net is routed, the router reports no
+DRC violation, and both routed netlists are proved equal to the RTL (table
+below the measured results). Release 1.1 is not stated, because a window
+that follows a level drop too small to clamp the phi scale (0.10 to 0.05 of
+full scale) is still accepted and solved up to three steps below its own
+scale, with r3 up to 6.6 LSB-equivalent off (known issues). No test shows a
+hang; the targets that are still missed, with their best figures, are listed
+under the known issues below.
 
 ## Block diagram
 
@@ -169,22 +175,29 @@ requirements.
 | Line and branch coverage, Verilator, 133 tests of the coverage list | 961 of 990 lines (97.1 %) and 1,696 of 1,747 branches (97.1 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 133 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
 | Per-landing run time | 2,184 s on six of the eight cores of the machine, beside the two-core run and an equivalence check (173 processor minutes); 63 min 56 s pinned to two cores on the sources before the coverage gate joined `make ci` (126 processor minutes); the coverage gate adds about 31 processor minutes (model builds 17, runs 14), so the two-core time is not measured on the present run | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
-| Clock and layout | met at both corners after layout on the release 1.0 RTL and on the revised RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
+| Clock and layout | met at both corners after layout on the release 1.0 RTL and on the RTL on main, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures of the revised RTL on main were measured
-by `make synth`, `make pnr` and `make netlist-check` with the constraints and
-settings of release 1.0, and are given in the first table below. No path
-needed a change to the RTL.
+The synthesis and layout figures of the RTL on main were measured by
+`make synth`, `make pnr` and `make netlist-check` with the constraints of
+main, in which the SPI inputs are bounded to their first synchronizer flop,
+and with every register kept under its RTL name in synthesis. No path needed
+a change to the RTL.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
-| Synthesis, slow corner, 12.5 ns | 128,026 cells, 15,798 registers; met with 0.03 ns by the synthesis layout estimate | 155,312 cells, 19,365 registers; met with 0.01 ns by the estimate | `make synth` |
-| Setup slack after layout, slow and fast corners | 1.338 ns and 2.118 ns | 1.058 ns and 2.015 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.411 ns and 0.144 ns | 0.258 ns and 0.151 ns | `make pnr` |
-| Routing | 154,443 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 187,776 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
-| Cells without fill and core area | 154,395 cells in 3.58 mm² at 59 % utilization | 187,767 cells in 4.37 mm² at 59 % utilization | `make pnr` |
-| Routed netlist against its RTL | not decided: no answer after 2,425 s (known issues) | not decided: no answer after 2,211 s | `make netlist-equiv` |
-| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
+| Synthesis, slow corner, 12.5 ns | 134,799 cells, 16,413 registers; met with 0.14 ns by the synthesis layout estimate | 160,896 cells, 19,685 registers; met with 0.01 ns by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 0.039 ns and 0.312 ns | 0.029 ns and 0.308 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.331 ns and 0.141 ns | 0.329 ns and 0.141 ns | `make pnr` |
+| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.039 ns (spi_cs_n) and 0.142 ns (spi_mosi) | 0.029 ns (spi_cs_n) and 0.141 ns (spi_sclk) | `make pnr` |
+| Routing | 163,314 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 193,305 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 163,266 cells in 3.76 mm² at 59 % utilization | 193,257 cells in 4.50 mm² at 59 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal in 1,492 s, with registers free and an unknown RTL value free to take any value | proved equal in 972 s, as for Nisida-DPD-1 | `make netlist-equiv` |
+| Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles and known from the end of reset | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
+
+The worst setup paths after layout at the slow corner are the SPI input
+bounds. The layout figures of the revised RTL before these repairs (setup
+1.06 to 2.12 ns, hold 0.144 to 0.411 ns, equivalence undecided) are
+superseded by this table.
 
 The figures below were measured by `make synth`, `make pnr` and
 `make netlist-check` on the RTL of release 1.0, before the revisions now on
@@ -446,19 +459,17 @@ Weaknesses found by tests, proofs or reasoning:
   known failures (`rollback_optimum_64k_dpd1`,
   `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
   confirmed by a run.
-- Fast-corner hold margin after layout: 0.144 ns (Nisida-DPD-1) and
-  0.151 ns (Nisida-DPD-4) on the revised RTL, and 0.14 and 0.17 ns on
-  release 1.0, below the aim of 0.2 ns but positive. The worst paths are
-  register to register in the front end. Missed after two attempts.
+- Fast-corner hold margin after layout: 0.141 ns in both builds on the RTL
+  on main, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
+  positive. On main the worst hold paths are the SPI input bounds. Missed
+  after two attempts.
+- The SPI input bound leaves 0.029 ns (Nisida-DPD-4) and 0.039 ns
+  (Nisida-DPD-1) of setup slack at the slow corner after layout, the least of
+  any path, so a layout change can miss it. The report check fails the
+  layout when it does.
 
 Not built or not run:
 
-- The routed netlists of the revised RTL were not proved equal to it: the
-  equivalence check ended without an answer (exit 2) after 2,425 s
-  (Nisida-DPD-1) and 2,211 s (Nisida-DPD-4) with 878 and 540 registers
-  without a partner. The same job proved the Nisida-DPD-1 netlist of the RTL
-  before the final controller and qualifier changes, in 4,401 s on two
-  threads. Release 1.1 is therefore not stated.
 - `make test` (every per-landing list under both simulators) has not been
   run in full on the present sources; the per-landing run compares the two
   simulators on the coverage list only.
@@ -468,5 +479,5 @@ Not built or not run:
   `track_drift_16k_*`).
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
   own DRC is clean.
-- `make mutant-proofs` has not been run again on the revised RTL. On release
+- `make mutant-proofs` has not been run again on the RTL on main. On release
   1.0 it proved M24, M30, M33, M02 and M36 equivalent.
