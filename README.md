@@ -174,7 +174,7 @@ requirements.
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage, Verilator, 133 tests of the coverage list | 961 of 990 lines (97.1 %) and 1,696 of 1,747 branches (97.1 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 133 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
-| Per-landing run time | 2,184 s on six of the eight cores of the machine, beside the two-core run and an equivalence check (173 processor minutes); 63 min 56 s pinned to two cores on the sources before the coverage gate joined `make ci` (126 processor minutes); the coverage gate adds about 31 processor minutes (model builds 17, runs 14), so the two-core time is not measured on the present run | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Per-landing run time | 2,359 s on all eight cores of an otherwise idle machine, 290 processor minutes (test-sim 2,198 s for 454 tests, the six Verilator coverage models 1,109 s beside it); not measured on two cores, where the processor time gives about 150 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0 RTL and on the RTL on main, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures of the RTL on main were measured by
@@ -463,6 +463,9 @@ Weaknesses found by tests, proofs or reasoning:
   on main, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
   positive. On main the worst hold paths are the SPI input bounds. Missed
   after two attempts.
+- The per-landing run takes 39 minutes on eight cores (`.ci/run`), against
+  the aim of 30, and by its processor time about 150 minutes on two cores,
+  against 100. It was not timed on two cores.
 - The SPI input bound leaves 0.029 ns (Nisida-DPD-4) and 0.039 ns
   (Nisida-DPD-1) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
