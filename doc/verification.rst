@@ -334,10 +334,9 @@ excluded.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists in the last per-landing run (434 tests, 372 passing,
-62 listed failures), with operating_converge_16k_sweep_s6_dpd1 added from
-its nightly run (435 tests, 63 listed failures). Tests marked nightly run
-in make nightly and are not counted here.
+outcome of the lists in the last per-landing run (454 tests, 389 passing,
+65 listed failures). Tests marked nightly run in make nightly and are not
+counted here.
 
 .. list-table:: Table 6. Test results under the simulator
    :header-rows: 1
@@ -348,8 +347,8 @@ in make nightly and are not counted here.
      - Passing
      - Failing, each listed in dv/tests/known_failures.list
    * - unit.list
-     - 37
-     - 37
+     - 41
+     - 41
      - none
    * - tests.list
      - 49
@@ -360,8 +359,8 @@ in make nightly and are not counted here.
      - 19
      - none
    * - regs.list
-     - 10
-     - 10
+     - 14
+     - 14
      - none
    * - defence.list
      - 9
@@ -413,13 +412,14 @@ in make nightly and are not counted here.
        raise16, dc_step, dc_lasting, dip10 and reject4_reset_raise16,
        dc_step, dc_lasting, each in both builds, section 19)
    * - cover.list
-     - 9
-     - 8
+     - 11
+     - 10
      - track_all_4k_dpd4
    * - audit.list
-     - 5, and 3 nightly
-     - 5
-     - none
+     - 14, and 3 nightly
+     - 12
+     - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4 (first window
+       after a drop that does not clamp p)
    * - cover2.list
      - 43
      - 43
