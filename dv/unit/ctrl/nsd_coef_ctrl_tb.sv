@@ -440,11 +440,6 @@ module nsd_coef_ctrl_tb;
   int       result_log2n;
   bit       result_seeding;
 
-  // With avg_held_on, each element's results reach the model with the
-  // ident_avg_log2 that the element sampled at its identification start.
-  bit       avg_held_on;
-  int       avg_held[ELEMENTS];
-
   // One result pulse, applied to the model in the cycle the DUT takes it
   task automatic send_result(input bit jacobian, input res_status_e status,
                              input logic [ELEM_W-1:0] elem, input logic [SEQ_W-1:0] seq,
@@ -472,7 +467,7 @@ module nsd_coef_ctrl_tb;
     solver_result.kinv.k_exp     = K_EXP_W'(k_exp);
     @(posedge clk);
     target = jacobian ? job_target() : int'(elem);
-    if (avg_held_on) nsd_loop_cfg_set("ident_avg_log2", longint'(avg_held[target]));
+    nsd_loop_cfg_set("ident_avg_log2", longint'(cfg.ident_avg_log2));
     events = nsd_loop_ctrl_take(int'(jacobian), int'(status),
                                 int'(!jacobian && result_seeding), int'(elem), int'(seq),
                                 result_log2n, r3_re, r3_im, k[0], k[1], k[2], k[3], k_exp,
@@ -513,10 +508,7 @@ module nsd_coef_ctrl_tb;
       default: seq_ctrl_abandon[elem] = 1'b1;
     endcase
     @(posedge clk);
-    if (kind == 1 && avg_held_on) begin
-      avg_held[elem] = int'(cfg.ident_avg_log2);
-      nsd_loop_cfg_set("ident_avg_log2", longint'(cfg.ident_avg_log2));
-    end
+    nsd_loop_cfg_set("ident_avg_log2", longint'(cfg.ident_avg_log2));
     case (kind)
       0: nsd_loop_ctrl_enable(elem);
       1: nsd_loop_ctrl_ident_start(elem);
@@ -691,7 +683,6 @@ module nsd_coef_ctrl_tb;
     sync_cfg();
     result_log2n   = LOG2N_MIN;
     result_seeding = 1'b0;
-    avg_held_on    = 1'b0;
     job_solver_on = 1'b1;
     seq_ctrl_obs_elem = '0;
     seq_ctrl_mode <= {ELEMENTS{MODE_DISABLED}};
@@ -928,8 +919,7 @@ module nsd_coef_ctrl_tb;
     grant_idle(0);
     for (int round = 0; round < 6; round++) begin
       for (int e = 0; e < ELEMENTS; e++) begin
-        seq_ctrl_obs_elem = ELEM_W'(e);
-        repeat (4) @(negedge clk);
+        observe(e);
         for (int i = 0; i < 12; i++) begin
           if (ctrl_seq_load_pending[e]) grant_pending();
           else if (!ctrl_seq_jac_pending || seq_ctrl_mode[e] != MODE_IDENTIFY) send_window(e);
@@ -980,7 +970,6 @@ module nsd_coef_ctrl_tb;
     end
     cfg.ident_avg_log2 = 3'd3;
     sync_cfg();
-    avg_held_on = 1'b1;
 
     // lowered from 3 to 1 after three results at PLUS_I
     enable_element(0);
