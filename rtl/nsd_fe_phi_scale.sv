@@ -35,37 +35,15 @@ module nsd_fe_phi_scale
   localparam int BLOCK_COUNT_W = BLOCK_LOG2_MAX + 1;
   localparam int SUM_W = POW_W + BLOCK_LOG2_MAX;
   localparam logic [BLOCK_COUNT_W-1:0] COUNT_ONE = 1;
-  localparam int LOG_W = 5;
-  localparam int MANT_W = 4;
   localparam int LEVEL_W = 12;
-  localparam int SCALE_SHIFT = 5;
+  localparam int SCALE_SHIFT = PHI_SCALE_STEP_W;
   localparam logic [PHI_SHIFT_W-1:0] SHIFT_MAX = '1;
   localparam logic [PHI_MARGIN_W-1:0] MARGIN_MAX = 2'd2;
 
   // p = floor((832 - 3 z) / 32) puts the expected peak |phi| in (2^12, 2^13]
-  localparam logic signed [LEVEL_W-1:0] SCALE_OFFSET = 832;
+  localparam logic signed [LEVEL_W-1:0] SCALE_OFFSET = LEVEL_W'(PHI_SCALE_OFFSET);
   localparam logic signed [LEVEL_W-1:0] SCALE_TOP = 15;
   localparam logic signed [LEVEL_W-1:0] MARGIN_TOP = -2;
-  localparam logic [LOG_W-1:0] SUM_TOP = LOG_W'(SUM_W - 1);
-
-  // Expected peak-to-mean ratio of |x|^2 by L, in 1/16 octave
-  function automatic logic [5:0] peak_ratio(input logic [LOG2N_W-1:0] window_log2);
-    case (window_log2)
-      5'd4:    return 6'd28;
-      5'd5:    return 6'd33;
-      5'd6:    return 6'd36;
-      5'd7:    return 6'd40;
-      5'd8:    return 6'd42;
-      5'd9:    return 6'd45;
-      5'd10:   return 6'd47;
-      5'd11:   return 6'd49;
-      5'd12:   return 6'd51;
-      5'd13:   return 6'd53;
-      5'd14:   return 6'd54;
-      5'd15:   return 6'd56;
-      default: return 6'd57;
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Block length
@@ -114,11 +92,11 @@ module nsd_fe_phi_scale
   end
 
   // Completed block
-  logic              level_valid;
-  logic [ SUM_W-1:0] level_sum;
-  logic [ELEM_W-1:0] level_elem;
-  logic [       2:0] level_block_log2;
-  logic [       5:0] level_ratio;
+  logic                   level_valid;
+  logic [      SUM_W-1:0] level_sum;
+  logic [     ELEM_W-1:0] level_elem;
+  logic [            2:0] level_block_log2;
+  logic [PHI_RATIO_W-1:0] level_ratio;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +111,7 @@ module nsd_fe_phi_scale
         level_sum        <= sum_next;
         level_elem       <= elem_s3;
         level_block_log2 <= block_log2;
-        level_ratio      <= peak_ratio(log2n);
+        level_ratio      <= phi_peak_ratio(log2n);
       end
     end
   end
@@ -141,13 +119,6 @@ module nsd_fe_phi_scale
   // ---------------------------------------------------------------------------
   // Scale of the block
   // ---------------------------------------------------------------------------
-  // lg16(S) = 16 e + the four bits below the leading one, and 0 for S = 0
-  logic        [       LOG_W-1:0] level_exp;
-  // Only the four bits below the leading one are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [       SUM_W-1:0] level_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      MANT_W-1:0] level_mant;
   logic signed [     LEVEL_W-1:0] level_log;
   logic signed [     LEVEL_W-1:0] peak_log;
   logic signed [     LEVEL_W-1:0] scale_diff;
@@ -155,16 +126,7 @@ module nsd_fe_phi_scale
   logic        [ PHI_SHIFT_W-1:0] block_shift;
   logic        [PHI_MARGIN_W-1:0] block_margin;
 
-  always_comb begin
-    level_exp = '0;
-    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (level_sum[bit_index]) level_exp = LOG_W'(unsigned'(bit_index));
-    end
-  end
-
-  assign level_norm = level_sum << (SUM_TOP - level_exp);
-  assign level_mant = level_norm[SUM_W-2-:MANT_W];
-  assign level_log = signed'({3'b000, level_exp, level_mant});
+  assign level_log  = signed'(LEVEL_W'(phi_level_log(level_sum)));
   assign peak_log   = level_log - signed'(LEVEL_W'({level_block_log2, 4'b0000}))
                       + signed'(LEVEL_W'(level_ratio));
   assign scale_diff = SCALE_OFFSET - peak_log - (peak_log <<< 1);

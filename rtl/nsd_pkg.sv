@@ -416,4 +416,50 @@ package nsd_pkg;
     logic                                 tlm_hold;
   } cfg_t;
 
+  // ---------------------------------------------------------------------------
+  // Phi scale of a level
+  // ---------------------------------------------------------------------------
+  localparam int PHI_LEVEL_W       = POW_W + 6;
+  localparam int PHI_LOG_EXP_W     = 5;
+  localparam int PHI_LOG_MANT_W    = 4;
+  localparam int PHI_LOG_W         = PHI_LOG_EXP_W + PHI_LOG_MANT_W;
+  localparam int PHI_RATIO_W       = 6;
+  localparam int PHI_SCALE_OFFSET  = 832;
+  localparam int PHI_SCALE_STEP_W  = 5;
+
+  // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
+  function automatic logic [PHI_RATIO_W-1:0] phi_peak_ratio(input logic [LOG2N_W-1:0] log2n);
+    case (log2n)
+      5'd4:    return 6'd28;
+      5'd5:    return 6'd33;
+      5'd6:    return 6'd36;
+      5'd7:    return 6'd40;
+      5'd8:    return 6'd42;
+      5'd9:    return 6'd45;
+      5'd10:   return 6'd47;
+      5'd11:   return 6'd49;
+      5'd12:   return 6'd51;
+      5'd13:   return 6'd53;
+      5'd14:   return 6'd54;
+      5'd15:   return 6'd56;
+      default: return 6'd57;
+    endcase
+  endfunction
+
+  // 16 log2 with a truncated linear mantissa, 0 for a level of 0
+  function automatic logic [PHI_LOG_W-1:0] phi_level_log(input logic [PHI_LEVEL_W-1:0] level);
+    logic [PHI_LOG_EXP_W-1:0] exponent;
+    // Only the bits below the leading one are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  PHI_LEVEL_W-1:0] aligned;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    exponent = '0;
+    for (int bit_index = 1; bit_index < PHI_LEVEL_W; bit_index++) begin
+      if (level[bit_index]) exponent = PHI_LOG_EXP_W'(unsigned'(bit_index));
+    end
+    aligned = level << (PHI_LEVEL_W - 1 - int'(exponent));
+    return {exponent, aligned[PHI_LEVEL_W-2-:PHI_LOG_MANT_W]};
+  endfunction
+
 endpackage

@@ -58,6 +58,7 @@ module nsd_qualifier
   localparam int DC_WIN_LIMIT_W = DC_PRODUCT_W - 7;
   localparam int DC_SEG_LIMIT_W = DC_WIN_LIMIT_W - 2;
   localparam int CREST_W = 8;
+  localparam int OWN_SCALE_W = PHI_LOG_W + 3;
 
   // sqrt(2) * 128, for the DC limit of an odd pair-count exponent
   localparam logic [DC_SCALE_W-1:0] DC_SCALE_EVEN = 8'd128;
@@ -74,6 +75,9 @@ module nsd_qualifier
   localparam logic [LOG2N_W-1:0] PAPR_LOG2N = LOG2N_W'(PAPR_FRAC);
   localparam logic [LOG2N_W-1:0] CLIP_LOG2N = LOG2N_W'(CLIP_FRAC_W);
   localparam logic [LOG2N_W-1:0] WIDEN_LOG2N = LOG2N_W'(LOG2N_MIN);
+  localparam logic [PHI_SHIFT_W-1:0] OWN_SHIFT_TOP = PHI_SHIFT_W'(13);
+  localparam logic [OWN_SCALE_W-1:0] OWN_TWO_STEPS = OWN_SCALE_W'(2 << PHI_SCALE_STEP_W);
+  localparam logic [OWN_SCALE_W-1:0] OWN_SCALE_TOP = OWN_SCALE_W'(PHI_SCALE_OFFSET);
 
   // ---------------------------------------------------------------------------
   // Types
@@ -216,6 +220,10 @@ module nsd_qualifier
   logic          [       POW_W-1:0] pwr_min_q3;
   logic          [       POW_W-1:0] pwr_max_q3;
   logic          [ CLIP_FRAC_W-1:0] clip_frac_q3;
+  logic                             own_test_q3;
+  logic          [ OWN_SCALE_W-1:0] own_floor_q3;
+  logic          [ PHI_RATIO_W-1:0] own_ratio_q3;
+  logic          [ OWN_SCALE_W-1:0] own_peak_log;
 
   logic                             fail_power_low_q4;
   logic                             fail_power_high_q4;
@@ -223,6 +231,7 @@ module nsd_qualifier
   logic                             fail_papr_high_q4;
   logic                             fail_clip_q4;
   logic                             fail_occ_q4;
+  logic                             fail_phi_level_q4;
 
   logic                             block_closed_fail;
   logic                             block_closed_gap;
@@ -537,12 +546,20 @@ module nsd_qualifier
       pwr_min_q3 <= close_limits.pwr_min;
       pwr_max_q3 <= close_limits.pwr_max;
       clip_frac_q3 <= close_limits.clip_frac;
+      own_test_q3 <= close_tag.phi_shift <= OWN_SHIFT_TOP;
+      own_floor_q3 <= OWN_SCALE_W'({close_tag.phi_shift, {PHI_SCALE_STEP_W{1'b0}}}) + OWN_TWO_STEPS;
+      own_ratio_q3 <= phi_peak_ratio(close_tag.log2n);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 4: limit compares
   // ---------------------------------------------------------------------------
+  // A window whose own mean level sets a scale two or more steps above its p
+  // was solved too coarsely and is refused with the phi scale cause.
+  assign own_peak_log = OWN_SCALE_W'(phi_level_log(PHI_LEVEL_W'(pwr_x_q3)))
+                        + OWN_SCALE_W'(own_ratio_q3);
+
   always_ff @(posedge clk) begin
     if (eval_valid_q3) begin
       fail_power_low_q4  <= pwr_x_q3 < pwr_min_q3;
@@ -551,6 +568,8 @@ module nsd_qualifier
       fail_papr_high_q4  <= PAPR_CMP_W'(papr_peak_q3) > papr_ceiling_q3;
       fail_clip_q4       <= clip_scaled_q3 > CLIP_SCALE_W'(clip_frac_q3);
       fail_occ_q4        <= occ_fail_q3;
+      fail_phi_level_q4  <= own_test_q3
+                            && (own_peak_log + (own_peak_log << 1) + own_floor_q3 <= OWN_SCALE_TOP);
     end
   end
 
@@ -606,6 +625,7 @@ module nsd_qualifier
     stats_mask[CAUSE_PAPR_LOW]    = fail_papr_low_q4;
     stats_mask[CAUSE_PAPR_HIGH]   = fail_papr_high_q4;
     stats_mask[CAUSE_OCCUPANCY]   = fail_occ_q4;
+    stats_mask[CAUSE_PHI_SCALE]   = fail_phi_level_q4;
     stats_mask[CAUSE_GAP_RUN]     = seg_win_gap_run;
     stats_mask[CAUSE_DC]          = seg_win_dc;
     stats_mask[CAUSE_CREST]       = seg_win_crest;

@@ -741,6 +741,11 @@ static void limit_tests(closed_t *w) {
   }
   if (m.block.level_fail) mask |= 1 << OBS_CAUSE_BLOCK_LEVEL;
 
+  /* Scale of the window's own mean level, two or more steps above its p */
+  int shift = tag_phi_shift(w->tag);
+  if (shift <= PHI_SHIFT_MAX - 2 && phi_steps_of_block(pwr_x, log2n, 0) >= shift + 2)
+    mask |= 1 << OBS_CAUSE_PHI_SCALE;
+
   w->limit_mask = mask;
   w->stats.tag = w->tag;
   w->stats.pwr_x = (int)pwr_x;

@@ -241,6 +241,27 @@ module nsd_qualifier_sva
   // first pair, its own gap-run result and its phi scale flag.
   localparam int SEQS = 1 << SEQ_W;
   localparam int RUN_W = 14;
+  localparam int LEVEL_W = POW_W + LOG2N_MAX;
+
+  // Expected peak-to-mean ratio of |x|^2 by L, 1/16 octave
+  localparam int PEAK_TO_MEAN[LOG2N_MAX+1] = '{0, 0, 0, 0, 28, 33, 36, 40, 42, 45, 47, 49, 51, 53,
+                                               54, 56, 57};
+
+  // The scale of the window's mean level reaches p + 2
+  function automatic bit own_level_low(input longint unsigned sum, input int log2n, input int shift);
+    longint unsigned mean;
+    int              exponent;
+    int              z;
+    int              q;
+
+    mean = sum >> log2n;
+    exponent = 0;
+    while ((mean >> (exponent + 1)) != 0) exponent++;
+    z = (mean == 0) ? 0 : 16 * exponent + int'((mean << 4) >> exponent) - 16;
+    z += PEAK_TO_MEAN[log2n];
+    q = (832 - 3 * z >= 0) ? (832 - 3 * z) / 32 : -((3 * z - 832 + 31) / 32);
+    return shift <= 13 && q >= shift + 2;
+  endfunction
 
   logic [   SEQS-1:0] seq_closed;
   logic [   SEQS-1:0] seq_gap_run_on;
@@ -249,6 +270,9 @@ module nsd_qualifier_sva
   logic [   SEQS-1:0] seq_level_on;
   logic [   SEQS-1:0] seq_gap_run;
   logic [   SEQS-1:0] seq_phi_low;
+  logic [   SEQS-1:0] seq_own_low;
+  logic [  LEVEL_W-1:0] level_sum;
+  logic [  LEVEL_W-1:0] level_sum_next;
   logic [  RUN_W-1:0] run_limit;
   logic [  RUN_W-1:0] run_length;
   logic               run_hit;
@@ -265,6 +289,8 @@ module nsd_qualifier_sva
 
   assign gap_floor_now = fe_bus.first ? cfg.gap_floor : gap_floor_held;
   assign run_limit_now = fe_bus.first ? RUN_W'(cfg.gap_run) << (widen_now >> 1) : run_limit;
+
+  assign level_sum_next = (fe_bus.first ? '0 : level_sum) + (fe_bus.clip ? '0 : LEVEL_W'(fe_bus.x_pow));
 
   // Gap run of the open window, counted from the bus
   always_comb begin
@@ -287,12 +313,15 @@ module nsd_qualifier_sva
       seq_level_on   <= '0;
       seq_gap_run    <= '0;
       seq_phi_low    <= '0;
+      seq_own_low    <= '0;
+      level_sum      <= '0;
       run_limit      <= '0;
       run_length     <= '0;
       run_hit        <= 1'b0;
       gap_floor_held <= '0;
     end else begin
       if (fe_bus.pair) begin
+        level_sum  <= level_sum_next;
         run_length <= run_next;
         run_hit    <= run_hit_next;
       end
@@ -308,6 +337,8 @@ module nsd_qualifier_sva
       if (bus_close) begin
         seq_closed[fe_bus.tag.seq]  <= 1'b1;
         seq_gap_run[fe_bus.tag.seq] <= run_hit_next;
+        seq_own_low[fe_bus.tag.seq] <= own_level_low(64'(level_sum_next), int'(fe_bus.tag.log2n),
+                                                     int'(fe_bus.tag.phi_shift));
       end else if (fe_bus.abort) begin
         seq_closed[fe_bus.tag.seq] <= 1'b0;
       end
@@ -333,9 +364,12 @@ module nsd_qualifier_sva
   assert property (qual_verdict.valid && seq_closed[verdict_seq]
                    |-> qual_verdict.cause_mask[CAUSE_GAP_RUN] == seq_gap_run[verdict_seq]);
 
-  // The phi scale flag of the close report maps to its own cause.
+  // The phi scale cause is the close report's flag or the own-level test.
   assert property (qual_verdict.valid && seq_closed[verdict_seq]
-                   |-> qual_verdict.cause_mask[CAUSE_PHI_SCALE] == seq_phi_low[verdict_seq]);
+                   |-> qual_verdict.cause_mask[CAUSE_PHI_SCALE]
+                       == (seq_phi_low[verdict_seq] || seq_own_low[verdict_seq]));
+  cover property (qual_verdict.valid && seq_closed[verdict_seq] && seq_own_low[verdict_seq]
+                  && !seq_phi_low[verdict_seq]);
 
   // ---------------------------------------------------------------------------
   // Inputs

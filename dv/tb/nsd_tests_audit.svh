@@ -629,6 +629,10 @@
                                                   AUDIT_FS010_LSB);
       "phi_drop_first_005":   test_audit_phi_drop(0.10, 0.05, AUDIT_FS010_LSB,
                                                   AUDIT_FS005_LSB);
+      "phi_drop_first_006":   test_audit_phi_drop(0.10, 0.06, AUDIT_FS010_LSB,
+                                                  AUDIT_FS005_LSB);
+      "phi_drop_first_008":   test_audit_phi_drop(0.10, 0.08, AUDIT_FS010_LSB,
+                                                  AUDIT_FS010_LSB);
       "ref_clear_poor_fit":   test_audit_ref_clear();
       "ident_avg_write":      test_audit_ident_avg();
       "track_hyst_lower":     test_audit_track_hyst();
