@@ -177,21 +177,22 @@ requirements.
 | Per-landing run time | 2,359 s on all eight cores of an otherwise idle machine, 290 processor minutes (test-sim 2,198 s for 454 tests, the six Verilator coverage models 1,109 s beside it); not measured on two cores, where the processor time gives about 150 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0 RTL and on the RTL on main, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures of the RTL on main were measured by
-`make synth`, `make pnr` and `make netlist-check` with the constraints of
-main, in which the SPI inputs are bounded to their first synchronizer flop,
-and with every register kept under its RTL name in synthesis. No path needed
+The synthesis and layout figures of the RTL on main (rtl tree a5de45a, as
+`git rev-parse --short HEAD:rtl` gives it) were measured by `make synth`,
+`make pnr` and `make netlist-check` with the constraints of main, in which
+the SPI inputs are bounded to their first synchronizer flop, and with every
+register kept under its RTL name in synthesis. No path needed
 a change to the RTL.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
-| Synthesis, slow corner, 12.5 ns | 134,799 cells, 16,413 registers; met with 0.14 ns by the synthesis layout estimate | 160,896 cells, 19,685 registers; met with 0.01 ns by the estimate | `make synth` |
-| Setup slack after layout, slow and fast corners | 0.039 ns and 0.312 ns | 0.029 ns and 0.308 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.331 ns and 0.141 ns | 0.329 ns and 0.141 ns | `make pnr` |
-| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.039 ns (spi_cs_n) and 0.142 ns (spi_mosi) | 0.029 ns (spi_cs_n) and 0.141 ns (spi_sclk) | `make pnr` |
-| Routing | 163,314 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 193,305 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
-| Cells without fill and core area | 163,266 cells in 3.76 mm² at 59 % utilization | 193,257 cells in 4.50 mm² at 59 % utilization | `make pnr` |
-| Routed netlist against its RTL | proved equal in 1,492 s, with registers free and an unknown RTL value free to take any value | proved equal in 972 s, as for Nisida-DPD-1 | `make netlist-equiv` |
+| Synthesis, slow corner, 12.5 ns | 135,122 cells, 16,441 registers; met with 0.38 ns by the synthesis layout estimate | 161,525 cells, 19,713 registers; met with 0.10 ns by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 0.041 ns and 0.312 ns | 0.042 ns and 0.313 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.329 ns and 0.141 ns | 0.329 ns and 0.141 ns | `make pnr` |
+| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.041 ns (spi_cs_n) and 0.141 ns (spi_sclk) | 0.042 ns (spi_mosi) and 0.141 ns (spi_cs_n) | `make pnr` |
+| Routing | 163,366 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 194,106 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 163,318 cells in 3.77 mm² at 59 % utilization | 194,067 cells, 9 of them antenna diodes, in 4.52 mm² at 59 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal in 980 s, with registers free and an unknown RTL value free to take any value | proved equal in 628 s, as for Nisida-DPD-1 | `make netlist-equiv` |
 | Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles and known from the end of reset | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
 
 The worst setup paths after layout at the slow corner are the SPI input
