@@ -23,7 +23,7 @@ that covers it. Where a covering test still fails, a proof finds a
 counterexample or a case has no test of its own, the row says so. The
 failing tests stand in the known issues of the README.
 
-The record holds findings 1 to 40, numbered across its tables. A test is
+The record holds findings 1 to 41, numbered across its tables. A test is
 named as in its list, and a name with a part in braces stands for every
 choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
 look_freeze_dpd4).
@@ -496,10 +496,10 @@ the two limits widen with L, because a fault of fixed size harms r3 as
 ===============================================
 
 Runs at the ports of both builds, with the registers at their reset values
-unless the case says otherwise, found nine faults in the revised RTL and its
+unless the case says otherwise, found ten faults in the revised RTL and its
 constraints before release 1.1. Table 7 lists them with their repairs. The
-repairs of findings 34 and 38 change the specification and have not had a
-reading by a reviewer with no part in them.
+repairs of findings 34, 38 and 41 change the specification and have not had
+a reading by a reviewer with no part in them.
 
 .. list-table:: Table 7. Faults found at the ports before release 1.1
    :header-rows: 1
@@ -598,3 +598,14 @@ reading by a reviewer with no part in them.
        input pad and synchronizer items of the interface budget, out of the
        clocked timing, and the report check fails on a miss.
      - make pnr
+   * - 41
+     - Two-window bursts at 0.10 of full scale, a 600-cycle gap and a burst
+       at 0.05, N = 4,096. The first quiet window's peak \|phi\| lay just
+       above 2^9 at the loud burst's scale, so 14 and 16 of 16 such windows
+       were accepted and solved three steps below their own scale, up to
+       6.6 LSB-equivalent off.
+     - Wrong result
+     - The qualifier forms the scale of the window's own mean level with the
+       front end's formula and refuses the window with CAUSE_PHI_SCALE when
+       that scale lies two or more steps above its p.
+     - phi_drop_first_005_{dpd1,dpd4} and phi_drop_first_006_{dpd1,dpd4}

@@ -586,27 +586,26 @@ p. fe_status.phi_shift reports p_k for every element.
 
 Reset sets every p_k and m_k to 0, the scale that fits the reference level of
 -12 dBFS. A first window at that level or above is therefore solved as any
-other. A first window whose expected peak \|phi\| at p = 0 lies below the
-PHI_SCALE threshold of 2^9 (Correlation Engine Specification, section 3),
-which is the case below about 0.115 of full scale rms at N = 1,024 and 0.092
-at N = 65,536, is refused with CAUSE_PHI_SCALE rather than solved with the
-rounding error of a scale far below its own. Between these levels and
--12 dBFS a first window is solved at a scale up to three steps below its
-own, for example at 0.10 of full scale rms and N = 65,536. Every later
-window of the element opens with a measured level.
+other. A first window whose own level sets a scale of 2 or more is refused
+with CAUSE_PHI_SCALE by the qualifier (Qualifier Specification, section 6),
+which is the case below about 0.19 of full scale rms at N = 1,024 and 0.15
+at N = 65,536. Between these levels and -12 dBFS a first window is solved
+at most one step below its own scale. Every later window of the element
+opens with a measured level.
 
 The scale is fixed before any pair of the window is multiplied, so a window
 whose level departs from the block before it is not rescaled. A window
 louder than that block by more than the headroom saturates phi and is
-refused with CAUSE_PHI_SAT. A window quieter than the prediction by more
-than the headroom plus one step is refused with CAUSE_PHI_SCALE by the
-correlation engine. The prediction is a peak \|phi\| of 2^(12 + m) to
-2^(13 + m) at the window's p, so the engine refuses a peak below 2^(9 + m).
-A burst that is louder than the one before therefore costs its first window,
-and the windows after it take the new level. So does a burst quieter than
-the prediction by more than 6 to 8 dB of level, depending on where the level
-lies against the steps of p, for example a burst at 0.10 of full scale rms
-after one at 0.35.
+refused with CAUSE_PHI_SAT. A window whose own mean level sets a scale two
+or more steps above its p is refused with CAUSE_PHI_SCALE by the qualifier,
+and a window quieter than the prediction by more than the headroom plus one
+step is refused with the same cause by the correlation engine. The
+prediction is a peak \|phi\| of 2^(12 + m) to 2^(13 + m) at the window's p,
+so the engine refuses a peak below 2^(9 + m). One step of p is 2 dB of
+level. A burst that is louder than the one before by more than the headroom
+therefore costs its first window, and so does a burst more than 4 dB quieter,
+or 2 to 4 dB quieter depending on where the levels lie against the steps of
+p. The windows after it take the new level.
 
 9.4 Timing
 ----------

@@ -1466,7 +1466,8 @@ is an accept.
    * - 14
      - PHI_SCALE
      - Peak phi below the scale's prediction by more than the headroom
-       plus one step
+       plus one step, or a mean level whose own scale lies two or more
+       steps above p
    * - 15
      - GAP_RUN
      - A run of GAP_RUN or more in-service pairs below the gap floor

@@ -305,6 +305,8 @@ without division.
    * - CAUSE_BLOCK_LEVEL
      - The x power of a block differs from the block before by more than
        the tolerance (section 9.4)
+   * - CAUSE_PHI_SCALE
+     - p <= 13 and 3 (lg16(pwr_x) + K(L)) + 32 (p + 2) <= 832
 
 The occupancy test needs occ_min unclipped pairs on each side of the edge of
 bin occ_bin, so it refuses a window whose envelope stays on one side of the
@@ -322,6 +324,21 @@ rms at N = 1,024. Clean windows from 0.05 of full scale rms (-26 dBFS) up
 therefore pass at every N. Idle windows fail the power and occupancy limits,
 and constant-envelope windows fail PAPR_LOW and the occupancy limit at every
 level.
+
+The phi scale test refuses a window that was solved too coarsely for its
+own level. p is the phi scale of the window (fe_bus.tag.phi_shift), and
+lg16() and K(L) are those of the front end's block scale (Front End
+Specification, section 9.2). The test is the same as q_w >= p + 2, where
+q_w = floor((832 - 3 z_w) / 32) with z_w = lg16(pwr_x) + K(L) is the scale
+that the window's own mean level would set. A window is therefore accepted
+at most one step below its own scale, as a window at a steady level can be
+when its block reads the level high. For Gaussian-like x at a steady level
+from 0.03 to 0.35 of full scale rms, a model of the rule refuses no clean
+window in 100,000 at L = 10, 25,000 at L = 12 and 1,550 at L = 16, but
+about one in eight at L = 4, where p comes from a block of two pairs. The
+test adds to the close report's
+phi_low flag (section 10.1), which compares the window's peak with the
+prediction.
 
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A
@@ -798,7 +815,7 @@ block (section 8). The tail event fails the window with CAUSE_HALT if
 fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is clear and halt is not
 set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set,
 with CAUSE_PHI_SAT if corr_close.phi_sat is set, and with CAUSE_PHI_SCALE if
-corr_close.phi_low is set. These bits join the limit tests of section 6 and
+corr_close.phi_low is set, the same bit as the phi scale test of section 6. These bits join the limit tests of section 6 and
 the short-fault tests of section 9 in the mask. The block gain test adds
 nothing to the mask.
 

@@ -1073,13 +1073,22 @@ counts are those of one run under the simulator.
      - 240,000 to 241,500
    * - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first, with 16 drops from
-       two windows at 0.10 of full scale rms to one at 0.05. Every first
-       quiet window is refused with PHI_SCALE or is solved within 0.69
-       LSB-equivalent of the double-precision fit, and every loud window
-       within 0.12 (dpd1) or 0.35 (dpd4). The verdict, p, own p and r3
-       distance of each first quiet window are printed, with the worst
-       distance and the count of accepted first windows. Both builds fail
-       this bound and are known failures.
+       two windows at 0.10 of full scale rms to one at 0.05, three steps of
+       p. Every first quiet window is refused with PHI_SCALE or is solved
+       within 0.69 LSB-equivalent of the double-precision fit, and every
+       loud window within 0.12 (dpd1) or 0.35 (dpd4). The verdict, p, own p
+       and r3 distance of each first quiet window are printed, with the
+       worst distance and the count of accepted first windows.
+     - 240,000 to 241,500
+   * - phi_drop_first_006_dpd1, phi_drop_first_006_dpd4
+     - Listed in dv/tests/audit.list. As phi_drop_first_005, with drops to
+       0.06 of full scale rms, two steps of p, and the same bounds.
+     - 240,000 to 241,500
+   * - phi_drop_first_008_dpd1, phi_drop_first_008_dpd4
+     - Listed in dv/tests/audit.list. As phi_drop_first_005, with drops to
+       0.08 of full scale rms, one step of p. First quiet windows are
+       accepted, and every one that is solved must lie within 0.12 (dpd1)
+       or 0.35 (dpd4) LSB-equivalent, the bound of the loud level.
      - 240,000 to 241,500
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
