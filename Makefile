@@ -30,7 +30,7 @@ VSIM      := $(CURDIR)/dv/tests/vsim.sh
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator compare-cover nightly coverage formal mutants \
+.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator compare-cover nightly phi-rates coverage formal mutants \
         mutant-proofs synth pnr netlist-check netlist-equiv netlist-sim clean
 
 all: ci
@@ -136,6 +136,12 @@ nightly: | $(BUILD)
 	$(VSIM_ENV) $(PYTHON) dv/run_tests.py --nightly --jobs $(JOBS) --prebuild --timeout-scale $(VSIM_TIMEOUT_SCALE) \
 	  $(addprefix --list ,$(TEST_LISTS)) --known $(KNOWN) --sim $(VSIM) --out $(BUILD)/vnightly
 	$(PYTHON) dv/run_tests.py --compare $(BUILD)/nightly/results.tsv $(BUILD)/vnightly/results.tsv
+
+# -----------------------------------------------------------------------------
+# Clean-window refusal rates of the phi scale tests, from a model of the rules
+# -----------------------------------------------------------------------------
+phi-rates:
+	$(PYTHON) dv/model/phi_scale_rates.py --log2n 4,5,6,7,10,12,16 --windows 4000
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage
