@@ -27,7 +27,7 @@ module nsd_fe_phi_scale
     output logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift
 );
 
-  localparam int BLOCK_LOG2_MAX = 6;
+  localparam int BLOCK_LOG2_MAX = PHI_BLOCK_LOG2_MAX;
   localparam logic [LOG2N_W-1:0] LOG2N_FLOOR = LOG2N_W'(LOG2N_LOW);
   localparam logic [LOG2N_W-1:0] LOG2N_CEIL = LOG2N_W'(LOG2N_MAX);
   localparam logic [LOG2N_W-1:0] LOG2N_FULL_BLOCK = LOG2N_W'(BLOCK_LOG2_MAX + 3);

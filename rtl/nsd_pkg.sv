@@ -419,13 +419,14 @@ package nsd_pkg;
   // ---------------------------------------------------------------------------
   // Phi scale of a level
   // ---------------------------------------------------------------------------
-  localparam int PHI_LEVEL_W       = POW_W + 6;
-  localparam int PHI_LOG_EXP_W     = 5;
-  localparam int PHI_LOG_MANT_W    = 4;
-  localparam int PHI_LOG_W         = PHI_LOG_EXP_W + PHI_LOG_MANT_W;
-  localparam int PHI_RATIO_W       = 6;
-  localparam int PHI_SCALE_OFFSET  = 832;
-  localparam int PHI_SCALE_STEP_W  = 5;
+  localparam int PHI_BLOCK_LOG2_MAX = 6;
+  localparam int PHI_LEVEL_W        = POW_W + PHI_BLOCK_LOG2_MAX;
+  localparam int PHI_LOG_EXP_W      = 5;
+  localparam int PHI_LOG_MANT_W     = 4;
+  localparam int PHI_LOG_W          = PHI_LOG_EXP_W + PHI_LOG_MANT_W;
+  localparam int PHI_RATIO_W        = 6;
+  localparam int PHI_SCALE_OFFSET   = 832;
+  localparam int PHI_SCALE_STEP_W   = 5;
 
   // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
   function automatic logic [PHI_RATIO_W-1:0] phi_peak_ratio(input logic [LOG2N_W-1:0] log2n);

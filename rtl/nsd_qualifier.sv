@@ -221,9 +221,9 @@ module nsd_qualifier
   logic          [       POW_W-1:0] pwr_max_q3;
   logic          [ CLIP_FRAC_W-1:0] clip_frac_q3;
   logic                             own_test_q3;
-  logic          [ OWN_SCALE_W-1:0] own_floor_q3;
+  logic          [ OWN_SCALE_W-1:0] own_steps_q3;
   logic          [ PHI_RATIO_W-1:0] own_ratio_q3;
-  logic          [ OWN_SCALE_W-1:0] own_peak_log;
+  logic          [ OWN_SCALE_W-1:0] own_peak_log_q3;
 
   logic                             fail_power_low_q4;
   logic                             fail_power_high_q4;
@@ -231,7 +231,7 @@ module nsd_qualifier
   logic                             fail_papr_high_q4;
   logic                             fail_clip_q4;
   logic                             fail_occ_q4;
-  logic                             fail_phi_level_q4;
+  logic                             fail_phi_scale_q4;
 
   logic                             block_closed_fail;
   logic                             block_closed_gap;
@@ -546,8 +546,8 @@ module nsd_qualifier
       pwr_min_q3 <= close_limits.pwr_min;
       pwr_max_q3 <= close_limits.pwr_max;
       clip_frac_q3 <= close_limits.clip_frac;
-      own_test_q3 <= close_tag.phi_shift <= OWN_SHIFT_TOP;
-      own_floor_q3 <= OWN_SCALE_W'({close_tag.phi_shift, {PHI_SCALE_STEP_W{1'b0}}}) + OWN_TWO_STEPS;
+      own_test_q3 <= (close_tag.phi_shift <= OWN_SHIFT_TOP);
+      own_steps_q3 <= OWN_SCALE_W'({close_tag.phi_shift, {PHI_SCALE_STEP_W{1'b0}}}) + OWN_TWO_STEPS;
       own_ratio_q3 <= phi_peak_ratio(close_tag.log2n);
     end
   end
@@ -557,8 +557,8 @@ module nsd_qualifier
   // ---------------------------------------------------------------------------
   // A window whose own mean level sets a scale two or more steps above its p
   // was solved too coarsely and is refused with the phi scale cause.
-  assign own_peak_log = OWN_SCALE_W'(phi_level_log(PHI_LEVEL_W'(pwr_x_q3)))
-                        + OWN_SCALE_W'(own_ratio_q3);
+  assign own_peak_log_q3 = OWN_SCALE_W'(phi_level_log(PHI_LEVEL_W'(pwr_x_q3)))
+                           + OWN_SCALE_W'(own_ratio_q3);
 
   always_ff @(posedge clk) begin
     if (eval_valid_q3) begin
@@ -568,8 +568,9 @@ module nsd_qualifier
       fail_papr_high_q4  <= PAPR_CMP_W'(papr_peak_q3) > papr_ceiling_q3;
       fail_clip_q4       <= clip_scaled_q3 > CLIP_SCALE_W'(clip_frac_q3);
       fail_occ_q4        <= occ_fail_q3;
-      fail_phi_level_q4  <= own_test_q3
-                            && (own_peak_log + (own_peak_log << 1) + own_floor_q3 <= OWN_SCALE_TOP);
+      fail_phi_scale_q4  <= own_test_q3
+                            && (own_peak_log_q3 + (own_peak_log_q3 << 1) + own_steps_q3
+                                <= OWN_SCALE_TOP);
     end
   end
 
@@ -625,7 +626,7 @@ module nsd_qualifier
     stats_mask[CAUSE_PAPR_LOW]    = fail_papr_low_q4;
     stats_mask[CAUSE_PAPR_HIGH]   = fail_papr_high_q4;
     stats_mask[CAUSE_OCCUPANCY]   = fail_occ_q4;
-    stats_mask[CAUSE_PHI_SCALE]   = fail_phi_level_q4;
+    stats_mask[CAUSE_PHI_SCALE]   = fail_phi_scale_q4;
     stats_mask[CAUSE_GAP_RUN]     = seg_win_gap_run;
     stats_mask[CAUSE_DC]          = seg_win_dc;
     stats_mask[CAUSE_CREST]       = seg_win_crest;
