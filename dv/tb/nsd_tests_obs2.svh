@@ -206,7 +206,7 @@
           expect_true(w.cause == CAUSE_PHI_SAT, $sformatf(
                       "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SAT",
                       w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
-        else if (OBS2_PHI_RESET < nominal - 4)
+        else if (OBS2_PHI_RESET < nominal - 3)
           expect_true(w.cause == CAUSE_PHI_SCALE, $sformatf(
                       "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SCALE",
                       w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
