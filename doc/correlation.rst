@@ -107,9 +107,8 @@ was clamped at p = 0 (Front End Specification, section 9), so a window with
 phi_low set lies below that prediction by more than the two octaves of
 headroom plus one step. Its phi carries more rounding error than its own
 level needs, at least three bits more when m = 0, and the qualifier refuses
-it with CAUSE_PHI_SCALE. The qualifier also compares the window's own mean
-level with p (Qualifier Specification, section 6). A window at p = 15 cannot be scaled further and never sets
-phi_low. No window has both flags, because a saturated pair has a \|phi\|
+it with CAUSE_PHI_SCALE. A window at p = 15 cannot be scaled further and
+never sets phi_low. No window has both flags, because a saturated pair has a \|phi\|
 of at least 2^15 - 1, above the highest threshold of 2^11.
 
 4. Products and accumulators

@@ -391,9 +391,8 @@ reading by a reviewer with no part in it.
      - phi_scale_{005,010,025,035}_{dpd1,dpd4}, phi_sat_reject_dpd1,
        phi_sat_reject_dpd4 and
        operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}.
-       The accuracy runs at 0.05 and 0.10 of full scale fail, and at 0.10
-       the error comes from the first window after reset, which opens with
-       no phi scale (known issue).
+       The accuracy runs at 0.05 of full scale, and at 0.10 with
+       N = 4,096, fail (known issue).
 
 7. Review of the revisions after release 1.0
 ============================================
@@ -468,8 +467,11 @@ lists the findings.
      - p is chosen at open from the element's last complete block level,
        with the expected peak-to-mean at the window's N and two octaves of
        headroom, kept per element and not reset by switches or gaps.
-       PHI_SCALE refuses only a peak below the prediction by more than the
-       headroom plus one step.
+       The correlation engine's phi_low refuses a peak below the prediction
+       by more than the headroom plus one step. Since the repair of finding
+       41, a window two or more steps below its own scale is refused too,
+       so bursts of one window alternating by 6 dB starve again and
+       phi_bursts_{dpd1,dpd4} fail (known issue).
      - phi_bursts_{dpd1,dpd4}, phi_switch_dpd4, phi_low_reject_{dpd1,dpd4},
        phi_sat_reject_{dpd1,dpd4} and
        operating_accuracy_{4k,64k}_{fs005,fs010,fs0032}_{dpd1,dpd4}
@@ -607,5 +609,9 @@ a reading by a reviewer with no part in them.
      - Wrong result
      - The qualifier forms the scale of the window's own mean level with the
        front end's formula and refuses the window with CAUSE_PHI_SCALE when
-       that scale lies two or more steps above its p.
-     - phi_drop_first_005_{dpd1,dpd4} and phi_drop_first_006_{dpd1,dpd4}
+       that scale lies two or more steps above its p. Bursts of one window
+       alternating by 6 dB then lose most windows (finding 30).
+     - phi_drop_first_005_{dpd1,dpd4}, phi_drop_first_006_{dpd1,dpd4} and
+       phi_drop_first_008_{dpd1,dpd4}. phi_drop_first_006_dpd1 and
+       phi_drop_first_008_dpd1 fail the 0.12 LSB-equivalent stated at 0.10
+       of full scale (known issue).

@@ -596,16 +596,14 @@ opens with a measured level.
 The scale is fixed before any pair of the window is multiplied, so a window
 whose level departs from the block before it is not rescaled. A window
 louder than that block by more than the headroom saturates phi and is
-refused with CAUSE_PHI_SAT. A window whose own mean level sets a scale two
-or more steps above its p is refused with CAUSE_PHI_SCALE by the qualifier,
-and a window quieter than the prediction by more than the headroom plus one
-step is refused with the same cause by the correlation engine. The
-prediction is a peak \|phi\| of 2^(12 + m) to 2^(13 + m) at the window's p,
-so the engine refuses a peak below 2^(9 + m). One step of p is 2 dB of
+refused with CAUSE_PHI_SAT. A window quieter than its p allows is refused
+with CAUSE_PHI_SCALE, by the qualifier's own-level test (Qualifier
+Specification, section 6) and by the correlation engine's phi_low flag
+(Correlation Engine Specification, section 3). One step of p is 2 dB of
 level. A burst that is louder than the one before by more than the headroom
-therefore costs its first window, and so does a burst more than 4 dB quieter,
-or 2 to 4 dB quieter depending on where the levels lie against the steps of
-p. The windows after it take the new level.
+therefore costs its first window, and so does a burst about 4 dB or more
+quieter, or 2 to 4 dB quieter depending on where the levels lie against the
+steps of p. The windows after it take the new level.
 
 9.4 Timing
 ----------
@@ -767,11 +765,11 @@ below 0.03 LSB-equivalent (Solver Specification, section 4), so the rest
 comes from phi. A larger p would saturate clean windows, and only a wider
 phi would remove the error.
 
-A window whose level lies below the prediction by less than 6 to 8 dB is solved
-at the p of the block before it, up to three steps below its own scale, with
-up to eight times the rounding error of phi that its own scale would give.
-This is the case for the first window of a burst at 0.05 of full scale rms
-after one at 0.10, and its r3 can then exceed the accuracy of a steady level.
+A window that lies less than two steps below the scale of the block before
+it is solved at that block's p, at most one step below its own scale, with
+up to twice the rounding error of phi that its own scale would give. This is
+the case for the first window of a burst at 0.08 of full scale rms after one
+at 0.10.
 
 A tx_delay written while windows are enabled is not applied until the window
 enable has been low for 64 cycles, so the delay of a burst stays the one in

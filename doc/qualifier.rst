@@ -333,12 +333,10 @@ q_w = floor((832 - 3 z_w) / 32) with z_w = lg16(pwr_x) + K(L) is the scale
 that the window's own mean level would set. A window is therefore accepted
 at most one step below its own scale, as a window at a steady level can be
 when its block reads the level high. For Gaussian-like x at a steady level
-from 0.03 to 0.35 of full scale rms, a model of the rule refuses no clean
-window in 100,000 at L = 10, 25,000 at L = 12 and 1,550 at L = 16, but
-about one in eight at L = 4, where p comes from a block of two pairs. The
-test adds to the close report's
-phi_low flag (section 10.1), which compares the window's peak with the
-prediction.
+from 0.03 to 0.35 of full scale rms, a model of the rule (make phi-rates)
+refuses no clean window in 100,000 at L = 10, 25,000 at L = 12 and 1,550 at
+L = 16, but about one in eight at L = 4, where p comes from a block of two
+pairs.
 
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A
@@ -815,7 +813,8 @@ block (section 8). The tail event fails the window with CAUSE_HALT if
 fe_tail.halt is set and with CAUSE_TAIL if fe_tail.ok is clear and halt is not
 set. The close report fails it with CAUSE_OVERRUN if corr_close.overrun is set,
 with CAUSE_PHI_SAT if corr_close.phi_sat is set, and with CAUSE_PHI_SCALE if
-corr_close.phi_low is set, the same bit as the phi scale test of section 6. These bits join the limit tests of section 6 and
+corr_close.phi_low is set. CAUSE_PHI_SCALE is also set by the phi scale test
+of section 6. These bits join the limit tests of section 6 and
 the short-fault tests of section 9 in the mask. The block gain test adds
 nothing to the mask.
 

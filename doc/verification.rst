@@ -1038,8 +1038,8 @@ counts are those of one run under the simulator.
      - Cycles
    * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
      - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
-       window of the element opens at the reset scale 0, and at 0.0316 and
-       0.05 it is refused with PHI_SCALE. In the 24 windows after it p lies
+       window of the element opens at the reset scale 0, and at 0.0316, 0.05
+       and 0.10 it is refused with PHI_SCALE. In the 24 windows after it p lies
        within one step of the scale of a block at the nominal level, and no
        window is refused by PHI_SAT or PHI_SCALE. Every one is accepted,
        except that at 0.0316 a window whose own power falls below the reset
@@ -1061,7 +1061,8 @@ counts are those of one run under the simulator.
        each window scaled from the other level's burst. At least a quarter
        of the closed windows are accepted and no more than three in a row
        are refused. The accepted fraction and the causes per level are
-       printed.
+       printed. Both builds fail since the own-level phi scale test and are
+       known failures.
      - 117,000 to 119,000
    * - phi_drop_first_dpd1, phi_drop_first_dpd4
      - Listed in dv/tests/audit.list. 16 drops from two windows at 0.35 of
@@ -1083,12 +1084,15 @@ counts are those of one run under the simulator.
    * - phi_drop_first_006_dpd1, phi_drop_first_006_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first_005, with drops to
        0.06 of full scale rms, two steps of p, and the same bounds.
+       Nisida-DPD-1 fails the bound of its loud windows and is a known
+       failure.
      - 240,000 to 241,500
    * - phi_drop_first_008_dpd1, phi_drop_first_008_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first_005, with drops to
        0.08 of full scale rms, one step of p. First quiet windows are
        accepted, and every one that is solved must lie within 0.12 (dpd1)
        or 0.35 (dpd4) LSB-equivalent, the bound of the loud level.
+       Nisida-DPD-1 fails this bound and is a known failure.
      - 240,000 to 241,500
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
