@@ -350,6 +350,220 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Own-level phi scale test at its edge
+  // ---------------------------------------------------------------------------
+  // Drops from 0.10 of full scale rms to quiet levels on a fine grid across
+  // the edge of the qualifier's own-level test, at N = 4,096. The expected
+  // PHI_SCALE bit of every closed window is formed here from the window's
+  // fe_bus pairs and the specification's formulas, and not from the
+  // observation model, so that the check does not lean on it.
+  localparam real AUDIT_EDGE_LOUD     = 0.10;
+  localparam real AUDIT_EDGE_LOWEST   = 0.055;
+  localparam real AUDIT_EDGE_STEP     = 0.002;
+  localparam int  AUDIT_EDGE_LEVELS   = 11;
+  localparam int  AUDIT_EDGE_ROUNDS   = 2;
+  localparam int  AUDIT_EDGE_SIDE_MIN = 2;
+  localparam int  AUDIT_EDGE_OFFSET   = 832;
+  localparam int  AUDIT_EDGE_STEP_LOG = 32;
+  localparam int  AUDIT_EDGE_OWN_MAX  = 13;
+  localparam int  AUDIT_EDGE_LOW_LOG2 = 18;
+  localparam int  AUDIT_EDGE_PHI_MAX  = 32767;
+
+  typedef struct {
+    bit     open;
+    int     pairs;
+    int     unclipped;
+    longint sum_x;
+    int     phi_shift;
+    int     log2n;
+    longint peak_phi;
+    bit     above_low;
+    bit     close_seen;
+    bit     close_low;
+    bit     stats_seen;
+    int     stats_pwr_x;
+  } audit_edge_window_t;
+
+  typedef struct {
+    int    pwr_x;
+    int    lg16;
+    int    margin;
+    bit    rule;
+    bit    phi_low;
+    bit    expected;
+    bit    seen;
+    string problem;
+  } audit_edge_result_t;
+
+  audit_edge_window_t audit_edge_windows[256];
+  bit                 audit_edge_on;
+  corr_close_t        audit_close;
+
+  if (ELEMENTS == 4) begin : g_audit_close_dpd4
+    assign audit_close = g_dpd4.u_dut.u_core.corr_close;
+  end else begin : g_audit_close_dpd1
+    assign audit_close = g_dpd1.u_dut.u_core.corr_close;
+  end
+
+  // One regressor component as the correlation engine forms it
+  function automatic longint audit_edge_phi(input logic signed [ADC_W-1:0] x,
+                                            input logic [POW_W-1:0] x_pow, input int shift);
+    longint product = longint'(x) * longint'(x_pow);
+    longint full = (product * (longint'(1) << shift) + 4096) >>> 13;
+    if (full > AUDIT_EDGE_PHI_MAX) return AUDIT_EDGE_PHI_MAX;
+    if (full < -AUDIT_EDGE_PHI_MAX - 1) return -AUDIT_EDGE_PHI_MAX - 1;
+    return full;
+  endfunction
+
+  // K(L), the mean peak of 2^L exponential powers, in 1/16 octave
+  function automatic int audit_edge_peak_ratio(input int log2n);
+    return int'($ceil(16.0 * $ln(real'(log2n) * $ln(2.0) + 0.5772) / $ln(2.0)));
+  endfunction
+
+  // Window records from fe_bus, the close report and qual_stats
+  always @(posedge clk) begin
+    if (audit_edge_on && core_rst_n_sync === 1'b1) begin
+      if (obs2_fe_bus.pair === 1'b1) begin
+        automatic int     seq = int'(obs2_fe_bus.tag.seq);
+        automatic int     shift = int'(obs2_fe_bus.tag.phi_shift);
+        automatic longint phi_re;
+        automatic longint phi_im;
+        automatic longint phi_power;
+
+        if (obs2_fe_bus.first === 1'b1) begin
+          audit_edge_windows[seq] = '{default: 0};
+          audit_edge_windows[seq].open      = 1'b1;
+          audit_edge_windows[seq].phi_shift = shift;
+          audit_edge_windows[seq].log2n     = int'(obs2_fe_bus.tag.log2n);
+        end
+        audit_edge_windows[seq].pairs++;
+        if (shift == OBS2_PHI_MAX) audit_edge_windows[seq].above_low = 1'b1;
+
+        if (obs2_fe_bus.clip !== 1'b1) begin
+          phi_re = audit_edge_phi(obs2_fe_bus.x.re, obs2_fe_bus.x_pow, shift);
+          phi_im = audit_edge_phi(obs2_fe_bus.x.im, obs2_fe_bus.x_pow, shift);
+          phi_power = phi_re * phi_re + phi_im * phi_im;
+          audit_edge_windows[seq].unclipped++;
+          audit_edge_windows[seq].sum_x += longint'(obs2_fe_bus.x_pow);
+          if (phi_power > audit_edge_windows[seq].peak_phi)
+            audit_edge_windows[seq].peak_phi = phi_power;
+          if (phi_power >= longint'(1) << (AUDIT_EDGE_LOW_LOG2 + 2 * int'(obs2_fe_bus.phi_margin)))
+            audit_edge_windows[seq].above_low = 1'b1;
+        end
+      end
+
+      if (audit_close.valid === 1'b1) begin
+        audit_edge_windows[audit_close.tag.seq].close_seen = 1'b1;
+        audit_edge_windows[audit_close.tag.seq].close_low  = audit_close.phi_low;
+      end
+
+      if (obs2_verdict.valid === 1'b1 && obs2_stats.tag.seq === obs2_verdict.tag.seq) begin
+        audit_edge_windows[obs2_verdict.tag.seq].stats_seen  = 1'b1;
+        audit_edge_windows[obs2_verdict.tag.seq].stats_pwr_x = int'(obs2_stats.pwr_x);
+      end
+    end
+  end
+
+  // Expected and seen PHI_SCALE bit of a closed window
+  function automatic audit_edge_result_t audit_edge_judge(input int seq);
+    audit_edge_window_t record = audit_edge_windows[seq&8'hFF];
+    obs2_window_t       w = obs2_window(seq);
+    audit_edge_result_t result = '{problem: "", default: 0};
+    int                 level;
+
+    result.pwr_x    = int'(record.sum_x >>> record.log2n);
+    result.lg16     = obs2_lg16(longint'(result.pwr_x));
+    level           = result.lg16 + audit_edge_peak_ratio(record.log2n);
+    result.margin   = AUDIT_EDGE_OFFSET - 3 * level - AUDIT_EDGE_STEP_LOG * (record.phi_shift + 2);
+    result.rule     = record.phi_shift <= AUDIT_EDGE_OWN_MAX && result.margin >= 0;
+    result.phi_low  = !record.above_low;
+    result.expected = result.rule || result.phi_low;
+    result.seen     = w.mask[CAUSE_PHI_SCALE];
+
+    if (!record.open) result.problem = "no first pair on fe_bus";
+    else if (record.pairs != 1 << record.log2n)
+      result.problem = $sformatf("%0d pairs on fe_bus for N = %0d", record.pairs,
+                                 1 << record.log2n);
+    else if (!record.close_seen) result.problem = "no close report";
+    else if (record.close_low != result.phi_low)
+      result.problem = $sformatf("close report phi_low %0d, %0d from the pairs",
+                                 record.close_low, result.phi_low);
+    else if (!record.stats_seen) result.problem = "no qual_stats of the window at its verdict";
+    else if (record.stats_pwr_x != result.pwr_x)
+      result.problem = $sformatf("qual_stats.pwr_x %0d, %0d from the pairs", record.stats_pwr_x,
+                                 result.pwr_x);
+    return result;
+  endfunction
+
+  task automatic test_audit_phi_edge();
+    int  seqs[$];
+    real quiet_level[int];
+    int  rule_refuses = 0;
+    int  rule_keeps = 0;
+    int  closed = 0;
+    int  mismatches = 0;
+
+    cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
+    cfg.occ_min  = '0;
+    obs2_clear();
+    foreach (audit_edge_windows[seq]) audit_edge_windows[seq] = '{default: 0};
+    audit_edge_on = 1'b1;
+    obs2_start();
+    set_tx(1'b0);
+    cycles(AUDIT_DROP_GAP);
+
+    for (int round = 0; round < AUDIT_EDGE_ROUNDS && !test_failed; round++) begin
+      for (int step = 0; step < AUDIT_EDGE_LEVELS && !test_failed; step++) begin
+        real level = AUDIT_EDGE_LOWEST + AUDIT_EDGE_STEP * real'(step);
+        audit_burst(AUDIT_EDGE_LOUD, AUDIT_LOUD_WINDOWS, seqs);
+        audit_burst(level, 1, seqs);
+        if (seqs.size() == 1) quiet_level[seqs[0]] = level;
+      end
+    end
+    cycles(2000);
+    audit_edge_on = 1'b0;
+    expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
+                "%0d windows opened, so sequence numbers repeat", obs_verdicts));
+
+    // Every closed window, with a line for each first quiet window
+    foreach (obs2_order[index]) begin
+      int                 seq = obs2_order[index];
+      obs2_window_t       w = obs2_window(seq);
+      audit_edge_result_t result;
+      string              expected;
+      string              seen;
+
+      if (!w.closed) continue;
+      closed++;
+      result   = audit_edge_judge(seq);
+      expected = result.expected ? "PHI_SCALE" : "no PHI_SCALE";
+      seen     = result.seen ? "PHI_SCALE" : "no PHI_SCALE";
+      if (quiet_level.exists(seq)) begin
+        $display("%s: level %0.3f window %0d p %0d pwr_x %0d lg16 %0d margin %0d phi_low %0d expected %s seen %s (%s, mask 0x%05x)",
+                 test_name, quiet_level[seq], seq, w.tag.phi_shift, result.pwr_x, result.lg16,
+                 result.margin, result.phi_low, expected, seen, cause_name(int'(w.cause)),
+                 w.mask);
+        if (result.rule) rule_refuses++;
+        else if (!result.phi_low) rule_keeps++;
+      end
+      if (result.problem != "" || result.expected != result.seen) begin
+        mismatches++;
+        fail($sformatf("window %0d at %0.3f FS rms, p %0d, pwr_x %0d, margin %0d, phi_low %0d: expected %s, seen %s%s",
+                       seq, quiet_level.exists(seq) ? quiet_level[seq] : AUDIT_EDGE_LOUD,
+                       w.tag.phi_shift, result.pwr_x, result.margin, result.phi_low, expected,
+                       seen, result.problem == "" ? "" : {", ", result.problem}));
+      end
+    end
+
+    $display("%s: %0d first quiet windows, %0d refused by the rule, %0d kept by it with phi_low clear, %0d closed windows, %0d mismatches",
+             test_name, quiet_level.num(), rule_refuses, rule_keeps, closed, mismatches);
+    expect_true(quiet_level.num() == AUDIT_EDGE_ROUNDS * AUDIT_EDGE_LEVELS, $sformatf(
+                "%0d of %0d drops ran", quiet_level.num(), AUDIT_EDGE_ROUNDS * AUDIT_EDGE_LEVELS));
+    expect_true(rule_refuses >= AUDIT_EDGE_SIDE_MIN && rule_keeps >= AUDIT_EDGE_SIDE_MIN,
+                $sformatf("%0d first quiet windows refused and %0d kept by the rule, %0d of each needed",
+                          rule_refuses, rule_keeps, AUDIT_EDGE_SIDE_MIN));
+  endtask
+  // ---------------------------------------------------------------------------
   // Reference clear after a poor fit of another element
   // ---------------------------------------------------------------------------
   // Elements 0 and 1 seed their references from two windows each. Element 1 is
@@ -633,6 +847,7 @@
                                                   AUDIT_FS005_LSB);
       "phi_drop_first_008":   test_audit_phi_drop(0.10, 0.08, AUDIT_FS010_LSB,
                                                   AUDIT_FS010_LSB);
+      "phi_own_edge":         test_audit_phi_edge();
       "ref_clear_poor_fit":   test_audit_ref_clear();
       "ident_avg_write":      test_audit_ident_avg();
       "track_hyst_lower":     test_audit_track_hyst();
