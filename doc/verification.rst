@@ -1081,6 +1081,13 @@ counts are those of one run under the simulator.
        distance and the count of accepted first windows. Both builds fail
        this bound and are known failures.
      - 240,000 to 241,500
+   * - phi_own_edge_dpd1, phi_own_edge_dpd4
+     - Listed in dv/tests/audit.list. Drops from 0.10, 0.12 and 0.009 of
+       full scale rms at N = 4,096 to levels on a fine grid across the edge
+       of the own-level phi scale test, where the PHI_SCALE bit of every
+       closed window must match the rule and phi_low as formed from its own
+       fe_bus pairs.
+     - 570,000 to 571,000
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
        rounds. After its first window no window of any element is refused

@@ -352,16 +352,21 @@
   // ---------------------------------------------------------------------------
   // Own-level phi scale test at its edge
   // ---------------------------------------------------------------------------
-  // Drops from 0.10 of full scale rms to quiet levels on a fine grid across
-  // the edge of the qualifier's own-level test, at N = 4,096. The expected
-  // PHI_SCALE bit of every closed window is formed here from the window's
-  // fe_bus pairs and the specification's formulas, and not from the
-  // observation model, so that the check does not lean on it.
-  localparam real AUDIT_EDGE_LOUD     = 0.10;
-  localparam real AUDIT_EDGE_LOWEST   = 0.055;
-  localparam real AUDIT_EDGE_STEP     = 0.002;
-  localparam int  AUDIT_EDGE_LEVELS   = 11;
-  localparam int  AUDIT_EDGE_ROUNDS   = 2;
+  // Drops from a loud level to quiet levels on a fine grid across the edge of
+  // the qualifier's own-level test, at N = 4,096. The first phase drops from
+  // 0.10 of full scale rms, where p = 4 and the edge lies near 0.068. The
+  // second drops from 0.12 (p = 3), where the margin can be exactly zero, and
+  // the third from 0.009 (p = 14), where only the p <= 13 term keeps the rule
+  // from refusing. The expected PHI_SCALE bit of every closed window is
+  // formed here from the window's fe_bus pairs and the specification's
+  // formulas, and not from the observation model, so that the check does not
+  // lean on it.
+  localparam int  AUDIT_EDGE_PHASES                     = 3;
+  localparam real AUDIT_EDGE_LOUD  [AUDIT_EDGE_PHASES] = '{0.10, 0.12, 0.009};
+  localparam real AUDIT_EDGE_LOWEST[AUDIT_EDGE_PHASES] = '{0.055, 0.0835, 0.004};
+  localparam real AUDIT_EDGE_STEP  [AUDIT_EDGE_PHASES] = '{0.002, 0.0005, 0.0005};
+  localparam int  AUDIT_EDGE_LEVELS[AUDIT_EDGE_PHASES] = '{11, 7, 4};
+  localparam int  AUDIT_EDGE_ROUNDS[AUDIT_EDGE_PHASES] = '{2, 2, 1};
   localparam int  AUDIT_EDGE_SIDE_MIN = 2;
   localparam int  AUDIT_EDGE_OFFSET   = 832;
   localparam int  AUDIT_EDGE_STEP_LOG = 32;
@@ -372,7 +377,6 @@
   typedef struct {
     bit     open;
     int     pairs;
-    int     unclipped;
     longint sum_x;
     int     phi_shift;
     int     log2n;
@@ -443,7 +447,6 @@
           phi_re = audit_edge_phi(obs2_fe_bus.x.re, obs2_fe_bus.x_pow, shift);
           phi_im = audit_edge_phi(obs2_fe_bus.x.im, obs2_fe_bus.x_pow, shift);
           phi_power = phi_re * phi_re + phi_im * phi_im;
-          audit_edge_windows[seq].unclipped++;
           audit_edge_windows[seq].sum_x += longint'(obs2_fe_bus.x_pow);
           if (phi_power > audit_edge_windows[seq].peak_phi)
             audit_edge_windows[seq].peak_phi = phi_power;
@@ -469,12 +472,12 @@
     audit_edge_window_t record = audit_edge_windows[seq&8'hFF];
     obs2_window_t       w = obs2_window(seq);
     audit_edge_result_t result = '{problem: "", default: 0};
-    int                 level;
+    int                 z;
 
     result.pwr_x    = int'(record.sum_x >>> record.log2n);
     result.lg16     = obs2_lg16(longint'(result.pwr_x));
-    level           = result.lg16 + audit_edge_peak_ratio(record.log2n);
-    result.margin   = AUDIT_EDGE_OFFSET - 3 * level - AUDIT_EDGE_STEP_LOG * (record.phi_shift + 2);
+    z               = result.lg16 + audit_edge_peak_ratio(record.log2n);
+    result.margin   = AUDIT_EDGE_OFFSET - 3 * z - AUDIT_EDGE_STEP_LOG * (record.phi_shift + 2);
     result.rule     = record.phi_shift <= AUDIT_EDGE_OWN_MAX && result.margin >= 0;
     result.phi_low  = !record.above_low;
     result.expected = result.rule || result.phi_low;
@@ -486,8 +489,8 @@
                                  1 << record.log2n);
     else if (!record.close_seen) result.problem = "no close report";
     else if (record.close_low != result.phi_low)
-      result.problem = $sformatf("close report phi_low %0d, %0d from the pairs",
-                                 record.close_low, result.phi_low);
+      result.problem = $sformatf("close report phi_low %0d, %0d from the pairs (peak |phi|^2 %0d)",
+                                 record.close_low, result.phi_low, record.peak_phi);
     else if (!record.stats_seen) result.problem = "no qual_stats of the window at its verdict";
     else if (record.stats_pwr_x != result.pwr_x)
       result.problem = $sformatf("qual_stats.pwr_x %0d, %0d from the pairs", record.stats_pwr_x,
@@ -497,10 +500,16 @@
 
   task automatic test_audit_phi_edge();
     int  seqs[$];
-    real quiet_level[int];
+    real window_level[int];
+    bit  quiet[int];
+    int  drops = 0;
+    int  planned = 0;
     int  rule_refuses = 0;
     int  rule_keeps = 0;
+    int  edge_zero = 0;
+    int  clamp_keeps = 0;
     int  closed = 0;
+    int  low_windows = 0;
     int  mismatches = 0;
 
     cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
@@ -512,12 +521,20 @@
     set_tx(1'b0);
     cycles(AUDIT_DROP_GAP);
 
-    for (int round = 0; round < AUDIT_EDGE_ROUNDS && !test_failed; round++) begin
-      for (int step = 0; step < AUDIT_EDGE_LEVELS && !test_failed; step++) begin
-        real level = AUDIT_EDGE_LOWEST + AUDIT_EDGE_STEP * real'(step);
-        audit_burst(AUDIT_EDGE_LOUD, AUDIT_LOUD_WINDOWS, seqs);
-        audit_burst(level, 1, seqs);
-        if (seqs.size() == 1) quiet_level[seqs[0]] = level;
+    for (int phase = 0; phase < AUDIT_EDGE_PHASES; phase++) begin
+      planned += AUDIT_EDGE_ROUNDS[phase] * AUDIT_EDGE_LEVELS[phase];
+      for (int round = 0; round < AUDIT_EDGE_ROUNDS[phase] && !test_failed; round++) begin
+        for (int step = 0; step < AUDIT_EDGE_LEVELS[phase] && !test_failed; step++) begin
+          real level = AUDIT_EDGE_LOWEST[phase] + AUDIT_EDGE_STEP[phase] * real'(step);
+          audit_burst(AUDIT_EDGE_LOUD[phase], AUDIT_LOUD_WINDOWS, seqs);
+          foreach (seqs[index]) window_level[seqs[index]] = AUDIT_EDGE_LOUD[phase];
+          audit_burst(level, 1, seqs);
+          if (seqs.size() == 1) begin
+            window_level[seqs[0]] = level;
+            quiet[seqs[0]] = 1'b1;
+            drops++;
+          end
+        end
       end
     end
     cycles(2000);
@@ -536,33 +553,42 @@
       if (!w.closed) continue;
       closed++;
       result   = audit_edge_judge(seq);
+      if (result.phi_low) low_windows++;
       expected = result.expected ? "PHI_SCALE" : "no PHI_SCALE";
       seen     = result.seen ? "PHI_SCALE" : "no PHI_SCALE";
-      if (quiet_level.exists(seq)) begin
-        $display("%s: level %0.3f window %0d p %0d pwr_x %0d lg16 %0d margin %0d phi_low %0d expected %s seen %s (%s, mask 0x%05x)",
-                 test_name, quiet_level[seq], seq, w.tag.phi_shift, result.pwr_x, result.lg16,
+      if (quiet.exists(seq)) begin
+        $display("%s: level %0.4f window %0d p %0d pwr_x %0d lg16 %0d margin %0d phi_low %0d expected %s seen %s (%s, mask 0x%05x)",
+                 test_name, window_level[seq], seq, w.tag.phi_shift, result.pwr_x, result.lg16,
                  result.margin, result.phi_low, expected, seen, cause_name(int'(w.cause)),
                  w.mask);
         if (result.rule) rule_refuses++;
         else if (!result.phi_low) rule_keeps++;
+        if (result.rule && result.margin == 0) edge_zero++;
+        if (w.tag.phi_shift > AUDIT_EDGE_OWN_MAX && result.margin >= 0 && !result.phi_low)
+          clamp_keeps++;
       end
       if (result.problem != "" || result.expected != result.seen) begin
         mismatches++;
-        fail($sformatf("window %0d at %0.3f FS rms, p %0d, pwr_x %0d, margin %0d, phi_low %0d: expected %s, seen %s%s",
-                       seq, quiet_level.exists(seq) ? quiet_level[seq] : AUDIT_EDGE_LOUD,
+        fail($sformatf("window %0d at %0.4f FS rms, p %0d, pwr_x %0d, margin %0d, phi_low %0d: expected %s, seen %s%s",
+                       seq, window_level.exists(seq) ? window_level[seq] : 0.0,
                        w.tag.phi_shift, result.pwr_x, result.margin, result.phi_low, expected,
                        seen, result.problem == "" ? "" : {", ", result.problem}));
       end
     end
 
-    $display("%s: %0d first quiet windows, %0d refused by the rule, %0d kept by it with phi_low clear, %0d closed windows, %0d mismatches",
-             test_name, quiet_level.num(), rule_refuses, rule_keeps, closed, mismatches);
-    expect_true(quiet_level.num() == AUDIT_EDGE_ROUNDS * AUDIT_EDGE_LEVELS, $sformatf(
-                "%0d of %0d drops ran", quiet_level.num(), AUDIT_EDGE_ROUNDS * AUDIT_EDGE_LEVELS));
+    $display("%s: %0d first quiet windows, %0d refused by the rule (%0d at margin 0), %0d kept by it with phi_low clear (%0d by p above %0d alone), %0d closed windows (%0d with phi_low), %0d mismatches",
+             test_name, quiet.num(), rule_refuses, edge_zero, rule_keeps, clamp_keeps,
+             AUDIT_EDGE_OWN_MAX, closed, low_windows, mismatches);
+    expect_true(drops == planned, $sformatf("%0d of %0d drops closed a quiet window", drops,
+                                            planned));
     expect_true(rule_refuses >= AUDIT_EDGE_SIDE_MIN && rule_keeps >= AUDIT_EDGE_SIDE_MIN,
                 $sformatf("%0d first quiet windows refused and %0d kept by the rule, %0d of each needed",
                           rule_refuses, rule_keeps, AUDIT_EDGE_SIDE_MIN));
+    expect_true(edge_zero != 0, "no first quiet window at margin 0");
+    expect_true(clamp_keeps != 0, $sformatf(
+                "no first quiet window kept by p above %0d alone", AUDIT_EDGE_OWN_MAX));
   endtask
+
   // ---------------------------------------------------------------------------
   // Reference clear after a poor fit of another element
   // ---------------------------------------------------------------------------
