@@ -174,7 +174,7 @@ requirements.
 | Per-landing run time | 2,359 s on all eight cores of an otherwise idle machine, 290 processor minutes (test-sim 2,198 s for 454 tests, the six Verilator coverage models 1,109 s beside it); not measured on two cores, where the processor time gives about 150 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0 and release 1.1 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures of release 1.1 (rtl tree a5de45a, as
+The synthesis and layout figures of release 1.1 (rtl tree c2192f4, as
 `git rev-parse --short HEAD:rtl` gives it) were measured by `make synth`,
 `make pnr` and `make netlist-check` with the constraints of main, in which
 the SPI inputs are bounded to their first synchronizer flop, and with every
@@ -184,12 +184,12 @@ a change to the RTL.
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
 | Synthesis, slow corner, 12.5 ns | 135,122 cells, 16,441 registers; met with 0.38 ns by the synthesis layout estimate | 161,525 cells, 19,713 registers; met with 0.10 ns by the estimate | `make synth` |
-| Setup slack after layout, slow and fast corners | 0.041 ns and 0.312 ns | 0.042 ns and 0.313 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.329 ns and 0.141 ns | 0.329 ns and 0.141 ns | `make pnr` |
-| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.041 ns (spi_cs_n) and 0.141 ns (spi_sclk) | 0.042 ns (spi_mosi) and 0.141 ns (spi_cs_n) | `make pnr` |
-| Routing | 163,366 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 194,106 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
-| Cells without fill and core area | 163,318 cells in 3.77 mm² at 59 % utilization | 194,067 cells, 9 of them antenna diodes, in 4.52 mm² at 59 % utilization | `make pnr` |
-| Routed netlist against its RTL | proved equal in 980 s, with registers free and an unknown RTL value free to take any value | proved equal in 628 s, as for Nisida-DPD-1 | `make netlist-equiv` |
+| Setup slack after layout, slow and fast corners | 0.031 ns and 0.309 ns | 0.043 ns and 0.313 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.331 ns and 0.139 ns | 0.328 ns and 0.125 ns | `make pnr` |
+| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.031 ns (spi_sclk) and 0.142 ns (spi_cs_n) | 0.043 ns (spi_cs_n) and 0.141 ns (spi_mosi) | `make pnr` |
+| Routing | 163,651 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 196,224 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 163,622 cells, 19 of them antenna diodes, in 3.77 mm² at 59 % utilization | 196,181 cells, 5 of them antenna diodes, in 4.52 mm² at 59 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal in 1,393 s, with registers free and an unknown RTL value free to take any value | proved equal in 1,012 s, as for Nisida-DPD-1 | `make netlist-equiv` |
 | Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles and known from the end of reset | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
 
 The worst setup paths after layout at the slow corner are the SPI input
@@ -459,15 +459,16 @@ Weaknesses found by tests, proofs or reasoning:
   known failures (`rollback_optimum_64k_dpd1`,
   `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
   confirmed by a run.
-- Fast-corner hold margin after layout: 0.141 ns in both builds on the RTL
-  on main, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
-  positive. On main the worst hold paths are the SPI input bounds. Missed
-  after two attempts.
+- Fast-corner hold margin after layout: 0.139 ns (Nisida-DPD-1) and
+  0.125 ns (Nisida-DPD-4) on release 1.1, and 0.14 and 0.17 ns on release
+  1.0, below the aim of 0.2 ns but positive. The SPI minimum bounds leave
+  0.142 and 0.141 ns; the worst hold paths were not identified. Missed after
+  two attempts.
 - The per-landing run takes 39 minutes on eight cores (`.ci/run`), against
   the aim of 30, and by its processor time about 150 minutes on two cores,
   against 100. It was not timed on two cores.
-- The SPI input bound leaves 0.029 ns (Nisida-DPD-4) and 0.039 ns
-  (Nisida-DPD-1) of setup slack at the slow corner after layout, the least of
+- The SPI input bound leaves 0.031 ns (Nisida-DPD-1) and 0.043 ns
+  (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
   layout when it does.
 
