@@ -246,16 +246,16 @@ A cover point with no hit fails the target unless a row of the same file
 allows it, with its reason. The observation checker holds the cover points of
 Table 4, and nsd_plan_cov, bound into nsd_core, those of Table 5.
 
-The last coverage run, make coverage within make ci with the 133 tests of
-the list, covered 961 of 990 line points (97.1 %) and 1,696 of 1,747 branch
-points (97.1 %) with no exclusion, and hit every cover point but the one
-that dv/tests/coverage_exclusions.list allows. It ran on the final RTL. Every
-test of the list passed under Verilator except track_all_4k_dpd4 and
-reject4_sizes_1k_dpd1, which fail under the simulator too (known issues),
-and their coverage data is counted as well. The reduced four-element build
-has no test in the list. Verilator 5.052 never counts an if or case arm that
-ends in return inside a function, so such arms in nsd_fe_phi_scale.sv and
-nsd_ctrl_move.sv stay in the figures as missed. The saturation arms of f,
+The last coverage run, make coverage within make ci with the 145 tests of
+the list, covered 970 of 987 line points (98.3 %) and 1,710 of 1,748 branch
+points (97.8 %) with no exclusion, and hit every cover point but the one
+that dv/tests/coverage_exclusions.list allows. It ran on the RTL of release
+1.1. Every test of the list passed under Verilator except track_all_4k_dpd4
+and reject4_sizes_1k_dpd1, which fail under the simulator too (known
+issues), and their coverage data is counted as well. The reduced
+four-element build has no test in the list. Verilator 5.052 never counts an
+if or case arm that ends in return inside a function, so such arms in
+nsd_pkg.sv and nsd_ctrl_move.sv stay in the figures as missed. The saturation arms of f,
 the centre mean, the Jacobian columns and the r3 and rho2 clamps are reached
 by no test, and the unreachable case defaults of the solver are not
 excluded.
@@ -334,7 +334,7 @@ excluded.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists in the last per-landing run (454 tests, 389 passing,
+outcome of the lists in the last per-landing run (460 tests, 395 passing,
 65 listed failures). Tests marked nightly run in make nightly and are not
 counted here.
 
@@ -382,15 +382,16 @@ counted here.
      - none
    * - obs2.list
      - 44
-     - 38
-     - accuracy at -30 dBFS and with the occupancy limits open
+     - 36
+     - accuracy at -30 dBFS and with the occupancy limits open, and
+       phi_bursts_dpd1, phi_bursts_dpd4 (bursts alternating by 6 dB)
    * - operating.list
      - 123
-     - 102
+     - 104
      - seven four-element convergence seeds near a half code, one
-       Nisida-DPD-1 convergence seed of the sweep, accuracy at 0.05 and
-       0.10 of full scale, the four-element TRACK band, one -15 dBFS
-       stability seed, one rollback run, drift
+       Nisida-DPD-1 convergence seed of the sweep, accuracy at 0.05 of
+       full scale and at 0.10 with N = 4,096, the four-element TRACK band,
+       two -15 dBFS stability runs at N = 1,024, drift
    * - operating_nightly.list
      - 85 nightly
      - not counted
@@ -416,10 +417,10 @@ counted here.
      - 10
      - track_all_4k_dpd4
    * - audit.list
-     - 14, and 3 nightly
-     - 12
-     - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4 (first window
-       after a drop that does not clamp p)
+     - 20, and 3 nightly
+     - 18
+     - phi_drop_first_006_dpd1, phi_drop_first_008_dpd1 (accuracy at
+       0.10 and 0.08 of full scale)
    * - cover2.list
      - 43
      - 43
@@ -2216,12 +2217,11 @@ The parts were measured one at a time on this release while the machine
 carried other work (a load of about 30 on 8 cores), so their wall-clock
 times are several times what an idle machine gives and Table 26 states
 processor time where the tools report it. The whole run of the present
-sources, .ci/run on a clean clone with an empty HOME, took 2,184 s of
-wall-clock time and 173 processor minutes on six of the machine's eight
-cores (taskset -c 0-5, so that nproc reported 6), beside the two-core run
-below and an equivalence check on the other cores. make test-sim took 139.1
-processor minutes for 434 tests, the six Verilator coverage models 16.7 and
-the coverage runs 13.9. The run was not timed on all eight cores.
+sources, .ci/run on a clean clone with an empty HOME, took 1,890 s of
+wall-clock time on the machine's eight cores, beside an equivalence check of
+the layout for its first 20 minutes. make test-sim took 178.6 processor
+minutes for 460 tests, the six Verilator coverage models 16.7 and the
+coverage runs 16.9.
 
 On two cores, ``time .ci/run`` on a clean clone of commit 94ce333, with an
 empty HOME and pinned to two cores that no other work used (taskset -c 6,7,

@@ -169,9 +169,9 @@ requirements.
 | Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, the contract bounded at 40 cycles from reset) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage, Verilator, 133 tests of the coverage list | 961 of 990 lines (97.1 %) and 1,696 of 1,747 branches (97.1 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
-| Both simulators | the 133 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
-| Per-landing run time | 2,359 s on all eight cores of an otherwise idle machine, 290 processor minutes (test-sim 2,198 s for 454 tests, the six Verilator coverage models 1,109 s beside it); not measured on two cores, where the processor time gives about 150 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Line and branch coverage, Verilator, 145 tests of the coverage list | 970 of 987 lines (98.3 %) and 1,710 of 1,748 branches (97.8 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
+| Both simulators | the 145 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
+| Per-landing run time | 1,890 s on eight cores, for its first 20 minutes beside an equivalence check on the same machine (test-sim 1,849 s and 178.6 processor minutes for 460 tests, the six Verilator coverage models 16.7 and their 145 runs 16.9 processor minutes); not measured on two cores, where the processor time gives about 120 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0 and release 1.1 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures of release 1.1 (rtl tree c2192f4, as
@@ -427,7 +427,7 @@ Weaknesses found by tests, proofs or reasoning:
 - The hold-bound assertions are not checked in the reduced build, where a
   second solve can queue behind a running one.
 - Verilator 5.052 never counts an `if` or `case` arm that ends in `return`
-  inside a function, so such arms in `nsd_fe_phi_scale.sv` and
+  inside a function, so such arms in `nsd_pkg.sv` and
   `nsd_ctrl_move.sv` stay in the coverage figures as missed. The saturation
   arms of f, the centre mean, the Jacobian columns and the r3 and rho2
   clamps are reached by no test, and the unreachable case defaults are not
@@ -464,9 +464,9 @@ Weaknesses found by tests, proofs or reasoning:
   1.0, below the aim of 0.2 ns but positive. The SPI minimum bounds leave
   0.142 and 0.141 ns; the worst hold paths were not identified. Missed after
   two attempts.
-- The per-landing run takes 39 minutes on eight cores (`.ci/run`), against
-  the aim of 30, and by its processor time about 150 minutes on two cores,
-  against 100. It was not timed on two cores.
+- The per-landing run took 31.5 minutes on eight cores (`.ci/run`), part
+  of it beside other work, against the aim of 30, and by its processor time
+  about 120 minutes on two cores, against 100. It was not timed on two cores.
 - The SPI input bound leaves 0.031 ns (Nisida-DPD-1) and 0.043 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
