@@ -13,8 +13,10 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
 ## Release
 
-Release 1.1 is the current release, and its figures (tables below the
-measured results) were measured on its own RTL. Against release 1.0 it
+Release 1.1 is the current release. Its layout and netlist figures (tables
+below the measured results) and its per-landing test figures were measured
+on its own RTL; the nightly figures that were not are named under the known
+issues. Against release 1.0 it
 revises the controller's TRACK drive, growth tests, held-at-bound rule and
 ADAPT limit, chooses the phi scale from 0 to 15 from each element's block
 level, refuses a window solved two or more steps below the scale of its own
