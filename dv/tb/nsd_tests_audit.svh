@@ -419,11 +419,6 @@
     return full;
   endfunction
 
-  // K(L), the mean peak of 2^L exponential powers, in 1/16 octave
-  function automatic int audit_edge_peak_ratio(input int log2n);
-    return int'($ceil(16.0 * $ln(real'(log2n) * $ln(2.0) + 0.5772) / $ln(2.0)));
-  endfunction
-
   // Window records from fe_bus, the close report and qual_stats
   always @(posedge clk) begin
     if (audit_edge_on && core_rst_n_sync === 1'b1) begin
@@ -476,7 +471,7 @@
 
     result.pwr_x    = int'(record.sum_x >>> record.log2n);
     result.lg16     = obs2_lg16(longint'(result.pwr_x));
-    z               = result.lg16 + audit_edge_peak_ratio(record.log2n);
+    z               = result.lg16 + OBS2_PEAK_TO_MEAN[record.log2n];
     result.margin   = AUDIT_EDGE_OFFSET - 3 * z - AUDIT_EDGE_STEP_LOG * (record.phi_shift + 2);
     result.rule     = record.phi_shift <= AUDIT_EDGE_OWN_MAX && result.margin >= 0;
     result.phi_low  = !record.above_low;
