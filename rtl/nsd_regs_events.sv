@@ -130,6 +130,7 @@ module nsd_regs_events
   logic [STARVE_W-1:0] starve_count_q;
   logic [STARVE_W+1:0] starve_sum;
   logic [STARVE_W-1:0] starve_next;
+  logic                starve_outcome;
   logic                starve_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,13 +146,16 @@ module nsd_regs_events
       (STARVE_W + 2)'(reject) + (STARVE_W + 2)'(unsolved);
   assign starve_next  = starve_sum >= (STARVE_W + 2)'(starve_limit_q) ? starve_limit_q :
       starve_sum[STARVE_W-1:0];
-  assign starve_event = starve_limit_q != '0 && starve_next == starve_limit_q &&
+  // Only an outcome can set the bit. A count left above a lowered limit would
+  // otherwise raise it in every cycle until the next outcome.
+  assign starve_outcome = solved || reject || unsolved;
+  assign starve_event   = starve_outcome && starve_limit_q != '0 && starve_next == starve_limit_q &&
       (solved || starve_count_q != starve_limit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starve_count_q <= '0;
-    end else if (solved || reject || unsolved) begin
+    end else if (starve_outcome) begin
       starve_count_q <= starve_next;
     end
   end
