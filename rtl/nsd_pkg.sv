@@ -428,6 +428,11 @@ package nsd_pkg;
   localparam int PHI_SCALE_OFFSET   = 832;
   localparam int PHI_SCALE_STEP_W   = 5;
 
+  // Scale block of every window, 2^s pairs, fixed per build
+  function automatic int phi_block_log2(input int log2n_low);
+    return (log2n_low - 3 < PHI_BLOCK_LOG2_MAX) ? log2n_low - 3 : PHI_BLOCK_LOG2_MAX;
+  endfunction
+
   // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
   function automatic logic [PHI_RATIO_W-1:0] phi_peak_ratio(input logic [LOG2N_W-1:0] log2n);
     case (log2n)
