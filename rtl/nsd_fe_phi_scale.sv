@@ -1,6 +1,6 @@
 // =============================================================================
 // nsd_fe_phi_scale.sv
-// Phi scale of each window from its element's block level
+// Phi scale of each window from its scale block
 // =============================================================================
 
 module nsd_fe_phi_scale
@@ -11,15 +11,12 @@ module nsd_fe_phi_scale
     input logic clk,
     input logic rst_n,
 
-    input logic [LOG2N_W-1:0] win_log2,
-
-    // Only the service and window flags and the tag are read.
+    // Only the window flags and the tag are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input sample_bus_t              bus_s3,
-    input tail_event_t              tail_s3,
+    input sample_bus_t             bus_s3,
+    input tail_event_t             tail_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [ POW_W-1:0] x_pow_s3,
-    input logic        [ELEM_W-1:0] elem_s3,
+    input logic        [POW_W-1:0] x_pow_s3,
 
     output logic [ PHI_SHIFT_W-1:0]                  bus_phi_shift,
     output logic [PHI_MARGIN_W-1:0]                  bus_phi_margin,
@@ -27,53 +24,43 @@ module nsd_fe_phi_scale
     output logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] elem_phi_shift
 );
 
-  localparam int BLOCK_LOG2_MAX = PHI_BLOCK_LOG2_MAX;
-  localparam logic [LOG2N_W-1:0] LOG2N_FLOOR = LOG2N_W'(LOG2N_LOW);
-  localparam logic [LOG2N_W-1:0] LOG2N_CEIL = LOG2N_W'(LOG2N_MAX);
-  localparam logic [LOG2N_W-1:0] LOG2N_FULL_BLOCK = LOG2N_W'(BLOCK_LOG2_MAX + 3);
-  localparam logic [LOG2N_W-1:0] BLOCK_TO_WINDOW = LOG2N_W'(3);
-  localparam int BLOCK_COUNT_W = BLOCK_LOG2_MAX + 1;
-  localparam int SUM_W = POW_W + BLOCK_LOG2_MAX;
-  localparam logic [BLOCK_COUNT_W-1:0] COUNT_ONE = 1;
-  localparam int LEVEL_W = 12;
-  localparam int SCALE_SHIFT = PHI_SCALE_STEP_W;
-  localparam logic [PHI_SHIFT_W-1:0] SHIFT_MAX = '1;
-  localparam logic [PHI_MARGIN_W-1:0] MARGIN_MAX = 2'd2;
+  localparam int BLOCK_LOG2    = phi_block_log2(LOG2N_LOW);
+  localparam int BLOCK_COUNT_W = BLOCK_LOG2 + 1;
+  localparam int LEVEL_W       = 12;
+  localparam int SCALE_SHIFT   = PHI_SCALE_STEP_W;
+
+  localparam logic [BLOCK_COUNT_W-1:0] COUNT_ONE  = 1;
+  localparam logic [  PHI_SHIFT_W-1:0] SHIFT_MAX  = '1;
+  localparam logic [ PHI_MARGIN_W-1:0] MARGIN_MAX = 2'd2;
 
   // p = floor((832 - 3 z) / 32) puts the expected peak |phi| in (2^12, 2^13]
   localparam logic signed [LEVEL_W-1:0] SCALE_OFFSET = LEVEL_W'(PHI_SCALE_OFFSET);
-  localparam logic signed [LEVEL_W-1:0] SCALE_TOP = 15;
-  localparam logic signed [LEVEL_W-1:0] MARGIN_TOP = -2;
+  localparam logic signed [LEVEL_W-1:0] BLOCK_LOG16  = LEVEL_W'(16 * BLOCK_LOG2);
+  localparam logic signed [LEVEL_W-1:0] SCALE_TOP    = 15;
+  localparam logic signed [LEVEL_W-1:0] MARGIN_TOP   = -2;
 
   // ---------------------------------------------------------------------------
-  // Block length
+  // Scale block
   // ---------------------------------------------------------------------------
-  logic [LOG2N_W-1:0] log2n;
-  logic [        2:0] block_log2;
-
-  always_comb begin
-    log2n = win_log2;
-    if (log2n < LOG2N_FLOOR) log2n = LOG2N_FLOOR;
-    if (log2n > LOG2N_CEIL) log2n = LOG2N_CEIL;
-    block_log2 = (log2n >= LOG2N_FULL_BLOCK) ? 3'(BLOCK_LOG2_MAX) : 3'(log2n - BLOCK_TO_WINDOW);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Level block of the observed element
-  // ---------------------------------------------------------------------------
+  logic                     window_start;
+  logic                     window_end;
+  logic                     window_entry;
   logic                     block_active;
   logic [BLOCK_COUNT_W-1:0] block_count;
-  logic [        SUM_W-1:0] block_sum;
+  logic [  PHI_LEVEL_W-1:0] block_sum;
   logic [       ELEM_W-1:0] block_elem;
-  logic                     block_start;
-  logic [BLOCK_COUNT_W-1:0] count_next;
-  logic [        SUM_W-1:0] sum_next;
-  logic                     block_end;
+  logic [  PHI_RATIO_W-1:0] block_ratio;
+  logic                     block_load;
+  logic                     block_done;
 
-  assign block_start = !block_active || bus_s3.first || (elem_s3 != block_elem);
-  assign count_next  = block_start ? COUNT_ONE : block_count + COUNT_ONE;
-  assign sum_next    = (block_start ? '0 : block_sum) + SUM_W'(x_pow_s3);
-  assign block_end   = bus_s3.service && (count_next >= (COUNT_ONE << block_log2));
+  assign window_start = bus_s3.pair && bus_s3.first;
+  assign window_end   = (bus_s3.pair && bus_s3.last) || bus_s3.abort;
+  assign window_entry = bus_s3.pair || bus_s3.abort;
+
+  // The count reaches 2^s in the slot after the block's last pair, whatever
+  // that slot carries, and the scale is formed there.
+  assign block_done = block_active && block_count[BLOCK_LOG2];
+  assign block_load = block_active && !block_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,37 +68,20 @@ module nsd_fe_phi_scale
       block_count  <= '0;
       block_sum    <= '0;
       block_elem   <= '0;
+      block_ratio  <= '0;
+    end else if (window_start) begin
+      block_active <= 1'b1;
+      block_count  <= COUNT_ONE;
+      block_sum    <= PHI_LEVEL_W'(x_pow_s3);
+      block_elem   <= bus_s3.tag.elem;
+      block_ratio  <= phi_peak_ratio(bus_s3.tag.log2n);
     end else begin
-      block_active <= bus_s3.service && !block_end;
-      if (bus_s3.service) begin
-        block_count <= count_next;
-        block_sum   <= sum_next;
-        block_elem  <= elem_s3;
+      if (block_done || bus_s3.abort) begin
+        block_active <= 1'b0;
       end
-    end
-  end
-
-  // Completed block
-  logic                   level_valid;
-  logic [      SUM_W-1:0] level_sum;
-  logic [     ELEM_W-1:0] level_elem;
-  logic [            2:0] level_block_log2;
-  logic [PHI_RATIO_W-1:0] level_ratio;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_valid      <= 1'b0;
-      level_sum        <= '0;
-      level_elem       <= '0;
-      level_block_log2 <= '0;
-      level_ratio      <= '0;
-    end else begin
-      level_valid <= block_end;
-      if (block_end) begin
-        level_sum        <= sum_next;
-        level_elem       <= elem_s3;
-        level_block_log2 <= block_log2;
-        level_ratio      <= phi_peak_ratio(log2n);
+      if (block_load) begin
+        block_count <= block_count + COUNT_ONE;
+        block_sum   <= block_sum + PHI_LEVEL_W'(x_pow_s3);
       end
     end
   end
@@ -126,9 +96,8 @@ module nsd_fe_phi_scale
   logic        [ PHI_SHIFT_W-1:0] block_shift;
   logic        [PHI_MARGIN_W-1:0] block_margin;
 
-  assign level_log  = signed'(LEVEL_W'(phi_level_log(level_sum)));
-  assign peak_log   = level_log - signed'(LEVEL_W'({level_block_log2, 4'b0000}))
-                      + signed'(LEVEL_W'(level_ratio));
+  assign level_log  = signed'(LEVEL_W'(phi_level_log(block_sum)));
+  assign peak_log   = level_log - BLOCK_LOG16 + signed'(LEVEL_W'(block_ratio));
   assign scale_diff = SCALE_OFFSET - peak_log - (peak_log <<< 1);
   assign scale_full = scale_diff >>> SCALE_SHIFT;
 
@@ -154,61 +123,41 @@ module nsd_fe_phi_scale
   end
 
   // ---------------------------------------------------------------------------
-  // Store per element
+  // Scale of the window and per element
   // ---------------------------------------------------------------------------
-  // The store resets to the smallest scale, which fits the reference level.
-  // A weak first window then lies below the scale's reach and is refused.
-  logic [MAX_ELEMENTS-1:0][ PHI_SHIFT_W-1:0] store_now;
-  logic [MAX_ELEMENTS-1:0][PHI_MARGIN_W-1:0] elem_phi_margin;
-  logic [MAX_ELEMENTS-1:0][PHI_MARGIN_W-1:0] margin_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      elem_phi_shift  <= '0;
-      elem_phi_margin <= '0;
-    end else if (level_valid) begin
-      elem_phi_shift[level_elem]  <= block_shift;
-      elem_phi_margin[level_elem] <= block_margin;
-    end
-  end
-
-  // A block that ended on the slot before a window's first pair reaches the
-  // store only at the end of this cycle, so it is passed around it.
-  always_comb begin
-    store_now  = elem_phi_shift;
-    margin_now = elem_phi_margin;
-    if (level_valid) begin
-      store_now[level_elem]  = block_shift;
-      margin_now[level_elem] = block_margin;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Scale of the window
-  // ---------------------------------------------------------------------------
-  logic [ PHI_SHIFT_W-1:0] open_shift;
+  // The window's scale is cleared as the window ends, so the scale block of
+  // the next window carries 0. An abort in the slot that forms the scale
+  // therefore takes it only by the bypass below.
   logic [ PHI_SHIFT_W-1:0] window_shift;
-  logic [ PHI_SHIFT_W-1:0] closed_shift;
-  logic [PHI_MARGIN_W-1:0] open_margin;
   logic [PHI_MARGIN_W-1:0] window_margin;
-  logic                    tail_own;
-
-  assign open_shift  = store_now[bus_s3.tag.elem];
-  assign open_margin = margin_now[bus_s3.tag.elem];
+  logic [ PHI_SHIFT_W-1:0] closed_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_shift  <= '0;
       window_margin <= '0;
-      closed_shift  <= '0;
-    end else begin
-      if (bus_s3.pair && bus_s3.first) begin
-        window_shift  <= open_shift;
-        window_margin <= open_margin;
-      end
-      if (bus_s3.pair && bus_s3.last) begin
-        closed_shift <= bus_phi_shift;
-      end
+    end else if (window_end) begin
+      window_shift  <= '0;
+      window_margin <= '0;
+    end else if (block_done) begin
+      window_shift  <= block_shift;
+      window_margin <= block_margin;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elem_phi_shift <= '0;
+    end else if (block_done) begin
+      elem_phi_shift[block_elem] <= block_shift;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_shift <= '0;
+    end else if (bus_s3.pair && bus_s3.last) begin
+      closed_shift <= bus_phi_shift;
     end
   end
 
@@ -217,17 +166,16 @@ module nsd_fe_phi_scale
   // ---------------------------------------------------------------------------
   // A tail event in the slot of its own window's last pair comes from a zero
   // guard, and that window's scale is not yet in closed_shift.
+  logic tail_own;
+
   assign tail_own = bus_s3.pair && bus_s3.last && (tail_s3.tag.seq == bus_s3.tag.seq);
 
   always_comb begin
     bus_phi_shift  = '0;
     bus_phi_margin = '0;
-    if (bus_s3.pair && bus_s3.first) begin
-      bus_phi_shift  = open_shift;
-      bus_phi_margin = open_margin;
-    end else if (bus_s3.pair || bus_s3.abort) begin
-      bus_phi_shift  = window_shift;
-      bus_phi_margin = window_margin;
+    if (window_entry) begin
+      bus_phi_shift  = block_done ? block_shift : window_shift;
+      bus_phi_margin = block_done ? block_margin : window_margin;
     end
   end
 

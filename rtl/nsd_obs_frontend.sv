@@ -215,17 +215,14 @@ module nsd_obs_frontend
   // Corrected slot
   // ---------------------------------------------------------------------------
   // The sample path never stalls, so the stages below load every cycle.
-  sample_bus_t              bus_s2;
-  tail_event_t              tail_s2;
-  logic        [ELEM_W-1:0] elem_s2;
+  sample_bus_t bus_s2;
+  tail_event_t tail_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_s2  <= '0;
       tail_s2 <= '0;
-      elem_s2 <= '0;
     end else begin
-      elem_s2            <= ctrl_s1.elem;
       bus_s2             <= '0;
       bus_s2.service     <= service_s1;
       bus_s2.pair        <= pair_s1;
@@ -251,7 +248,6 @@ module nsd_obs_frontend
   // ---------------------------------------------------------------------------
   sample_bus_t                 bus_s3;
   tail_event_t                 tail_s3;
-  logic        [   ELEM_W-1:0] elem_s3;
   logic signed [PRODUCT_W-1:0] x_re_sq_s2;
   logic signed [PRODUCT_W-1:0] x_im_sq_s2;
   logic signed [PRODUCT_W-1:0] y_re_sq_s2;
@@ -272,7 +268,6 @@ module nsd_obs_frontend
     if (!rst_n) begin
       bus_s3     <= '0;
       tail_s3    <= '0;
-      elem_s3    <= '0;
       x_re_sq_s3 <= '0;
       x_im_sq_s3 <= '0;
       y_re_sq_s3 <= '0;
@@ -280,7 +275,6 @@ module nsd_obs_frontend
     end else begin
       bus_s3     <= bus_s2;
       tail_s3    <= tail_s2;
-      elem_s3    <= elem_s2;
       x_re_sq_s3 <= $unsigned(x_re_sq_s2);
       x_im_sq_s3 <= $unsigned(x_im_sq_s2);
       y_re_sq_s3 <= $unsigned(y_re_sq_s2);
@@ -304,11 +298,9 @@ module nsd_obs_frontend
   ) u_phi_scale (
       .clk           (clk),
       .rst_n         (rst_n),
-      .win_log2      (cfg.win_log2),
       .bus_s3        (bus_s3),
       .tail_s3       (tail_s3),
       .x_pow_s3      (x_pow_s3),
-      .elem_s3       (elem_s3),
       .bus_phi_shift (bus_phi_shift_s3),
       .bus_phi_margin(bus_phi_margin_s3),
       .tail_phi_shift(tail_phi_shift_s3),
