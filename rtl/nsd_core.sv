@@ -155,7 +155,9 @@ module nsd_core
   // ---------------------------------------------------------------------------
   // Correlation engine
   // ---------------------------------------------------------------------------
-  nsd_corr u_corr (
+  nsd_corr #(
+    .LOG2N_LOW (LOG2N_LOW)
+  ) u_corr (
     .clk                 (clk),
     .rst_n               (rst_n_sync),
     .fe_bus              (fe_bus),

@@ -5,11 +5,14 @@
 
 module nsd_corr
   import nsd_pkg::*;
-(
+#(
+    parameter int LOG2N_LOW = LOG2N_MIN
+) (
     input logic clk,
     input logic rst_n,
 
-    // Rail hits and aborts are the qualifier's, the engine needs only the pairs.
+    // Rail hits, aborts and the bus powers are not used, and the tag and
+    // margin are read only once per window.
     /* verilator lint_off UNUSEDSIGNAL */
     input sample_bus_t fe_bus,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +38,19 @@ module nsd_corr
   localparam int B_W = XPHI_W + 1;
   localparam int C_W = 2 * PHI_W;
   localparam int STAGES = 5;
+  localparam int LINE_DEPTH = 1 << phi_block_log2(LOG2N_LOW);
+
+  typedef struct packed {
+    logic pair;
+    logic first;
+    logic last;
+    logic clip;
+  } line_flags_t;
+
+  typedef struct packed {
+    cplx_sample_t x;
+    cplx_sample_t y;
+  } line_data_t;
 
   typedef struct packed {
     logic [ACC_W-1:0]        a;
@@ -64,6 +80,17 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
+  line_flags_t                   line_flags       [LINE_DEPTH];
+  line_data_t                    line_data        [LINE_DEPTH];
+  line_flags_t                   line_flags_out;
+  line_data_t                    line_data_out;
+  logic signed  [      XY_W-1:0] x_re_sq_line;
+  logic signed  [      XY_W-1:0] x_im_sq_line;
+  logic signed  [      XY_W-1:0] y_re_sq_line;
+  logic signed  [      XY_W-1:0] y_im_sq_line;
+  logic         [     POW_W-1:0] x_pow_line;
+  logic         [     POW_W-1:0] y_pow_line;
+
   logic                          valid_s          [STAGES];
   logic                          first_s          [STAGES];
   logic                          last_s           [STAGES];
@@ -146,6 +173,40 @@ module nsd_corr
   logic                          close_busy;
 
   // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < LINE_DEPTH; entry++) begin
+        line_flags[entry] <= '0;
+      end
+    end else begin
+      line_flags[0] <= '{pair: fe_bus.pair, first: fe_bus.first, last: fe_bus.last, clip: fe_bus.clip};
+      for (int entry = 1; entry < LINE_DEPTH; entry++) begin
+        line_flags[entry] <= line_flags[entry-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_data[0] <= '{x: fe_bus.x, y: fe_bus.y};
+    for (int entry = 1; entry < LINE_DEPTH; entry++) begin
+      line_data[entry] <= line_data[entry-1];
+    end
+  end
+
+  assign line_flags_out = line_flags[LINE_DEPTH-1];
+  assign line_data_out  = line_data[LINE_DEPTH-1];
+
+  // Powers of the delayed pair
+  assign x_re_sq_line = line_data_out.x.re * line_data_out.x.re;
+  assign x_im_sq_line = line_data_out.x.im * line_data_out.x.im;
+  assign y_re_sq_line = line_data_out.y.re * line_data_out.y.re;
+  assign y_im_sq_line = line_data_out.y.im * line_data_out.y.im;
+  assign x_pow_line   = $unsigned(x_re_sq_line) + $unsigned(x_im_sq_line);
+  assign y_pow_line   = $unsigned(y_re_sq_line) + $unsigned(y_im_sq_line);
+
+  // ---------------------------------------------------------------------------
   // Pair flags
   // ---------------------------------------------------------------------------
   // A clipped pair travels with zero terms, so it still loads the sums when it
@@ -161,11 +222,16 @@ module nsd_corr
         margin_s[stage] <= '0;
       end
     end else begin
-      valid_s[0] <= fe_bus.pair;
-      if (fe_bus.pair) begin
-        first_s[0]  <= fe_bus.first;
-        last_s[0]   <= fe_bus.last;
-        clip_s[0]   <= fe_bus.clip;
+      valid_s[0] <= line_flags_out.pair;
+      if (line_flags_out.pair) begin
+        first_s[0] <= line_flags_out.first;
+        last_s[0]  <= line_flags_out.last;
+        clip_s[0]  <= line_flags_out.clip;
+      end
+      // The window's p and m reach the bus only from the slot after its scale
+      // block, which is on the bus when the line presents the first pair. The
+      // tag and margin are taken from the bus then and kept for the window.
+      if (line_flags_out.pair && line_flags_out.first) begin
         tag_s[0]    <= fe_bus.tag;
         margin_s[0] <= fe_bus.phi_margin;
       end
@@ -186,11 +252,11 @@ module nsd_corr
   // Stage 1: input register
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (fe_bus.pair) begin
-      x_s1     <= fe_bus.x;
-      y_s1     <= fe_bus.y;
-      x_pow_s1 <= fe_bus.x_pow;
-      y_pow_s1 <= fe_bus.y_pow;
+    if (line_flags_out.pair) begin
+      x_s1     <= line_data_out.x;
+      y_s1     <= line_data_out.y;
+      x_pow_s1 <= x_pow_line;
+      y_pow_s1 <= y_pow_line;
     end
   end
 
@@ -374,6 +440,9 @@ module nsd_corr
   // ---------------------------------------------------------------------------
   always_comb begin
     close_busy = 1'b0;
+    for (int entry = 0; entry < LINE_DEPTH; entry++) begin
+      close_busy = close_busy || (line_flags[entry].pair && line_flags[entry].last);
+    end
     for (int stage = 0; stage < STAGES; stage++) begin
       close_busy = close_busy || (valid_s[stage] && last_s[stage]);
     end
