@@ -278,6 +278,7 @@ module nsd_qualifier
   cause_mask_t                      join_mask;
   cause_mask_t                      verdict_mask;
   logic                             join_ready;
+  logic                             abort_now;
   logic                             verdict_fire;
   logic                             verdict_block_step;
   logic                             inputs_take;
@@ -597,10 +598,15 @@ module nsd_qualifier
   // ---------------------------------------------------------------------------
   // Verdict join
   // ---------------------------------------------------------------------------
-  // Tail events and close reports can arrive before their window end reaches
-  // the join, so they are held and also bypassed. In the reduced build a
-  // look-ahead can end with the next window, whose tail event then comes
-  // before this window's verdict, so tail events queue two deep.
+  // Tail events, close reports and look-ahead results are held until their
+  // window fires, and are also bypassed. In the reduced build a look-ahead can
+  // end with the next window, whose tail event then comes before this window's
+  // verdict, so tail events queue two deep.
+  //
+  // The close report comes after the window end reaches the join, so every
+  // closed window waits here for it. An abort that reaches the join meanwhile
+  // takes the output in its own cycle and consumes no held input, so the
+  // waiting window fires one cycle later at most.
   assign tail_in          = '{valid: fe_tail.valid, ok: fe_tail.ok, halt: fe_tail.halt};
   assign corr_in.valid    = corr_close.valid;
   assign corr_in.overrun  = corr_close.overrun;
@@ -640,8 +646,15 @@ module nsd_qualifier
     input_mask[CAUSE_PHI_SCALE]   = corr_phi_low_now;
   end
 
+  assign abort_now = end_join.valid && !end_join.closed;
+
   always_comb begin
-    if (pending.valid) begin
+    if (abort_now) begin
+      join_valid  = 1'b1;
+      join_closed = 1'b0;
+      join_tag    = end_join.tag;
+      join_mask   = cause_mask_t'(1) << end_join.abort_cause;
+    end else if (pending.valid) begin
       join_valid  = 1'b1;
       join_closed = 1'b1;
       join_tag    = pending.tag;
@@ -650,7 +663,7 @@ module nsd_qualifier
       join_valid  = end_join.valid;
       join_closed = end_join.closed;
       join_tag    = end_join.tag;
-      join_mask   = end_join.closed ? stats_mask : cause_mask_t'(1) << end_join.abort_cause;
+      join_mask   = stats_mask;
     end
 
     join_block_fail    = pending.valid ? pending.block_fail : block_closed_fail;
@@ -683,7 +696,7 @@ module nsd_qualifier
       qual_verdict <= '0;
     end else begin
       if (pending.valid) begin
-        pending.valid <= !verdict_fire;
+        pending.valid <= !inputs_take;
       end else if (end_join.valid && end_join.closed && !join_ready) begin
         pending.valid      <= 1'b1;
         pending.tag        <= end_join.tag;
@@ -763,7 +776,7 @@ module nsd_qualifier
         qual_stats.occ_count    <= close_sums.occ_count;
         qual_stats.gain_dev_max <= seg_win_gain_dev;
       end
-      if (verdict_fire && join_closed) begin
+      if (inputs_take) begin
         qual_stats.block_dev_max <= block_dev_report;
       end
     end
