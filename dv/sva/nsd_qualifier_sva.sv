@@ -5,7 +5,9 @@
 
 module nsd_qualifier_sva
   import nsd_pkg::*;
-(
+#(
+    parameter int LOG2N_LOW = LOG2N_MIN
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg,
@@ -43,11 +45,15 @@ module nsd_qualifier_sva
     input logic block_log_valid
 );
 
-  localparam int VERDICT_DELAY = 8;
-  localparam int CLOSE_DELAY = 6;
-  localparam int LOOK_BLOCK_MAX = 64;
+  // The correlation engine holds every pair for one scale block ahead of its
+  // stages, so a close is reported CORR_LINE + 6 cycles after the last pair.
+  localparam int CORR_LINE         = 1 << phi_block_log2(LOG2N_LOW);
+  localparam int VERDICT_DELAY     = 8;
+  localparam int CLOSE_DELAY       = CORR_LINE + 6;
+  localparam int LOOK_BLOCK_MAX    = 64;
   localparam int LOOK_RESULT_DELAY = 5;
-  localparam int PENDING_MAX = 255 + LOOK_BLOCK_MAX + VERDICT_DELAY;
+  localparam int ABORT_SLIP        = 1;
+  localparam int PENDING_MAX       = 255 + LOOK_BLOCK_MAX + VERDICT_DELAY + ABORT_SLIP;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -57,8 +63,6 @@ module nsd_qualifier_sva
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
-  logic                  verdict_seen;
-  logic     [ SEQ_W-1:0] verdict_seq_last;
   logic     [      31:0] ends_open;
   logic     [CAUSES-1:0] lowest_bit;
   logic                  bus_close;
@@ -67,15 +71,8 @@ module nsd_qualifier_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_seen     <= 1'b0;
-      verdict_seq_last <= '0;
-      ends_open        <= '0;
+      ends_open <= '0;
     end else begin
-      if (qual_verdict.valid) begin
-        verdict_seen     <= 1'b1;
-        verdict_seq_last <= qual_verdict.tag.seq;
-      end
-
       ends_open <= ends_open + 32'(bus_close || fe_bus.abort) - 32'(qual_verdict.valid);
     end
   end
@@ -85,10 +82,6 @@ module nsd_qualifier_sva
   // ---------------------------------------------------------------------------
   // Verdict contents
   // ---------------------------------------------------------------------------
-  // Verdicts follow the sequence numbers of the windows without a gap.
-  assert property (qual_verdict.valid && verdict_seen
-                   |-> qual_verdict.tag.seq == verdict_seq_last + SEQ_W'(1'b1));
-
   assert property (qual_verdict.valid |-> qual_verdict.cause_mask[CAUSE_NONE] == 1'b0);
 
   assert property (qual_verdict.valid |-> qual_verdict.accept == (qual_verdict.cause_mask == '0));
@@ -121,9 +114,11 @@ module nsd_qualifier_sva
 
   assert property (abort_verdict_p);
 
-  // A closed window without tail is waiting, so the next window end must not
-  // reach the join until its tail has come.
-  assert property (end_join_valid |-> !pending_valid);
+  // While a closed window waits at the join, only the end of an aborted
+  // window can reach it.
+  assert property (end_join_valid && end_join_closed |-> !pending_valid);
+
+  cover property (end_join_valid && !end_join_closed && pending_valid);
 
   assert property (end_join_valid && end_join_closed |-> seg_win_valid);
 
@@ -178,18 +173,6 @@ module nsd_qualifier_sva
   assert property (fe_tail.valid && tail_next_valid |-> inputs_take);
 
   assert property (inputs_take |-> tail_due.valid && tail_due.tag == join_tag);
-
-  property tail_verdict_p;
-    logic ok;
-    logic halt;
-    (inputs_take,
-    ok = tail_due.ok,
-    halt = tail_due.halt
-    ) |=> qual_verdict.valid && qual_verdict.cause_mask[CAUSE_HALT] == halt &&
-        qual_verdict.cause_mask[CAUSE_TAIL] == (!ok && !halt);
-  endproperty
-
-  assert property (tail_verdict_p);
 
   // ---------------------------------------------------------------------------
   // Look-ahead and block test
@@ -372,6 +355,117 @@ module nsd_qualifier_sva
                   && !seq_phi_low[verdict_seq]);
 
   // ---------------------------------------------------------------------------
+  // Verdict order
+  // ---------------------------------------------------------------------------
+  // Verdicts follow the sequence numbers of the windows, except that the
+  // verdicts of aborted windows pass the one closed window waiting at the
+  // join. The model holds the highest number issued and the one number
+  // skipped, and starts from the first window end after reset.
+  logic             order_started;
+  logic [SEQ_W-1:0] seq_issued;
+  logic             skip_valid;
+  logic [SEQ_W-1:0] skip_seq;
+  logic             order_next;
+  logic             order_skip;
+  logic             order_fill;
+
+  assign order_next = verdict_seq == seq_issued + SEQ_W'(1'b1);
+  assign order_skip = !skip_valid && (verdict_seq == seq_issued + SEQ_W'(2'd2));
+  assign order_fill = skip_valid && (verdict_seq == skip_seq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_started <= 1'b0;
+      seq_issued    <= '0;
+      skip_valid    <= 1'b0;
+      skip_seq      <= '0;
+    end else begin
+      if (!order_started && (bus_close || fe_bus.abort)) begin
+        order_started <= 1'b1;
+        seq_issued    <= fe_bus.tag.seq - SEQ_W'(1'b1);
+      end
+
+      if (qual_verdict.valid) begin
+        if (order_next) begin
+          seq_issued <= verdict_seq;
+        end else if (order_skip) begin
+          seq_issued <= verdict_seq;
+          skip_valid <= 1'b1;
+          skip_seq   <= seq_issued + SEQ_W'(1'b1);
+        end else if (order_fill) begin
+          skip_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (qual_verdict.valid |-> order_started && (order_next || order_skip || order_fill));
+
+  // Only aborted windows overtake, and only a closed window is passed.
+  assert property (qual_verdict.valid && (order_skip || (order_next && skip_valid))
+                   |-> !seq_closed[verdict_seq]);
+
+  assert property (qual_verdict.valid && order_fill |-> seq_closed[verdict_seq]);
+
+  cover property (qual_verdict.valid && order_skip);
+  cover property (qual_verdict.valid && order_fill);
+
+  // A closed window's verdict comes after its close report.
+  logic [SEQS-1:0] seq_reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_reported <= '0;
+    end else begin
+      if (bus_close || fe_bus.abort) seq_reported[fe_bus.tag.seq] <= 1'b0;
+      if (corr_close.valid) seq_reported[corr_close.tag.seq] <= 1'b1;
+    end
+  end
+
+  assert property (qual_verdict.valid && seq_closed[verdict_seq] |-> seq_reported[verdict_seq]);
+
+  // A closed window's verdict follows the cycle that takes its inputs, or
+  // comes one cycle later when an aborted window's verdict holds the output.
+  logic     due_valid;
+  logic     due_late;
+  win_tag_t due_tag;
+  logic     due_ok;
+  logic     due_halt;
+  logic     due_now;
+
+  assign due_now = due_valid && qual_verdict.valid && (qual_verdict.tag == due_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_valid <= 1'b0;
+      due_late  <= 1'b0;
+      due_tag   <= '0;
+      due_ok    <= 1'b0;
+      due_halt  <= 1'b0;
+    end else if (inputs_take) begin
+      due_valid <= 1'b1;
+      due_late  <= 1'b0;
+      due_tag   <= join_tag;
+      due_ok    <= tail_due.ok;
+      due_halt  <= tail_due.halt;
+    end else if (due_now) begin
+      due_valid <= 1'b0;
+    end else if (due_valid) begin
+      due_late <= 1'b1;
+    end
+  end
+
+  assert property (inputs_take |-> !due_valid || due_now);
+
+  assert property (due_valid && !due_now
+                   |-> !due_late && qual_verdict.valid && !seq_closed[verdict_seq]);
+
+  assert property (due_now |-> qual_verdict.cause_mask[CAUSE_HALT] == due_halt &&
+                               qual_verdict.cause_mask[CAUSE_TAIL] == (!due_ok && !due_halt));
+
+  cover property (due_valid && !due_now);
+
+  // ---------------------------------------------------------------------------
   // Inputs
   // ---------------------------------------------------------------------------
   property close_report_p;
@@ -383,7 +477,15 @@ module nsd_qualifier_sva
 
   assert property (close_report_p);
 
-  assert property (corr_close.valid |-> $past(bus_close, CLOSE_DELAY));
+  // Closes of the last CLOSE_DELAY cycles, newest in bit 0
+  logic [CLOSE_DELAY-1:0] close_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) close_line <= '0;
+    else close_line <= {close_line[CLOSE_DELAY-2:0], bus_close};
+  end
+
+  assert property (corr_close.valid |-> close_line[CLOSE_DELAY-1]);
 
   // ---------------------------------------------------------------------------
   // Statistics and histogram
@@ -427,36 +529,39 @@ module nsd_qualifier_sva
 
 endmodule
 
-bind nsd_qualifier nsd_qualifier_sva u_qualifier_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg            (cfg),
-    .fe_bus         (fe_bus),
-    .fe_tail        (fe_tail),
-    .corr_close     (corr_close),
-    .qual_verdict   (qual_verdict),
-    .qual_stats     (qual_stats),
-    .qual_seq_busy  (qual_seq_busy),
-    .end_join_valid (end_join.valid),
-    .end_join_closed(end_join.closed),
-    .end_join_tag   (end_join.tag),
-    .pending_valid  (pending.valid),
-    .pending_tag    (pending.tag),
-    .tail_held_valid(tail_held.valid),
-    .tail_next_valid(tail_next.valid),
-    .inputs_take    (inputs_take),
-    .seg_win_valid  (seg_win_valid),
-    .closed_count   (u_hist.closed_count),
-    .look_in_valid  (look_in.valid),
-    .look_held_valid(look_held.valid),
-    .look_start     (u_block.pair_q1 && u_block.last_q1),
-    .look_active    (u_block.look_active),
-    .look_end       (u_block.look_end),
-    .look_job_log   (u_block.look_job_log),
-    .look_job_valid (u_block.look_job_valid),
-    .block_job_valid(u_block.block_job_valid),
-    .block_job_new  (u_block.pair_q1 && u_block.block_end_q1),
-    .span_fail_now  (u_block.span_fail_now),
-    .span_log_valid (u_block.span_log_valid),
-    .block_log_valid(u_block.log_out_valid && !u_block.side_out.look)
+// Bound in the core, where the build's minimum window is known
+bind nsd_core nsd_qualifier_sva #(
+    .LOG2N_LOW(LOG2N_LOW)
+) u_qualifier_sva (
+    .clk            (u_qualifier.clk),
+    .rst_n          (u_qualifier.rst_n),
+    .cfg            (u_qualifier.cfg),
+    .fe_bus         (u_qualifier.fe_bus),
+    .fe_tail        (u_qualifier.fe_tail),
+    .corr_close     (u_qualifier.corr_close),
+    .qual_verdict   (u_qualifier.qual_verdict),
+    .qual_stats     (u_qualifier.qual_stats),
+    .qual_seq_busy  (u_qualifier.qual_seq_busy),
+    .end_join_valid (u_qualifier.end_join.valid),
+    .end_join_closed(u_qualifier.end_join.closed),
+    .end_join_tag   (u_qualifier.end_join.tag),
+    .pending_valid  (u_qualifier.pending.valid),
+    .pending_tag    (u_qualifier.pending.tag),
+    .tail_held_valid(u_qualifier.tail_held.valid),
+    .tail_next_valid(u_qualifier.tail_next.valid),
+    .inputs_take    (u_qualifier.inputs_take),
+    .seg_win_valid  (u_qualifier.seg_win_valid),
+    .closed_count   (u_qualifier.u_hist.closed_count),
+    .look_in_valid  (u_qualifier.look_in.valid),
+    .look_held_valid(u_qualifier.look_held.valid),
+    .look_start     (u_qualifier.u_block.pair_q1 && u_qualifier.u_block.last_q1),
+    .look_active    (u_qualifier.u_block.look_active),
+    .look_end       (u_qualifier.u_block.look_end),
+    .look_job_log   (u_qualifier.u_block.look_job_log),
+    .look_job_valid (u_qualifier.u_block.look_job_valid),
+    .block_job_valid(u_qualifier.u_block.block_job_valid),
+    .block_job_new  (u_qualifier.u_block.pair_q1 && u_qualifier.u_block.block_end_q1),
+    .span_fail_now  (u_qualifier.u_block.span_fail_now),
+    .span_log_valid (u_qualifier.u_block.span_log_valid),
+    .block_log_valid(u_qualifier.u_block.log_out_valid && !u_qualifier.u_block.side_out.look)
 );
