@@ -39,6 +39,7 @@ module nsd_solver_sva
   // Latencies
   // ---------------------------------------------------------------------------
   localparam int AGE_W = 8;
+  localparam int SEQS  = 1 << SEQ_W;
 
   localparam logic [AGE_W-1:0] LAT_OK = 8'd126;
   localparam logic [AGE_W-1:0] LAT_TESTED = 8'd94;
@@ -232,8 +233,32 @@ module nsd_solver_sva
   assert property (join_stale |-> !pending_accept)
   else $error("an accept verdict was dropped as stale");
 
-  assert property (join_stale |-> (seq_gap != '0) && !seq_gap[SEQ_W-1])
-  else $error("held snapshot is older than the pending verdict");
+  // A stale verdict that is newer than the held snapshot can only be that of
+  // an aborted window, which passes a closed window still waiting for its
+  // close report. Its mask then holds the abort cause alone.
+  logic [SEQS-1:0] seq_abort_form;
+  logic            verdict_abort_form;
+  logic            pending_abort_form;
+
+  assign verdict_abort_form = !qual_verdict.accept &&
+                              (qual_verdict.cause_mask == (CAUSES'(1'b1) << CAUSE_ABORT) ||
+                               qual_verdict.cause_mask == (CAUSES'(1'b1) << CAUSE_HALT));
+  assign pending_abort_form = (qual_verdict.valid && (qual_verdict.tag.seq == pending_seq))
+                            ? verdict_abort_form : seq_abort_form[pending_seq];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_abort_form <= '0;
+    end else if (qual_verdict.valid) begin
+      seq_abort_form[qual_verdict.tag.seq] <= verdict_abort_form;
+    end
+  end
+
+  assert property (join_stale |-> seq_gap != '0)
+  else $error("verdict dropped as stale for its own snapshot");
+
+  assert property (join_stale && seq_gap[SEQ_W-1] |-> pending_abort_form)
+  else $error("held snapshot is older than a pending verdict of a closed window");
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -251,6 +276,7 @@ module nsd_solver_sva
   cover property (ctrl_jac_req.valid && running_q && !running_job_q);
   cover property (join_discard);
   cover property (join_stale);
+  cover property (join_stale && seq_gap[SEQ_W-1]);
 
 endmodule
 
