@@ -210,8 +210,18 @@ module nsd_defence_checker
   // ---------------------------------------------------------------------------
   // Windows from open to verdict
   // ---------------------------------------------------------------------------
-  int     open_seqs[$];
-  longint sample_last;
+  // Windows wait here from open to verdict, oldest first. An aborted window's
+  // verdict may pass one closed window that waits at the qualifier's join, so
+  // it can match the second entry while the first has closed.
+  typedef enum int {
+    END_OPEN    = 0,
+    END_CLOSED  = 1,
+    END_ABORTED = 2
+  } window_end_e;
+
+  int          open_seqs[$];
+  window_end_e seq_end[256];
+  longint      sample_last;
 
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
@@ -232,6 +242,7 @@ module nsd_defence_checker
 
       if (fe_bus.pair && fe_bus.first) begin
         open_seqs.push_back(seq);
+        seq_end[seq]       = END_OPEN;
         defence_open       = 1'b1;
         defence_open_seq   = seq;
         defence_open_elem  = int'(fe_bus.tag.elem);
@@ -257,6 +268,7 @@ module nsd_defence_checker
         defence_kind[seq]  = kind;
         defence_pairs[seq] = defence_open_count;
         defence_open       = 1'b0;
+        seq_end[seq]       = fe_bus.pair ? END_CLOSED : END_ABORTED;
       end
 
       // Spans long past
@@ -269,10 +281,13 @@ module nsd_defence_checker
         defence_verdicts++;
         if (open_seqs.size() == 0)
           error($sformatf("verdict for window %0d, which never opened", seq));
-        else if (open_seqs[0] != seq)
-          error($sformatf("verdict for window %0d, oldest open window is %0d", seq, open_seqs[0]));
-        else
+        else if (open_seqs[0] == seq)
           void'(open_seqs.pop_front());
+        else if (open_seqs.size() > 1 && open_seqs[1] == seq &&
+                 seq_end[open_seqs[0]] == END_CLOSED && seq_end[seq] == END_ABORTED)
+          open_seqs.delete(1);
+        else
+          error($sformatf("verdict for window %0d, oldest open window is %0d", seq, open_seqs[0]));
         defence_cause[seq] = int'(qual_verdict.cause);
         kind = defence_kind[seq];
         if (kind != FAULT_NONE) begin
