@@ -11,7 +11,8 @@ module nsd_solver_sva
     input logic clk,
     input logic rst_n,
 
-    // Only the accept flag, the tags and the sequence numbers are checked here.
+    // Only the accept flag, the cause mask, the tags and the sequence numbers
+    // are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input verdict_t  qual_verdict,
     input logic      corr_snap_valid,
