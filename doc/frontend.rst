@@ -19,10 +19,9 @@ and look-ahead enables, the element and the settle events) pass through one
 programmable delay, so they meet the pairs that were sampled when they
 changed. The framer then cuts the in-service pairs into windows of N = 2^L
 pairs and guards the end of each window for guard_off slots. Every window
-carries a phi scale p in its tag, chosen from the mean power of the last
-block of service pairs of its element, and every in-service pair is marked on
-fe_bus whether or not a window is open, so that the qualifier can form its
-look-ahead block.
+carries a phi scale p in its tag, set from the mean power of its own first
+pairs, and every in-service pair is marked on fe_bus whether or not a window
+is open, so that the qualifier can form its look-ahead block.
 
 A slot is the position of one cycle in the sample stream. Slot c is the pair
 (valid or not) present at the ADC ports in cycle c. The unit is a five-stage
@@ -418,41 +417,32 @@ window first.
 
 Each window carries a phi scale p (tag.phi_shift, 0 to 15), with which the
 correlation engine forms phi = x\|x\|^2 2^(p-13) (Correlation Engine
-Specification, section 3). p is chosen at the open of the window from the
-level of its element just before the open, so that the expected peak
-\|phi\| of the window lies between 2^12 and 2^13, two octaves below full
-scale. Each step of p halves the rounding error of phi relative to its size.
+Specification, section 3). p is set from the level of the window's own first
+pairs, so that the expected peak \|phi\| of the window lies between 2^12 and
+2^13, two octaves below full scale. Each step of p halves the rounding error
+of phi relative to its size. The correlation engine delays its multiplies by
+the length of the scale block, so every pair of the window, including those
+of the block, is multiplied at the window's p.
 
-9.1 Level blocks
-----------------
+9.1 Scale block
+---------------
 
-The front end measures the level of the observed element in blocks of
-service slots, in S3. The qualifier's block powers are ready only after the
-window that opens on the next pair has started, so the front end keeps its
-own block accumulator for the observed element. A block is formed like the
-qualifier's blocks, with the differences that it also runs outside windows
-and that clipped pairs are included, because a clipped pair is a loud pair.
+The scale block of a window is its first 2^s pairs, with the build constant
 
-With L = min(max(win_log2, LOG2N_LOW), 16) and b = min(6, L - 3), both read
-in the cycle the slot is in S3, each slot is treated as follows:
+    s = min(6, LOG2N_LOW - 3)
 
-* A slot that is not a service slot ends the block in progress without a
-  result.
-* A service slot whose element (elem_d) differs from the element of the
-  block in progress, a service slot that carries the first pair of a window,
-  and a service slot with no block in progress start a new block, of which
-  the slot is the first pair.
-* Any other service slot adds its pair to the block in progress.
+which is 6 in the product builds (64 pairs) and 1 in the reduced build
+(2 pairs). The block sum S is the sum of x_pow over the pairs of the block
+(26 bit), clipped pairs included, because a clipped pair is a loud pair. It
+is accumulated in S3.
 
-The block holds the count of its pairs and the sum S of their x_pow (26 bit).
-A block ends with a result at the pair that brings its count to 2^b or more.
-Its level result is computed with the L and b of that last pair, and the next
-service slot starts a new block. Within a window the blocks therefore
-coincide with the qualifier's blocks, and the last block of a window ends
-with its last pair.
+The pairs of a window lie in consecutive slots, because any slot that is not
+in service aborts the window, and every window holds at least 8 * 2^s pairs.
+The scale block therefore always lies inside its window, and a window that
+closes has always completed it.
 
-9.2 Scale of a block
---------------------
+9.2 Scale of a window
+---------------------
 
 The logarithm of S is taken in units of 1/16 octave with a truncated
 linear mantissa. With e = floor(log2(S)) for S > 0,
@@ -460,81 +450,98 @@ linear mantissa. With e = floor(log2(S)) for S > 0,
     lg16(S) = 16 e + floor(S 2^(4 - e)) - 16
 
 which is exact integer arithmetic (a left shift for e < 4), and lg16(0) = 0.
-The block's scale is then
+With L the window's own log2n, the scale of the window is then
 
-    z = lg16(S) - 16 b + K(L)
+    z = lg16(S) - 16 s + K(L)
 
     q = floor((832 - 3 z) / 32)
 
-    p_block = min(max(q, 0), 15)
+    p = min(max(q, 0), 15)
 
-    m_block = min(max(-q, 0), 2)
+    m = min(max(-q, 0), 2)
 
 where floor() of a negative value rounds toward minus infinity. K(L) is the
 peak-to-mean ratio of \|x\|^2 expected over N = 2^L pairs, in the same
 units, K(L) = ceil(16 log2(ln(2^L) + 0.5772)), the mean peak of N
-exponentially distributed powers. Table 7 lists it.
+exponentially distributed powers. Table 7 lists it with the block length of
+each build.
 
-.. list-table:: Table 7. Block length and expected peak-to-mean ratio
+.. list-table:: Table 7. Scale block length and expected peak-to-mean ratio
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 16 28 28 28
 
    * - L
-     - Block length 2^b
+     - 2^s, product builds
+     - 2^s, reduced build
      - K(L)
    * - 4
+     - 
      - 2
      - 28
    * - 5
-     - 4
+     - 
+     - 2
      - 33
    * - 6
-     - 8
+     - 
+     - 2
      - 36
    * - 7
-     - 16
+     - 
+     - 2
      - 40
    * - 8
-     - 32
+     - 
+     - 2
      - 42
    * - 9
-     - 64
+     - 
+     - 2
      - 45
    * - 10
      - 64
+     - 2
      - 47
    * - 11
      - 64
+     - 2
      - 49
    * - 12
      - 64
+     - 2
      - 51
    * - 13
      - 64
+     - 2
      - 53
    * - 14
      - 64
+     - 2
      - 54
    * - 15
      - 64
+     - 2
      - 56
    * - 16
      - 64
+     - 2
      - 57
 
 z/16 estimates log2 of the expected window peak \|x\|^2, and the expected
-peak \|phi\| at scale p is 2^(1.5 z/16 + p - 13). p_block is the largest p
+peak \|phi\| at scale p is 2^(1.5 z/16 + p - 13). p is the largest scale
 that keeps it at or below 2^13, two octaves of phi below full scale, so it
-lies above 2^12 unless the clamp acts. m_block is the clamp margin, the
-number of steps by which the clamp at p = 0 leaves the expected peak above
-2^13. It is capped at 2 because phi cannot exceed 16 bits, so a prediction
-above 2^15 means no more than 2^15. The linear mantissa and its truncation
-read the level low by at most 0.15 octave, which K(L) absorbs. With the 64
-pairs of a block as the estimate and Gaussian-like x, a clean window at a
-steady level then saturates phi less than once in 10^4 windows at every L
-from 10 to 16 (3.5 x 10^-5 at L = 10 in the worst position of the level
-against the steps of p). Table 8 gives p and m for the nominal block sum at a
-few levels.
+lies above 2^12 unless the clamp acts. m is the clamp margin, the number of
+steps by which the clamp at p = 0 leaves the expected peak above 2^13. It is
+capped at 2 because phi cannot exceed 16 bits, so a prediction above 2^15
+means no more than 2^15. The linear mantissa and its truncation read the
+level low by at most 0.15 octave, which K(L) absorbs.
+
+PLACEHOLDER (lead): clean-window phi saturation rate at a steady level with
+the scale block inside the window, from make phi-rates, at L = 10 to 16 and
+in the reduced build.
+
+Table 8 gives p and m for the nominal block sum of a 64-pair block at a few
+levels.
 
 .. list-table:: Table 8. Phi scale against the level at N = 4,096
    :header-rows: 1
@@ -565,55 +572,54 @@ few levels.
      - 9
      - 0
 
-9.3 Store and window scale
+9.3 Window scale on fe_bus
 --------------------------
 
-Each element k keeps its own scale p_k (4 bit) and clamp margin m_k (2 bit).
-The block result of element k replaces both, with p_block and m_block, at the
-end of the block's last slot. Nothing else writes them. An element switch, a
-gap, HOLD, an aborted window and the windows of other elements leave them as
-they are.
+Let f be the slot of a window's first pair. The fe_bus entries of the window
+from slot f + 2^s on, pairs and an abort alike, carry the window's p in
+tag.phi_shift and its m in phi_margin. The entries of slots f to
+f + 2^s - 1, the pairs of the scale block and an abort among them, carry
+p = 0 and m = 0. Entries that are not window entries carry 0. The tail event
+of a window carries the p of its last pair. The last pair of a window always
+follows its scale block, so the close tag that the qualifier takes from the
+last pair and the tail event both carry the window's own p.
 
-A window of element k takes p = p_k and m = m_k as they stand after the slot
-before its first pair. A window that opens on the slot after the end of a block of its
-own element, for example back to back after a close, therefore uses that
-block. A window that opens with no block of its element measured since the
-element was last observed (the first window after reset, or the first after
-a switch before the new element's first block ends) uses the p_k left by
-the element's earlier blocks. Every fe_bus entry of a window (its pairs and
-its abort) carries the same p and m, and its fe_tail event carries the same
-p. fe_status.phi_shift reports p_k for every element.
+The correlation engine takes the tag of a window from the entry of slot
+f + 2^s (Correlation Engine Specification, section 5), and every pair of the
+window is multiplied at that p.
 
-Reset sets every p_k and m_k to 0, the scale that fits the reference level of
--12 dBFS. A first window at that level or above is therefore solved as any
-other. A first window whose own level sets a scale of 2 or more is refused
-with CAUSE_PHI_SCALE by the qualifier (Qualifier Specification, section 6),
-which is the case below about 0.19 of full scale rms at N = 1,024 and 0.15
-at N = 65,536. Between these levels and -12 dBFS a first window is solved
-at most one step below its own scale. Every later window of the element
-opens with a measured level.
+fe_status.phi_shift[k] holds the p of element k's most recent window that
+completed its scale block, whether or not that window later closed. Reset
+sets it to 0, and nothing but a completed scale block writes it.
 
-The scale is fixed before any pair of the window is multiplied, so a window
-whose level departs from the block before it is not rescaled. A window
-louder than that block by more than the headroom saturates phi and is
-refused with CAUSE_PHI_SAT. A window quieter than its p allows is refused
-with CAUSE_PHI_SCALE, by the qualifier's own-level test (Qualifier
-Specification, section 6) and by the correlation engine's phi_low flag
-(Correlation Engine Specification, section 3). One step of p is 2 dB of
-level. A burst that is louder than the one before by more than the headroom
-therefore costs its first window, and so does a burst about 4 dB or more
-quieter, or 2 to 4 dB quieter depending on where the levels lie against the
-steps of p. The windows after it take the new level.
+The scale follows the window's first 2^s pairs and is not changed within the
+window. One step of p is 2 dB of level. A level change within a window has
+the following costs:
+
+* A window whose level rises after its scale block by more than the
+  headroom (two octaves of phi, at least 4 dB of level) saturates phi and is
+  refused with CAUSE_PHI_SAT.
+* A window whose level falls after its scale block so far that the scale of
+  its mean level lies two or more steps above p is refused with
+  CAUSE_PHI_SCALE by the qualifier's own-level test (Qualifier
+  Specification, section 6). This takes a fall of 2 to 4 dB in the mean,
+  depending on where the levels lie against the steps of p, and a fall of
+  about 4 dB or more is always refused. A window whose peak \|phi\| falls
+  below 2^(9 + m) is refused with the same cause by the correlation
+  engine's phi_low flag (Correlation Engine Specification, section 3).
+* A window at a steady level is scaled from its own level, whatever the
+  level of the burst or the element before it.
 
 9.4 Timing
 ----------
 
-The block accumulator and the store sit in S3. A block whose last pair is in
-S3 in cycle c + 4 (slot c) has its sum registered at the end of that cycle.
-p_block and m_block are formed in cycle c + 5 and written to the store at
-its end, and a window whose first pair is slot c + 1 takes them by a bypass
-in the same cycle. The framer's own state, the delay line and the timing of every event
-are unchanged by p.
+The last pair of the scale block is slot f + 2^s - 1, whose sum is
+registered at the end of cycle f + 2^s + 3. p and m are formed in cycle
+f + 2^s + 4, in which slot f + 2^s is in S3, whatever that slot carries, and
+are registered at the end of that cycle. The entry of slot f + 2^s takes
+them by a bypass in the same cycle and is on fe_bus in cycle f + 2^s + 5.
+fe_status.phi_shift is written at the end of cycle f + 2^s + 4. The framer,
+the guards, the delay line and the timing of every event do not depend on p.
 
 10. Outputs
 ===========
@@ -660,10 +666,12 @@ abort_cause, tag, phi_margin) are 0 in an entry that is not a window entry. Ever
      - CAUSE_ABORT or CAUSE_HALT with abort, else CAUSE_NONE
    * - tag
      - 19
-     - Sequence number, element, log2n and phi scale p of the window
+     - Sequence number, element, log2n and phi scale p of the window. p is
+       0 in the entries of the scale block (section 9.3).
    * - phi_margin
      - 2
-     - Clamp margin m of the window (section 9.3)
+     - Clamp margin m of the window, 0 in the entries of the scale block
+       (section 9.3)
    * - x, y
      - 20 each
      - Corrected and saturated reference and observation pair
@@ -695,7 +703,7 @@ while valid is 0.
      - The guard was cut by the window enable falling
    * - tag
      - 19
-     - Tag of the closed window, with its p
+     - Tag of the closed window, with the p of its last pair
 
 fe_status is read by the registers and holds the values of Table 11 in cycle t,
 which reflect every slot up to slot t - 3.
@@ -721,8 +729,8 @@ which reflect every slot up to slot t - 3.
      - Sequence number of the next window to open
    * - phi_shift
      - 4 per element
-     - Stored phi scale p_k of each element (section 9.3), which reflects
-       the blocks ending up to slot t - 6
+     - p of the element's most recent window that completed its scale
+       block (section 9.3), for the scale blocks ending up to slot t - 6
 
 fe_seq_busy is high in cycle t when any of the following holds:
 
@@ -745,8 +753,8 @@ fe_regs_open equals fe_bus.first.
 Every register of the unit is cleared by rst_n, including the delay line, so
 the delayed control is low for d + 2 cycles after the reset ends and no window
 opens before then. After reset the DC estimates, the guard and blank counters,
-the pair count and next_seq are 0, no window is open, no tail guard or level
-block runs, and the stored scale p_k and margin m_k of every element are 0 (section 9.3).
+the pair count and next_seq are 0, no window is open, no tail guard or scale
+block runs, and phi_shift of every element is 0 (section 9.3).
 While rst_n is low fe_bus, fe_tail, fe_seq_busy and fe_regs_open are 0.
 
 12. Limitations
@@ -765,11 +773,11 @@ below 0.03 LSB-equivalent (Solver Specification, section 4), so the rest
 comes from phi. A larger p would saturate clean windows, and only a wider
 phi would remove the error.
 
-A window that lies less than two steps below the scale of the block before
-it is solved at that block's p, at most one step below its own scale, with
-up to twice the rounding error of phi that its own scale would give. This is
-the case for the first window of a burst at 0.08 of full scale rms after one
-at 0.10.
+A window whose mean level lies less than two steps below the scale of its
+scale block is solved at the block's p, at most one step below the scale of
+its mean level, with up to twice the rounding error of phi that its own
+scale would give. This is the case when the level falls by up to about 4 dB
+after the first 2^s pairs, or when the block reads a steady level high.
 
 A tx_delay written while windows are enabled is not applied until the window
 enable has been low for 64 cycles, so the delay of a burst stays the one in
