@@ -14,8 +14,11 @@ The correlation engine (nsd_corr) forms the cubic regressor phi = x\|x\|^2 for
 every pair of a window and accumulates the Gram terms, the cross terms and the
 observation power that the solver needs for the least-squares fit
 y = g1 x + g3 phi. It takes one pair every cycle from the front-end bus and
-never stalls. At the close of a window the nine sums are moved into a
-snapshot register, which is held until the solver releases it.
+never stalls. The pairs first pass a delay line as long as the front end's
+phi scale block, so that every pair of a window, including the pairs of the
+block, is multiplied at the window's own scale. At the close of a window the
+nine sums are moved into a snapshot register, which is held until the solver
+releases it.
 
 Each multiply sits in its own pipeline stage, and the only 48-bit adds are the
 accumulator updates in the last stage. The unit has no configuration
@@ -25,7 +28,9 @@ the pairs in the window tag.
 2. Ports
 ========
 
-Table 1 lists the ports of nsd_corr.
+Table 1 lists the ports of nsd_corr. The build parameter LOG2N_LOW, 10 in the
+product builds and 4 in the reduced build, sets the length of the delay line
+(section 5).
 
 .. list-table:: Table 1. Ports
    :header-rows: 1
@@ -74,7 +79,8 @@ Table 1 lists the ports of nsd_corr.
 The front end delivers x and y as 10-bit two's complement words after DC
 removal, \|x\|^2 as a 20-bit unsigned word (fe_bus.x_pow), the phi scale p
 of the window in fe_bus.tag.phi_shift (0 to 15) and its clamp margin m in
-fe_bus.phi_margin (0 to 2). With the product
+fe_bus.phi_margin (0 to 2). The engine takes p and m once per window, with
+the window tag (section 5). With the product
 v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
 
     phi_full = floor((v * 2^p + 2^12) / 2^13)
@@ -83,7 +89,7 @@ v = x * \|x\|^2 per component, a 30-bit signed word, the regressor is
 
 per component, which is rounding to nearest with ties toward plus infinity,
 then saturation to 16 bits. For p of 13 and above the division is exact and
-phi_full = v * 2^(p - 13). p is taken from the tag of the pair itself. At
+phi_full = v * 2^(p - 13). At
 p = 0 every 10-bit x gives phi_full within [-32768, 32641], so phi saturates
 only for p >= 1.
 
@@ -99,17 +105,17 @@ of C. The window flag phi_low is set when
 
     p < 15 and every unclipped pair of the window has phi_r^2 + phi_i^2 < 2^(18 + 2 m)
 
-that is, when the peak \|phi\| lies below 2^(9 + m). p and m are taken from
-the pair itself. A window with no unclipped pair has phi_low = 1 unless
-p = 15. The front end predicts a peak \|phi\| between 2^(12 + m) and
-2^(13 + m), where m > 0 only when the scale of the level before the window
-was clamped at p = 0 (Front End Specification, section 9), so a window with
-phi_low set lies below that prediction by more than the two octaves of
-headroom plus one step. Its phi carries more rounding error than its own
-level needs, at least three bits more when m = 0, and the qualifier refuses
-it with CAUSE_PHI_SCALE. A window at p = 15 cannot be scaled further and
-never sets phi_low. No window has both flags, because a saturated pair has a \|phi\|
-of at least 2^15 - 1, above the highest threshold of 2^11.
+that is, when the peak \|phi\| lies below 2^(9 + m). A window with no
+unclipped pair has phi_low = 1 unless p = 15. The front end predicts a peak
+\|phi\| between 2^(12 + m) and 2^(13 + m) from the window's first pairs,
+where m > 0 only when the scale of those pairs was clamped at p = 0 (Front
+End Specification, section 9), so a window with phi_low set lies below that
+prediction by more than the two octaves of headroom plus one step. Its phi
+carries more rounding error than its own level needs, at least three bits
+more when m = 0, and the qualifier refuses it with CAUSE_PHI_SCALE. A window
+at p = 15 cannot be scaled further and never sets phi_low. No window has both
+flags, because a saturated pair has a \|phi\| of at least 2^15 - 1, above the
+highest threshold of 2^11.
 
 4. Products and accumulators
 ============================
@@ -187,42 +193,69 @@ the sums.
 5. Pipeline
 ===========
 
-A pair on fe_bus in cycle t passes the stages of Table 4. Each stage ends in
-a register, and the stage is named after the cycle in which its register
-output is valid.
+A delay line of D = 2^s entries is placed between fe_bus and the first
+stage, with s = min(6, LOG2N_LOW - 3), the length exponent of the front
+end's phi scale block (Front End Specification, section 9). D is 64 in the
+product builds and 2 in the reduced build. Each entry holds the flags pair,
+first, last and clip and the four 10-bit components of x and y, 44 bits in
+all, so the line holds 2,816 bits in the product builds. x_pow and y_pow are
+not stored. They are formed again from the delayed x and y before the input
+register, with the values that fe_bus carried, because four 10-bit squares
+cost less than the 40 bits per entry (2,560 bits in the product builds) that
+storing them would add. The line loads in
+every cycle and never stalls. Its flag bits are reset and its data bits are
+not.
+
+A pair on fe_bus in cycle t leaves the line in cycle t + D and then passes
+the stages of Table 4. Each stage ends in a register, and the stage is named
+after the cycle in which its register output is valid.
 
 .. list-table:: Table 4. Pipeline stages
    :header-rows: 1
-   :widths: 12 88
+   :widths: 14 86
 
    * - Cycle
      - Operation
-   * - t + 1
-     - Input register of x, y, x_pow, y_pow, the pair flags and the tag
-   * - t + 2
+   * - t + D + 1
+     - Input register of x, y, x_pow, y_pow, the pair flags and the window
+       tag
+   * - t + D + 2
      - Multiply x_r x_pow and x_i x_pow, and the four c1 products
-   * - t + 3
+   * - t + D + 3
      - Scale by 2^p, round and saturate to phi, and add the c1 products into
        the c1 term
-   * - t + 4
+   * - t + D + 4
      - Multiply the four B, two C and four c2 products
-   * - t + 5
+   * - t + D + 5
      - Add the products into the B, C and c2 terms, and compare the C term
        with 2^(18 + 2 m)
-   * - t + 6
+   * - t + D + 6
      - Accumulate, collect phi_sat and phi_low, capture the snapshot and
        report the close
+
+The window tag (seq, elem, log2n and phi_shift) and phi_margin are taken
+from fe_bus in cycle t0 + D, in which the line presents the window's first
+pair, with t0 the cycle of that pair on fe_bus. The fe_bus entry of that
+cycle is the window's slot f + 2^s, a pair or the abort of the same window,
+because the pairs of a window lie in consecutive slots and a window is
+longer than its scale block. It is the first entry that carries the window's
+p and m (Front End Specification, section 9.3). Every pair of the window is
+scaled with that p, phi_low uses that p and m, and corr_close.tag and
+corr_snap.tag carry that tag. When a window aborts before slot f + 2^s, the
+engine takes whatever fe_bus shows in cycle t0 + D, and the tag is never
+used because the window does not close. The tag and phi_margin of the
+delayed pairs themselves are not read.
 
 6. Snapshot and close
 =====================
 
-The pair with fe_bus.last in cycle t closes the window. In cycle t + 6,
+The pair with fe_bus.last in cycle t closes the window. In cycle t + D + 6,
 corr_close.valid is asserted for one cycle with the tag of that window and
 its phi_sat and phi_low flags (section 3), and the sums including the last
 pair are captured in corr_snap, unless the close is an overrun. corr_snap.tag
 holds the tag of the captured window, including p. corr_close.phi_sat and
-corr_close.phi_low are also reported for an overrun close. Table 5 lists the fields of corr_close, which hold
-their value between reports.
+corr_close.phi_low are also reported for an overrun close. Table 5 lists the
+fields of corr_close, which hold their value between reports.
 
 .. list-table:: Table 5. corr_close fields
    :header-rows: 1
@@ -256,12 +289,13 @@ an overrun, because the overrun window's reject verdict has a sequence number
 that differs from the held one.
 
 A close is an overrun when corr_snap_valid is asserted and
-solver_corr_release is not asserted in cycle t + 5. The held snapshot is then
-kept unchanged, and corr_close is asserted in cycle t + 6 with overrun set and
-the tag of the dropped window. The qualifier turns this report into the
-overrun reject of that window, so the window still has exactly one outcome.
-A release in cycle t + 5 frees the old snapshot in time, and the new one is
-captured in cycle t + 6 with corr_snap_valid staying asserted.
+solver_corr_release is not asserted in cycle t + D + 5. The held snapshot is
+then kept unchanged, and corr_close is asserted in cycle t + D + 6 with
+overrun set and the tag of the dropped window. The qualifier turns this
+report into the overrun reject of that window, so the window still has
+exactly one outcome. A release in cycle t + D + 5 frees the old snapshot in
+time, and the new one is captured in cycle t + D + 6 with corr_snap_valid
+staying asserted.
 
 Windows shorter than the solver latency can only occur in the reduced build
 (N = 16). In the product builds the shortest window (1,024 pairs) is longer
@@ -271,14 +305,15 @@ than the solver's latency, so an overrun cannot occur there.
 =======
 
 corr_seq_busy is asserted while a snapshot is held and while the last pair of
-a window is in the stages of cycles t + 1 to t + 5. The sequencer uses it
-when it drains the engine before an element switch or HOLD.
+a window is in the delay line or the stages, that is in cycles t + 1 to
+t + D + 5 for a last pair on fe_bus in cycle t. The sequencer uses it when it
+drains the engine before an element switch or HOLD.
 
 8. Reset
 ========
 
-rst_n clears corr_snap_valid, corr_close and the pipeline valid flags, and
-clears corr_snap to zero. An open window is lost, and the front end, which is
+rst_n clears corr_snap_valid, corr_close, the flag bits of the delay line
+and the pipeline valid flags, and clears corr_snap to zero. An open window is lost, and the front end, which is
 in the same reset domain, starts a new one after reset. The accumulators and
 the product registers are not reset. They are loaded by the first pair of
 every window before they are read.
