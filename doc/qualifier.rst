@@ -326,17 +326,22 @@ and constant-envelope windows fail PAPR_LOW and the occupancy limit at every
 level.
 
 The phi scale test refuses a window that was solved too coarsely for its
-own level. p is the phi scale of the window (fe_bus.tag.phi_shift), and
-lg16() and K(L) are those of the front end's block scale (Front End
-Specification, section 9.2). The test is the same as q_w >= p + 2, where
-q_w = floor((832 - 3 z_w) / 32) with z_w = lg16(pwr_x) + K(L) is the scale
-that the window's own mean level would set. A window is therefore accepted
-at most one step below its own scale, as a window at a steady level can be
-when its block reads the level high. For Gaussian-like x at a steady level
-from 0.03 to 0.35 of full scale rms, a model of the rule (make phi-rates)
-refuses no clean window in 100,000 at L = 10, 25,000 at L = 12 and 1,550 at
-L = 16, but about one in eight at L = 4, where p comes from a block of two
-pairs.
+own level. p is the phi scale of the window, taken from the tag of its last
+pair (fe_bus.tag.phi_shift), and lg16() and K(L) are those of the front
+end's scale (Front End Specification, section 9.2). The test is the same as
+q_w >= p + 2, where q_w = floor((832 - 3 z_w) / 32) with
+z_w = lg16(pwr_x) + K(L) is the scale that the window's own mean level would
+set. A window is therefore accepted at most one step below its own scale.
+
+p is set from the window's first 2^s pairs, its scale block, so the test
+acts on a window whose level falls after that block, by about 4 dB or more
+in its mean. A window at a steady level is refused only when its scale
+block reads the level high by about two steps or more, whatever the level of the
+window before it.
+
+PLACEHOLDER (lead): clean-window refusal rates of the own-level test at a
+steady level with p from the window's own first block, from make phi-rates
+(L = 10, 12 and 16, and the reduced build with its 2-pair block).
 
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A
@@ -845,29 +850,42 @@ Let t be the cycle in which a window's last pair or its abort is on fe_bus.
 The verdict of an aborted window is output in cycle t + 8. The verdict of a
 closed window is output in cycle
 
-    max(t + 8, u + 1, a + 7),
+    max(t + D + 7, u + 1, a + 7),
 
-where u is the cycle of its fe_tail event and a the cycle of the entry that
-ended its look-ahead (section 8.2). Because a <= t + B, the look-ahead delays a
-verdict by at most B pairs plus the 6 cycles of its logarithm and comparison,
-to t + 71 at B = 64. The correlation engine's close report arrives in cycle
-t + 6 and never delays the verdict. qual_verdict.valid is asserted for one
+where D = 2^s is the delay line of the correlation engine (Correlation Engine
+Specification, section 5), u is the cycle of the window's fe_tail event and
+a the cycle of the entry that ended its look-ahead (section 8.2). The close
+report arrives in cycle t + D + 6, and the verdict takes it in that cycle.
+Because a <= t + B, the look-ahead delays a verdict by at most B pairs plus
+the 6 cycles of its logarithm and comparison, to t + 71 at B = 64. In the
+product builds D = B = 64, so the close report and the longest look-ahead
+both give t + 71, and only a tail event can delay the verdict further.
+qual_verdict.valid is asserted for one
 cycle per window, and the other verdict fields are valid in that cycle only.
 Two verdicts can fall in consecutive cycles.
 
-Verdicts leave in sequence order without further waiting. The look-ahead of
-window n ends no later than the end of window n + 1 and its tail event comes
-no later than that, so the verdict of window n is output by 7 cycles after
-the end of window n + 1, before the earliest verdict of n + 1.
+Verdicts leave in sequence order. The look-ahead of window n ends no later
+than the end of window n + 1 and its tail event comes no later than that, so
+apart from its close report the verdict of window n is ready by 7 cycles
+after the end of window n + 1, before the earliest verdict of n + 1.
+
+PLACEHOLDER (lead): the close report of window n comes in cycle t + D + 6,
+while window n + 1 can abort from slot t + 2 on, with its verdict due in
+cycle t + 10 at the earliest. In the product builds an abort of window n + 1
+on fe_bus up to cycle t + D - 1 reaches the verdict join while window n still
+waits for its close report. The rule that orders these two verdicts, and the abort verdict
+timing that follows from it, are to be fixed.
 
 The last verdict of a drain is not delayed past its previous limit. When the
 look-ahead or window enable falls, or service ends, the look-ahead ends in
 the same fe_bus entry as the abort, halt or tail event that the front end
 issues there, so the last verdict still comes no later than 8 cycles after
-that entry. The look-ahead adds at most 6 cycles to a window whose tail guard
-ends in that entry, which stays within the same 8 cycles. In a switch drain
-the look-ahead enable stays high, so the switch waits for up to B service
-pairs and 7 cycles after the last close.
+that entry, or D + 7 cycles after the last pair of the last closed window
+when that is later. The look-ahead adds at most 6 cycles to a window whose
+tail guard ends in that entry, which stays within the same 8 cycles. In a
+switch drain the look-ahead enable stays high, so the switch waits for up to
+B service pairs and 7 cycles after the last close, and never less than the
+D + 7 cycles of the close report.
 
 qual_stats takes the statistics of a closed window in cycle t + 8, which is
 never later than the window's verdict, and holds them until the next closed
@@ -903,8 +921,9 @@ block gain test. Table 9 restates them in cycles at B = 64. The solve, update
 and job latencies are those of the Solver Specification and the Controller
 Specification (section 10 of each). The turnaround lies below the 1,024
 cycles of the shortest legal window, so the verdict and result of a window
-are complete before the next window closes. The 8 cycles of the hold bound
-lie within the front-end term of the Sequencer Specification (section 3.3).
+are complete before the next window closes. The qualifier's share of the
+hold bound lies within the front-end term of the Sequencer Specification
+(section 3.3).
 
 .. list-table:: Table 9. Verdict path budgets
    :header-rows: 1
@@ -912,8 +931,8 @@ lie within the front-end term of the Sequencer Specification (section 3.3).
 
    * - Item
      - Cycles
-   * - Verdict after the last pair, no look-ahead wait
-     - 8
+   * - Verdict after the last pair, earliest
+     - D + 7: 71 in the product builds, 9 in the reduced build
    * - Verdict after the last pair, longest look-ahead
      - 71 (64 pairs and 7 cycles)
    * - Verdict after an abort
@@ -924,7 +943,8 @@ lie within the front-end term of the Sequencer Specification (section 3.3).
      - 469 at most: the verdict after 256, a solve of 126, a controller
        update of 22, a Jacobian job of 43 and its centre error write of 22
    * - Added to the hold bound by the qualifier
-     - 8 after the entry that ends service
+     - 8 after the entry that ends service, or D + 7 after the last pair
+       of the last closed window when that is later
 
 11. Reset
 =========
