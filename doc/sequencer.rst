@@ -217,11 +217,11 @@ three cycles between two units does not end the drain early.
 
 Let t0 be the first cycle of a hold request made in RUN (the first cycle with
 tx_en low, or the first cycle with cfg.freeze high). HOLD is reached no later
-than cycle t0 + d + 768, with d the front end's delay in use in cycle t0
+than cycle t0 + d + 832, with d the front end's delay in use in cycle t0
 (Front End Specification, section 3). d equals cfg.tx_delay except after a
-tx_delay write that the front end has not yet taken up, and a write during the
-drain does not change it. At the largest d of 63 this is 831 cycles (10.4 us). Table 3 gives
-the terms of the bound.
+tx_delay write that the front end has not yet taken up, and a write during
+the drain does not change it. At the largest d of 63 this is 895 cycles
+(11.2 us). Table 3 gives the terms of the bound.
 
 .. list-table:: Table 3. Hold bound
    :header-rows: 1
@@ -232,7 +232,7 @@ the terms of the bound.
    * - Request sampled, DRAIN entered, framer enable low
      - 2
    * - Front end, qualifier and correlation engine idle, last verdict issued
-     - d + 32
+     - d + 96
    * - One window solve
      - 400
    * - One controller update
@@ -244,21 +244,24 @@ the terms of the bound.
    * - Idle confirmation and state update
      - 6
    * - Total
-     - d + 768
+     - d + 832
 
-guard_off does not enter the bound, because the halt ends a tail guard at once.
-Nor does the qualifier's look-ahead block, because the fall of seq_fe_look_en
-ends it in the same front-end entry as the halt, and the last verdict then
-still comes within the front-end term of Table 3.
+guard_off does not enter the bound, because the halt ends a tail guard at
+once. Nor does the qualifier's look-ahead block, because the fall of
+seq_fe_look_en ends it in the same front-end entry as the halt, and the last
+verdict then still comes within the front-end term of Table 3. That term
+includes the 64-cycle delay line of the correlation engine, whose close
+report of the last closed window comes 70 cycles after its last pair
+(Correlation Engine Specification, section 6).
 The bound rests on the following conditions on the other units, counted from
 the DRAIN entry cycle D. They hold for every build with a minimum window of
 1,024 pairs, because windows then close at least 769 cycles apart at the
 verdict, which is longer than one solve, its update, one job and the K write.
 
 * fe_seq_busy, qual_seq_busy, corr_seq_busy and qual_verdict.valid are low
-  from D + d + 32 on.
+  from D + d + 96 on.
 * At most one window solve is running at D or starts after D, and it starts
-  no later than D + d + 32. An accept verdict that waits for the solver
+  no later than D + d + 96. An accept verdict that waits for the solver
   (solver_busy high before the start) also ends by then.
 * At most one Jacobian job starts after D, and it starts within 464 cycles of
   the last solve start.
@@ -268,9 +271,9 @@ verdict, which is longer than one solve, its update, one job and the K write.
 * ctrl_seq_busy and ctrl_seq_jac_pending are high only within 464 cycles of a
   solve start or 264 cycles of a job start.
 
-Under these conditions the last active cycle is at most D + d + 758,
-and HOLD is entered five cycles later, no later than t0 + d + 765, so
-Table 3 keeps three cycles of margin. A reduced build with a minimum window of 16 pairs can have a second accepted
+Under these conditions the last active cycle is at most D + d + 822, and
+HOLD is entered five cycles later, no later than t0 + d + 829, so Table 3
+keeps three cycles of margin. A reduced build with a minimum window of 16 pairs can have a second accepted
 window waiting behind a running solve, so the bound does not apply there and
 its checker does not test it.
 
@@ -516,11 +519,12 @@ cycles also end the drain.
 
 The drain leaves no open window, no tail guard, no held snapshot, no solve,
 update or Jacobian job in flight, so every result of the old element has been
-applied before obs_sel moves. Because seq_fe_look_en stays high during a
-switch drain, the verdict of the last window waits for its look-ahead block,
-up to 64 service pairs and 7 cycles after its close (Qualifier
-Specification, verdict timing), and qual_seq_busy keeps the drain from
-ending before it. The controller's bank-write rule then holds for
+applied before obs_sel moves. The verdict of the last closed window comes
+no earlier than 71 cycles after its last pair in the product builds, when
+the correlation engine's close report arrives, and because seq_fe_look_en
+stays high during a switch drain it also waits for its look-ahead block, up
+to 64 service pairs and 7 cycles after its close (Qualifier Specification,
+verdict timing). qual_seq_busy keeps the drain from ending before it. The controller's bank-write rule then holds for
 every result, and no window carries pairs of two elements.
 
 9. Status
@@ -634,7 +638,7 @@ latencies in place of the full ones. Table 7 gives the parameters of the run.
 
    * - Term
      - Cycles
-   * - Front end, qualifier and correlation engine (d + 32)
+   * - Front end, qualifier and correlation engine (d + 96)
      - 5
    * - Window solve (400)
      - 8
