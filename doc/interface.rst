@@ -1174,7 +1174,8 @@ offsets within the block. Words at offsets 0x10 to 0x2F are two-word
 registers. All are read only and show the live value of the controller's
 bank and output stage. SKEW_CODE holds the last code driven on obs_skew while
 the element was observed and settled (32 after reset), and PHI_SHIFT the
-front end's stored phi scale of the element.
+phi scale p of the element's most recent window that completed its phi scale
+block (0 after reset).
 
 .. list-table:: Table 18. Element status, offsets from 0x1100 + 0x40·e
    :header-rows: 1
@@ -1236,8 +1237,8 @@ front end's stored phi scale of the element.
    * - 0x0C
      - PHI_SHIFT
      - 3:0
-     - Stored phi scale p of the element, 0 to 15 (Front End
-       Specification)
+     - Phi scale p of the element's most recent window that completed its
+       scale block, 0 to 15 (Front End Specification, section 9.3)
    * - 0x0D
      - TRIP_CAUSE
      - 2:0
@@ -1372,7 +1373,8 @@ are those of the last closed window. All are read only.
    * - 0x2001
      - VERDICT_SEQ
      - 11:0
-     - Sequence number of the window in bits 7:0, phi scale p in bits 11:8
+     - Sequence number of the window in bits 7:0, phi scale p in bits 11:8.
+       p is 0 for a window aborted within its phi scale block.
    * - 0x2002
      - CAUSE_MASK
      - 15:0
@@ -1465,7 +1467,7 @@ is an accept.
      - A phi component saturated on an unclipped pair
    * - 14
      - PHI_SCALE
-     - Peak phi below the scale's prediction by more than the headroom
+     - Peak phi below the scale block's prediction by more than the headroom
        plus one step, or a mean level whose own scale lies two or more
        steps above p
    * - 15
@@ -1675,7 +1677,8 @@ STARVE_LIMIT and stays there until the next solved window. The bit is set
 when an outcome moves the count onto the limit. After a limit below the
 count is written, the next outcome does so unless it or another outcome of
 its cycle is a solved window. A limit written equal to the count does not set
-the bit, and a limit of 0 holds the count at 0.
+the bit, and a limit of 0 holds the count at 0. The bit is never set in a
+cycle without a window outcome.
 
 7. Concurrent Requests
 ======================
