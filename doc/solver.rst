@@ -81,9 +81,11 @@ counts as present while corr_snap_valid is high, except in the cycle in which
 solver_corr_release is asserted and while the solver is reading it.
 
 The verdict and the snapshot may arrive in either order. The snapshot of a
-closed window must be presented before the verdict of the next window, which
-the correlation and qualifier pipelines meet with a wide margin. The join then
-acts as follows.
+closed window must be presented before the verdict of the next window. The
+qualifier's verdict of a closed window waits for the correlation engine's
+close report, which comes in the cycle the snapshot is captured (Qualifier
+Specification, verdict timing), so the snapshot is present before that
+verdict and before every later one. The join then acts as follows.
 
 - A matching accept starts the window solve as soon as the solver is idle. The
   snapshot is read in the three cycles after the start cycle, and
