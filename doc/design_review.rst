@@ -16,14 +16,15 @@ faults they could show. A second reading of the fixed plan found three more
 cases, and the fixes of those were read once more. The revisions after the
 first build had a reading of their own, and one more case was found while the
 revised build was tested. The revisions after release 1.0 were read by one
-more reviewer. Runs at the ports found nine more faults before release
-1.1. Each row below names the failing case, its
+more reviewer. Runs at the ports found ten more faults before release 1.1,
+and one more fault, which those runs showed, was repaired after it. Each row
+below names the failing case, its
 severity, the fix now in the specification and the test, proof or make target
 that covers it. Where a covering test still fails, a proof finds a
 counterexample or a case has no test of its own, the row says so. The
 failing tests stand in the known issues of the README.
 
-The record holds findings 1 to 41, numbered across its tables. A test is
+The record holds findings 1 to 42, numbered across its tables. A test is
 named as in its list, and a name with a part in braces stands for every
 choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
 look_freeze_dpd4).
@@ -383,11 +384,11 @@ reading by a reviewer with no part in it.
        1.0 to 1.5 LSB-equivalent (6 to 51 at 0.05 of full scale), and the
        window is accepted and applied.
      - Wrong result
-     - Each element keeps the peak of its own most recent closed window,
-       and a window of that element opens with the phi scale of that peak
-       whatever happened since. p = 0 holds only before the element's first
-       closed window after reset. A louder burst after a gap can saturate
-       phi in its first window, which is then refused with PHI_SAT.
+     - Each element kept the peak of its own most recent closed window, and
+       a window of that element opened with the phi scale of that peak
+       whatever happened since. The fixes of findings 30 and 42 replaced
+       this rule, and a window takes its scale from its own first block, so
+       an abort, a gap or a switch leaves no window at p = 0.
      - phi_scale_{005,010,025,035}_{dpd1,dpd4}, phi_sat_reject_dpd1,
        phi_sat_reject_dpd4 and
        operating_accuracy_{4k,64k}_{fs005,fs010,fs025,fs035}_{dpd1,dpd4}.
@@ -464,14 +465,11 @@ lists the findings.
        reset at gaps, or bursts alternating between -12 and -18 dBFS, every
        window is refused, and in DPD-4 every switch resets p.
      - Hang (starvation), lost windows
-     - p is chosen at open from the element's last complete block level,
-       with the expected peak-to-mean at the window's N and two octaves of
-       headroom, kept per element and not reset by switches or gaps.
-       The correlation engine's phi_low refuses a peak below the prediction
-       by more than the headroom plus one step. Since the repair of finding
-       41, a window two or more steps below its own scale is refused too,
-       so bursts of one window alternating by 6 dB starve again and
-       phi_bursts_{dpd1,dpd4} fail (known issue).
+     - p is set from a block level with the expected peak-to-mean at the
+       window's N and two octaves of headroom, and the block is the
+       window's own first block (finding 42). The correlation engine's
+       phi_low refuses a peak below the prediction by more than the
+       headroom plus one step.
      - phi_bursts_{dpd1,dpd4}, phi_switch_dpd4, phi_low_reject_{dpd1,dpd4},
        phi_sat_reject_{dpd1,dpd4} and
        operating_accuracy_{4k,64k}_{fs005,fs010,fs0032}_{dpd1,dpd4}
@@ -609,9 +607,42 @@ a reading by a reviewer with no part in them.
      - Wrong result
      - The qualifier forms the scale of the window's own mean level with the
        front end's formula and refuses the window with CAUSE_PHI_SCALE when
-       that scale lies two or more steps above its p. Bursts of one window
-       alternating by 6 dB then lose most windows (finding 30).
+       that scale lies two or more steps above its p. With p from the
+       window's own first block (finding 42) the test refuses a window
+       whose level falls after that block.
      - phi_drop_first_005_{dpd1,dpd4}, phi_drop_first_006_{dpd1,dpd4} and
        phi_drop_first_008_{dpd1,dpd4}. phi_drop_first_006_dpd1 and
        phi_drop_first_008_dpd1 fail the 0.12 LSB-equivalent stated at 0.10
        of full scale (known issue).
+
+9. Faults repaired after release 1.1
+====================================
+
+The phi_bursts runs at the ports of both builds failed at release 1.1, with
+the repair of finding 41 in place. Table 8 lists the fault and its repair,
+which changes the specification and has not had a reading by a reviewer
+with no part in it.
+
+.. list-table:: Table 8. Faults repaired after release 1.1
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - One-window bursts alternating between -12 and -18 dBFS. p came from
+       the element's level before the window, so every window was three
+       steps off its own scale, the louder ones saturating phi and the
+       quieter ones refused by the own-level test. 1 of 24 closed windows
+       was accepted at N = 4,096 and 4 of 40 at N = 1,024, with 23 and 15
+       in a row refused.
+     - Hang (starvation)
+     - p is set from the window's own first block of 2^s pairs, and the
+       correlation engine delays its multiplies by one block (64 cycles in
+       the product builds), so every pair of the window is multiplied at
+       that p (Front End Specification, section 9, and Correlation Engine
+       Specification, section 5).
+     - phi_bursts_{dpd1,dpd4} and phi_bursts_1k_{dpd1,dpd4}
