@@ -18,8 +18,9 @@ the x and y power of eight equal segments. At the close it applies the power,
 crest-factor, clip and occupancy limits, checks the segments for a gain step
 or a data gap, and joins the result with the front end's tail event and the
 correlation engine's close report. Every window that the front end opens
-produces exactly one verdict, in sequence order, whether it closed or
-aborted.
+produces exactly one verdict, whether it closed or aborted. Verdicts are
+in sequence order, except that an aborted window's verdict can precede that
+of a closed window still waiting for its close report (section 10.3).
 
 Beside the segments, a short-block gain test compares the power ratio of
 every block of up to 64 pairs, and of overlapping 16-pair spans, with the
@@ -859,22 +860,30 @@ report arrives in cycle t + D + 6, and the verdict takes it in that cycle.
 Because a <= t + B, the look-ahead delays a verdict by at most B pairs plus
 the 6 cycles of its logarithm and comparison, to t + 71 at B = 64. In the
 product builds D = B = 64, so the close report and the longest look-ahead
-both give t + 71, and only a tail event can delay the verdict further.
-qual_verdict.valid is asserted for one
-cycle per window, and the other verdict fields are valid in that cycle only.
-Two verdicts can fall in consecutive cycles.
+both give t + 71, and only a tail event can delay the verdict further. The
+verdict is one cycle later when an aborted window's verdict takes that cycle
+(see below). qual_verdict.valid is asserted for one cycle per window, and the
+other verdict fields are valid in that cycle only. Two verdicts can fall in
+consecutive cycles.
 
-Verdicts leave in sequence order. The look-ahead of window n ends no later
-than the end of window n + 1 and its tail event comes no later than that, so
-apart from its close report the verdict of window n is ready by 7 cycles
-after the end of window n + 1, before the earliest verdict of n + 1.
+Closed windows receive their verdicts in sequence order. The look-ahead of
+window n ends no later than the end of window n + 1 and its tail event comes
+no later than that, and the close report of window n comes D + 6 cycles
+after its last pair, so the verdict of window n is ready before that of a
+closed window n + 1.
 
-PLACEHOLDER (lead): the close report of window n comes in cycle t + D + 6,
-while window n + 1 can abort from slot t + 2 on, with its verdict due in
-cycle t + 10 at the earliest. In the product builds an abort of window n + 1
-on fe_bus up to cycle t + D - 1 reaches the verdict join while window n still
-waits for its close report. The rule that orders these two verdicts, and the abort verdict
-timing that follows from it, are to be fixed.
+An aborted window does not wait. Window n + 1 can open on the slot after the
+close of window n and abort while window n still waits for its close report,
+and windows can open and abort every second slot. The verdict of an aborted
+window is therefore output in cycle t + 8 also while an earlier closed window
+waits, and it then precedes that window's verdict. A closed window whose
+verdict is ready in the cycle of an aborted window's verdict is output one
+cycle later. Verdicts of aborted windows come at most every second cycle, so
+this delays a closed window by one cycle at a time. Only the one closed
+window that waits can be overtaken, every window still receives exactly one
+verdict, and the verdicts of closed windows keep their order. The solver
+discards an aborted window's verdict, because it owns no snapshot (Solver
+Specification, section 3).
 
 The last verdict of a drain is not delayed past its previous limit. When the
 look-ahead or window enable falls, or service ends, the look-ahead ends in
