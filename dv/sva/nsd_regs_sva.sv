@@ -222,6 +222,22 @@ module nsd_regs_sva
 
   assert property (irq == $past(|(irq_status & irq_enable)));
 
+  // Starvation is judged only on a window outcome, and a solved window in the
+  // same cycle resets the count instead
+  logic window_reject;
+  logic window_unsolved;
+  logic window_solved;
+
+  assign window_reject   = qual_verdict.valid && !qual_verdict.accept;
+  assign window_unsolved = solver_result.valid && !solver_result.jacobian && solver_result.status != RES_OK;
+  assign window_solved   = solver_result.valid && !solver_result.jacobian && solver_result.status == RES_OK;
+
+  a_starve_on_outcome :
+  assert property (irq_set[IRQ_STARVE_BIT] |-> window_reject || window_unsolved);
+
+  a_starve_not_solved :
+  assert property (irq_set[IRQ_STARVE_BIT] |-> !window_solved);
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
