@@ -14,8 +14,8 @@ module nsd_sequencer_sva
     parameter int SOLVE_CYCLES  = 400,
     parameter int UPDATE_CYCLES = 64,
     parameter int JOB_CYCLES    = 200,
-    parameter int PIPE_CYCLES   = 32,
-    parameter int HOLD_FIXED    = 768
+    parameter int PIPE_CYCLES   = 96,
+    parameter int HOLD_FIXED    = 832
 ) (
     input logic clk,
     input logic rst_n,

@@ -316,7 +316,7 @@ module nsd_loop_checker
   // ---------------------------------------------------------------------------
   localparam int BANK_CHECK_DELAY = 4;
   localparam int UPDATE_DELAY     = 22;
-  localparam int HOLD_MARGIN      = 768;
+  localparam int HOLD_MARGIN      = 832;
   localparam int HALF_CODE        = 1 << (CODE_FRAC - 1);
   localparam int REF_SETTLE       = 1;
   localparam int RESTART_WINDOW   = 4;
