@@ -6,8 +6,9 @@
 """Rates at which clean windows at a steady level are refused by the phi
 scale tests, for Gaussian x quantized to 10 bits.
 
-Each trial draws the block that sets p (the last block of the window before,
-at the same level) and then the window. It counts the windows whose own mean
+Each trial draws one window, and p and m come from its own scale block, the
+first 2^s pairs. s is 6 in the product builds (L of 10 and above) and 1 in
+the reduced build (L below 10). A trial counts the windows whose own mean
 level sets a scale two or more steps above p (the qualifier's test), whose
 peak |phi| lies below 2^(9 + m) (the correlation engine's phi_low), and whose
 phi saturates. Levels are swept over a geometric grid, so every position of
@@ -43,17 +44,21 @@ def draw(rng, sigma, pairs):
     return np.clip(samples, -FULL_SCALE, FULL_SCALE - 1)
 
 
-def trial(rng, rms, log2n):
-    block_log2 = min(log2n - 3, 6)
-    sigma = rms * FULL_SCALE / np.sqrt(2.0)
+def scale_block_log2(log2n):
+    log2n_low = 10 if log2n >= 10 else 4
+    return min(log2n_low - 3, 6)
 
-    block = draw(rng, sigma, 1 << block_log2)
-    q = scale_steps(int((block ** 2).sum()), log2n, block_log2)
-    shift = min(max(q, 0), 15)
-    margin = min(max(-q, 0), 2)
+
+def trial(rng, rms, log2n):
+    block_log2 = scale_block_log2(log2n)
+    sigma = rms * FULL_SCALE / np.sqrt(2.0)
 
     window = draw(rng, sigma, 1 << log2n)
     power = (window ** 2).sum(axis=1)
+
+    q = scale_steps(int(power[:1 << block_log2].sum()), log2n, block_log2)
+    shift = min(max(q, 0), 15)
+    margin = min(max(-q, 0), 2)
     cube = window * power[:, None]
     phi_full = (cube * (1 << shift) + 4096) >> 13
     phi = np.clip(phi_full, -PHI_MAX - 1, PHI_MAX)
@@ -75,7 +80,7 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    print("L  windows  own-level  phi_low  phi_sat")
+    print("L  s  windows  own-level  phi_low  phi_sat")
     for log2n in (int(word) for word in args.log2n.split(",")):
         windows = max(args.windows >> max(log2n - 10, 0), 50)
         counts = np.zeros(3, dtype=np.int64)
@@ -85,7 +90,8 @@ def main():
                 counts += np.array(trial(rng, rms, log2n), dtype=np.int64)
                 total += 1
         rates = counts / total
-        print(f"{log2n:<2} {total:8d}  {rates[0]:9.2e}  {rates[1]:7.2e}  {rates[2]:7.2e}")
+        print(f"{log2n:<2} {scale_block_log2(log2n)}  {total:8d}  {rates[0]:9.2e}  {rates[1]:7.2e}  "
+              f"{rates[2]:7.2e}")
 
 
 if __name__ == "__main__":
