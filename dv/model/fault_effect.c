@@ -498,7 +498,7 @@ static void measure_clean(const char *stim, int seeds, int windows, FILE *out) {
     int code_q = (int)floor(nsd_plant_get(0, "lsq_opt_q") + 0.5);
     nsd_plant_dac(0, code_i, code_q, 1);
 
-    /* window 0 opens with no phi scale and is left out */
+    /* counts from window 1 */
     while (done < windows) {
       run_step();
       window_t *w = &run.win[next & 255];

@@ -112,6 +112,7 @@ enum {
   OBS_OUT_ST_NEXT_SEQ,
   OBS_OUT_N_VALID,
   OBS_OUT_N_TAG,
+  OBS_OUT_FE_PHI_MARGIN,
   OBS_OUT_PHI_STORE
 };
 
@@ -128,6 +129,7 @@ void nsd_obs_cycle(int elements, const int *in, int *out, long long *sums) {
                    &out[OBS_OUT_FE_X_IM], &out[OBS_OUT_FE_Y_RE], &out[OBS_OUT_FE_Y_IM],
                    &out[OBS_OUT_FE_X_POW], &out[OBS_OUT_FE_Y_POW]);
   out[OBS_OUT_FE_SERVICE] = nsd_obs_service();
+  out[OBS_OUT_FE_PHI_MARGIN] = nsd_obs_phi_margin();
   out[OBS_OUT_TAIL_VALID] =
       nsd_obs_tail(&out[OBS_OUT_TAIL_OK], &out[OBS_OUT_TAIL_HALT], &out[OBS_OUT_TAIL_TAG]);
   out[OBS_OUT_V_VALID] = nsd_obs_verdict(&out[OBS_OUT_V_ACCEPT], &out[OBS_OUT_V_CAUSE],

@@ -27,12 +27,13 @@
 #define DC_FRAC        22
 #define FE_LATENCY     5   /* ports to fe_bus */
 #define S1_CYCLE       2   /* slot processed in the framer */
-#define CLOSE_DECIDE   5   /* overrun decided with the release of t + 5 */
+#define CLOSE_DECIDE   5   /* overrun decided with the release of t + D + 5 */
+#define CLOSE_VERDICT  1   /* close report to the earliest verdict */
 #define VERDICT_DELAY  8
 #define LOOK_DELAY     7   /* look-ahead end to verdict */
 #define BLOCK_LOG2MAX  6
-#define LEVEL_DELAY    2   /* S1 to S3 */
-#define STATUS_SLOTS   6   /* fe_status.phi_shift reflects slot t - 6 */
+#define STATUS_SLOTS   6   /* fe_status.phi_shift holds scale blocks up to slot t - 6 */
+#define CORR_LINE      128 /* correlation delay line ring, at least D + 1 */
 #define PHI_SHIFT_MAX  15
 #define PHI_SHIFT_RESET 0
 #define PHI_LOW_POWER  (1 << 18)
@@ -57,8 +58,13 @@ typedef struct {
 typedef struct {
   int service, pair, first, last, clip, rail_hit, abort_flag, abort_cause, tag, phi_margin;
   int x_re, x_im, y_re, y_im, x_pow, y_pow;
-  int elem_d; /* element of the slot, for the level blocks only */
 } fe_entry_t;
+
+/* One entry of the correlation engine's delay line */
+typedef struct {
+  int8_t  pair, first, last, clip;
+  int16_t x_re, x_im, y_re, y_im;
+} line_entry_t;
 
 typedef struct {
   int valid, ok, halt, tag;
@@ -160,12 +166,10 @@ static struct {
   int     tail_active;
   int     tail_left;
   int     tail_tag;
-  int     level_active;
-  int     level_elem;
-  int     level_count;
-  int64_t level_sum;
+  int     scale_log2;
+  int     scale_count;
+  int64_t scale_sum;
   int     phi_store[MAX_ELEMENTS];
-  int     margin_store[MAX_ELEMENTS];
   int     phi_history[SCHEDULE][MAX_ELEMENTS];
 
   fe_entry_t   fe_sched[SCHEDULE];
@@ -202,6 +206,10 @@ static struct {
   int      stats_pending;
 
   /* correlation */
+  line_entry_t    line[CORR_LINE];
+  int             line_lasts;
+  int             corr_tag;
+  int             corr_margin;
   sums_t          acc;
   int             acc_phi_sat;
   int             acc_phi_big;
@@ -303,13 +311,10 @@ static void clear_state(void) {
   m.tail_active = 0;
   m.tail_left = 0;
   m.tail_tag = 0;
-  m.level_active = 0;
-  m.level_elem = 0;
-  m.level_count = 0;
-  m.level_sum = 0;
+  m.scale_count = 0;
+  m.scale_sum = 0;
   for (int elem = 0; elem < MAX_ELEMENTS; elem++) {
     m.phi_store[elem] = PHI_SHIFT_RESET;
-    m.margin_store[elem] = 0;
     for (int slot = 0; slot < SCHEDULE; slot++) m.phi_history[slot][elem] = PHI_SHIFT_RESET;
   }
   memset(m.fe_sched, 0, sizeof(m.fe_sched));
@@ -322,6 +327,10 @@ static void clear_state(void) {
   memset(&m.stats_now, 0, sizeof(m.stats_now));
   m.block_dev_now = 0;
   m.stats_pending = 0;
+  memset(m.line, 0, sizeof(m.line));
+  m.line_lasts = 0;
+  m.corr_tag = 0;
+  m.corr_margin = 0;
   m.close_count = 0;
   memset(&m.close_now, 0, sizeof(m.close_now));
   memset(&m.close_next, 0, sizeof(m.close_next));
@@ -348,6 +357,7 @@ void nsd_obs_init(int elements, int log2n_low) {
   memset(&m, 0, sizeof(m));
   m.elements = elements;
   m.log2n_low = log2n_low;
+  m.scale_log2 = log2n_low - 3 < BLOCK_LOG2MAX ? log2n_low - 3 : BLOCK_LOG2MAX;
   build_log2_table();
   clear_state();
 }
@@ -404,7 +414,7 @@ static tail_entry_t tail_event(int ok, int halt, int tag) {
 }
 
 /* ---------------------------------------------------------------------------
- * Phi scale: level blocks of the observed element in S3
+ * Phi scale from the scale block of each window
  * --------------------------------------------------------------------------- */
 /* Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave */
 static const int peak_to_mean[LOG2N_MAX + 1] = {0,  0,  0,  0,  28, 33, 36, 40, 42,
@@ -430,51 +440,15 @@ static void tag_set_phi(int *tag, int shift) {
   *tag = (*tag & ~(0xF << OBS_TAG_PHI_SHIFT_LSB)) | ((shift & 0xF) << OBS_TAG_PHI_SHIFT_LSB);
 }
 
-/* The framer opened the window in S1 with a placeholder p and m. Its first
- * pair takes them here, two slots later, so the entries already scheduled
- * for it are given them too. */
-static void window_takes_phi(int64_t slot, int seq, int shift, int margin) {
-  for (int64_t s = slot; s <= slot + LEVEL_DELAY; s++) {
-    fe_entry_t *e = &m.fe_sched[(s + FE_LATENCY) % SCHEDULE];
-    if ((e->pair || e->abort_flag) && tag_seq(e->tag) == seq) {
-      tag_set_phi(&e->tag, shift);
-      e->phi_margin = margin;
-    }
-  }
-  if (tag_seq(m.open_tag) == seq) {
-    tag_set_phi(&m.open_tag, shift);
-    m.open_margin = margin;
-  }
-}
-
-static void level_slot(int64_t slot) {
-  const fe_entry_t *e = &m.fe_sched[(slot + FE_LATENCY) % SCHEDULE];
-  int log2n = clamp_int(m.cfg.win_log2, m.log2n_low, LOG2N_MAX);
-  int block_log2 = log2n - 3 < BLOCK_LOG2MAX ? log2n - 3 : BLOCK_LOG2MAX;
-
-  if (e->first)
-    window_takes_phi(slot, tag_seq(e->tag), m.phi_store[e->elem_d & 3],
-                     m.margin_store[e->elem_d & 3]);
-
-  if (!e->service) {
-    m.level_active = 0;
-  } else {
-    if (!m.level_active || e->elem_d != m.level_elem || e->first) {
-      m.level_active = 1;
-      m.level_elem = e->elem_d;
-      m.level_count = 0;
-      m.level_sum = 0;
-    }
-    m.level_count++;
-    m.level_sum += e->x_pow;
-    if (m.level_count >= 1 << block_log2) {
-      int steps = phi_steps_of_block(m.level_sum, log2n, block_log2);
-      m.phi_store[m.level_elem & 3] = clamp_int(steps, 0, PHI_SHIFT_MAX);
-      m.margin_store[m.level_elem & 3] = clamp_int(-steps, 0, PHI_MARGIN_MAX);
-      m.level_active = 0;
-    }
-  }
-  memcpy(m.phi_history[slot % SCHEDULE], m.phi_store, sizeof(m.phi_store));
+/* The block's last pair is taken here in S1. The front end forms p two
+ * slots later in S3, and the entry of the next slot takes it by a bypass,
+ * so the open window's tag carries p from the next slot on. */
+static void window_takes_phi(void) {
+  int steps = phi_steps_of_block(m.scale_sum, tag_log2n(m.open_tag), m.scale_log2);
+  int shift = clamp_int(steps, 0, PHI_SHIFT_MAX);
+  tag_set_phi(&m.open_tag, shift);
+  m.open_margin = clamp_int(-steps, 0, PHI_MARGIN_MAX);
+  m.phi_store[(m.open_tag >> OBS_TAG_ELEM_LSB) & 3] = shift;
 }
 
 /* ---------------------------------------------------------------------------
@@ -567,6 +541,8 @@ static void frontend_slot(int64_t slot) {
       m.next_seq = (m.next_seq + 1) & 0xFF;
       m.open = 1;
       m.count = 1;
+      m.scale_count = 0;
+      m.scale_sum = 0;
       entry.pair = 1;
       entry.first = 1;
       break;
@@ -613,7 +589,13 @@ static void frontend_slot(int64_t slot) {
     entry.tag = m.open_tag;
     entry.phi_margin = m.open_margin;
   }
-  entry.elem_d = control->elem;
+
+  /* Scale block, the first 2^s pairs of the window */
+  if (entry.pair && m.scale_count < 1 << m.scale_log2) {
+    m.scale_sum += entry.x_pow;
+    if (++m.scale_count == 1 << m.scale_log2) window_takes_phi();
+  }
+  memcpy(m.phi_history[slot % SCHEDULE], m.phi_store, sizeof(m.phi_store));
 
   int64_t out_cycle = slot + FE_LATENCY;
   m.fe_sched[out_cycle % SCHEDULE] = entry;
@@ -876,9 +858,6 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
       m.run_length = 0;
       m.run_fail = 0;
       memset(m.hist, 0, sizeof(m.hist));
-      memset(&m.acc, 0, sizeof(m.acc));
-      m.acc_phi_sat = 0;
-      m.acc_phi_big = 0;
       block_start(&m.block, tag_log2n(e->tag));
     }
 
@@ -924,26 +903,10 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
           m.dc_seg[rail][segment] += word[rail];
         }
       }
-
-      /* correlation terms */
-      int64_t xr = e->x_re, xi = e->x_im, yr = e->y_re, yi = e->y_im;
-      int     shift = tag_phi_shift(e->tag);
-      int64_t pr = round_phi(xr * e->x_pow, shift, &m.acc_phi_sat);
-      int64_t pi = round_phi(xi * e->x_pow, shift, &m.acc_phi_sat);
-      if (pr * pr + pi * pi >= (int64_t)PHI_LOW_POWER << (2 * e->phi_margin)) m.acc_phi_big = 1;
-      m.acc.a += e->x_pow;
-      m.acc.b_re += xr * pr + xi * pi;
-      m.acc.b_im += xr * pi - xi * pr;
-      m.acc.c += pr * pr + pi * pi;
-      m.acc.c1_re += xr * yr + xi * yi;
-      m.acc.c1_im += xr * yi - xi * yr;
-      m.acc.c2_re += pr * yr + pi * yi;
-      m.acc.c2_im += pr * yi - pi * yr;
-      m.acc.py += e->y_pow;
     }
 
     if (e->last) {
-      if (m.waiting_count >= WAITING || m.close_count >= WAITING) {
+      if (m.waiting_count >= WAITING) {
         model_error("too many windows waiting");
       } else {
         closed_t *w = &m.waiting[m.waiting_count++];
@@ -962,13 +925,6 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
         memcpy(m.hist_staged, m.hist, sizeof(m.hist));
         m.hist_pending = 1;
         m.hist_pending_cycle = cycle + 1;
-
-        pending_close_t *p = &m.closes[m.close_count++];
-        p->cycle = cycle;
-        p->tag = e->tag;
-        p->phi_sat = m.acc_phi_sat;
-        p->phi_low = tag_phi_shift(e->tag) < PHI_SHIFT_MAX && !m.acc_phi_big;
-        p->sums = m.acc;
       }
     }
   }
@@ -993,7 +949,74 @@ static void consume_fe(int64_t cycle, const fe_entry_t *e, const tail_entry_t *t
   }
 }
 
-/* Overrun decision with the release of cycle t + 5, capture in t + 6 */
+/* ---------------------------------------------------------------------------
+ * Correlation engine: delay line and accumulators
+ * --------------------------------------------------------------------------- */
+static int corr_delay(void) { return 1 << m.scale_log2; }
+
+static void line_load(int64_t cycle, const fe_entry_t *e) {
+  line_entry_t *l = &m.line[cycle % CORR_LINE];
+  l->pair = (int8_t)e->pair;
+  l->first = (int8_t)e->first;
+  l->last = (int8_t)e->last;
+  l->clip = (int8_t)e->clip;
+  l->x_re = (int16_t)e->x_re;
+  l->x_im = (int16_t)e->x_im;
+  l->y_re = (int16_t)e->y_re;
+  l->y_im = (int16_t)e->y_im;
+  if (e->pair && e->last) m.line_lasts++;
+}
+
+/* The pair leaving the line in this cycle. A window takes its tag and
+ * margin from the fe_bus entry of the cycle in which its first pair
+ * leaves, which is the entry after its scale block. */
+static void correlation_pair(int64_t cycle, const fe_entry_t *bus) {
+  line_entry_t *l = &m.line[(cycle - corr_delay()) % CORR_LINE];
+  if (!l->pair) return;
+
+  if (l->first) {
+    m.corr_tag = bus->tag;
+    m.corr_margin = bus->phi_margin;
+    memset(&m.acc, 0, sizeof(m.acc));
+    m.acc_phi_sat = 0;
+    m.acc_phi_big = 0;
+  }
+
+  /* products of an unclipped pair */
+  if (!l->clip) {
+    int64_t xr = l->x_re, xi = l->x_im, yr = l->y_re, yi = l->y_im;
+    int64_t x_pow = xr * xr + xi * xi;
+    int     shift = tag_phi_shift(m.corr_tag);
+    int64_t pr = round_phi(xr * x_pow, shift, &m.acc_phi_sat);
+    int64_t pi = round_phi(xi * x_pow, shift, &m.acc_phi_sat);
+    if (pr * pr + pi * pi >= (int64_t)PHI_LOW_POWER << (2 * m.corr_margin)) m.acc_phi_big = 1;
+    m.acc.a += x_pow;
+    m.acc.b_re += xr * pr + xi * pi;
+    m.acc.b_im += xr * pi - xi * pr;
+    m.acc.c += pr * pr + pi * pi;
+    m.acc.c1_re += xr * yr + xi * yi;
+    m.acc.c1_im += xr * yi - xi * yr;
+    m.acc.c2_re += pr * yr + pi * yi;
+    m.acc.c2_im += pr * yi - pi * yr;
+    m.acc.py += yr * yr + yi * yi;
+  }
+
+  if (l->last) {
+    m.line_lasts--;
+    if (m.close_count >= WAITING) {
+      model_error("too many closes pending");
+    } else {
+      pending_close_t *p = &m.closes[m.close_count++];
+      p->cycle = cycle;
+      p->tag = m.corr_tag;
+      p->phi_sat = m.acc_phi_sat;
+      p->phi_low = tag_phi_shift(m.corr_tag) < PHI_SHIFT_MAX && !m.acc_phi_big;
+      p->sums = m.acc;
+    }
+  }
+}
+
+/* Overrun decision with the release of cycle t + D + 5, capture in t + D + 6 */
 static void correlation_close(int64_t cycle, int release) {
   memset(&m.close_next, 0, sizeof(m.close_next));
   int capture = 0;
@@ -1012,11 +1035,13 @@ static void correlation_close(int64_t cycle, int release) {
     m.close_next.phi_low = p.phi_low;
     m.close_next.tag = p.tag;
     for (int k = 0; k < m.waiting_count; k++) {
-      if (m.waiting[k].tag == p.tag && !m.waiting[k].overrun_known) {
+      if (!m.waiting[k].overrun_known) {
+        if (m.waiting[k].tag != p.tag) model_error("close report with another tag than its window");
         m.waiting[k].overrun_known = 1;
         m.waiting[k].overrun = overrun;
         m.waiting[k].phi_sat = p.phi_sat;
         m.waiting[k].phi_low = p.phi_low;
+        if (cycle + 1 + CLOSE_VERDICT > m.waiting[k].due) m.waiting[k].due = cycle + 1 + CLOSE_VERDICT;
         break;
       }
     }
@@ -1052,7 +1077,7 @@ static void busy_flags(int64_t k) {
     if (m.verdicts[n].valid && m.verdicts[n].cycle > k) qual_busy = 1;
   m.out_qual_busy = qual_busy;
 
-  m.out_corr_busy = m.snap_valid || m.close_count > 0;
+  m.out_corr_busy = m.snap_valid || m.close_count > 0 || m.line_lasts > 0;
 }
 
 /* ---------------------------------------------------------------------------
@@ -1118,6 +1143,8 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
 
   /* Qualifier and correlation inputs on fe_bus in this cycle */
   consume_fe(k, &m.out_fe, &m.out_tail);
+  correlation_pair(k, &m.out_fe);
+  line_load(k, &m.out_fe);
   flush_waiting();
 
   /* Framer status after slot k - 3, then S1 of slot k - 2 */
@@ -1129,8 +1156,7 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   if (k >= STATUS_SLOTS)
     memcpy(m.out_phi_store, m.phi_history[(k - STATUS_SLOTS) % SCHEDULE], sizeof(m.out_phi_store));
 
-  /* Level blocks of slot k - 4 in S3, then S1 of slot k - 2 */
-  if (k >= S1_CYCLE + LEVEL_DELAY) level_slot(k - S1_CYCLE - LEVEL_DELAY);
+  /* S1 of slot k - 2 */
   if (k >= S1_CYCLE) frontend_slot(k - S1_CYCLE);
 
   /* Capture of this cycle's ports and control */
@@ -1182,6 +1208,8 @@ int nsd_obs_fe(int *pair, int *first, int *last, int *clip, int *rail_hit, int *
 }
 
 int nsd_obs_service(void) { return m.out_fe.service; }
+
+int nsd_obs_phi_margin(void) { return m.out_fe.phi_margin; }
 
 int nsd_obs_tail(int *ok, int *halt, int *tag) {
   *ok = m.out_tail.ok;

@@ -74,6 +74,7 @@ int nsd_obs_fe(int *pair, int *first, int *last, int *clip, int *rail_hit, int *
                int *abort_cause, int *tag, int *x_re, int *x_im, int *y_re, int *y_im,
                int *x_pow, int *y_pow);
 int nsd_obs_service(void);
+int nsd_obs_phi_margin(void);
 int nsd_obs_tail(int *ok, int *halt, int *tag);
 int nsd_obs_verdict(int *accept, int *cause, int *cause_mask, int *tag);
 void nsd_obs_stats(int *tag, int *pwr_x, int *pwr_y, int *peak_x, int *clip_rail0,

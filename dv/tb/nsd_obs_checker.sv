@@ -113,7 +113,7 @@ module nsd_obs_checker
   // Model outputs of the current cycle
   // ---------------------------------------------------------------------------
   int fe_service, fe_pair, fe_first, fe_last, fe_clip, fe_rail_hit, fe_abort, fe_abort_cause;
-  int fe_tag, fe_x_re, fe_x_im, fe_y_re, fe_y_im, fe_x_pow, fe_y_pow;
+  int fe_tag, fe_phi_margin, fe_x_re, fe_x_im, fe_y_re, fe_y_im, fe_x_pow, fe_y_pow;
   int tail_valid, tail_ok, tail_halt, tail_tag;
   int v_valid, v_accept, v_block_step, v_cause, v_mask, v_tag;
   int s_tag, s_pwr_x, s_pwr_y, s_peak_x, s_clip0, s_clip1, s_clip2, s_clip3;
@@ -128,7 +128,7 @@ module nsd_obs_checker
   // One call steps the model and returns every output above, in the order of
   // nsd_model_cycle.c
   localparam int MODEL_INPUTS    = 13;
-  localparam int MODEL_PHI_STORE = 54;
+  localparam int MODEL_PHI_STORE = 55;
   localparam int MODEL_OUTPUTS   = MODEL_PHI_STORE + NUM_ELEMENTS;
   localparam int MODEL_SUMS      = 9;
 
@@ -174,6 +174,7 @@ module nsd_obs_checker
       check("front end", "fe_bus.last", fe_last, fe_bus.last);
       check("front end", "fe_bus.abort_cause", fe_abort_cause, fe_bus.abort_cause);
       check_tag("front end", "fe_bus.tag", fe_tag, fe_bus.tag);
+      check("front end", "fe_bus.phi_margin", fe_phi_margin, fe_bus.phi_margin);
       check("front end", "fe_bus.clip", fe_clip, fe_bus.clip);
       check("front end", "fe_bus.rail_hit", fe_rail_hit, fe_bus.rail_hit);
       check("front end", "fe_bus.x.re", fe_x_re, fe_bus.x.re);
@@ -344,6 +345,7 @@ module nsd_obs_checker
     st_next_seq    = model_out[51];
     n_valid        = model_out[52];
     n_tag          = model_out[53];
+    fe_phi_margin  = model_out[54];
     foreach (st_phi_store[elem]) st_phi_store[elem] = model_out[MODEL_PHI_STORE+elem];
     n_a            = model_sums[0];
     n_b_re         = model_sums[1];
