@@ -957,6 +957,13 @@ placed to a fraction of the clk period, and check MISO timing at every edge.
    * - regs_irq_dpd1
      - Every interrupt cause, status and enable, write-one-to-clear
      - 142,204
+   * - starve_lowered_limit_dpd1, starve_lowered_limit_dpd4
+     - 20 bursts of 400 cycles with 200 of TX-off abort 20 windows at
+       STARVE_LIMIT 256. With TX off and every outcome in, STARVE_LIMIT is
+       written to 10 with IRQ_ENABLE.STARVE set. STARVE stays clear and irq
+       low, also after a W1C. One more aborted window sets STARVE, and irq
+       rises exactly once. After a W1C the bit stays clear with TX off.
+     - 26,709
    * - regs_reset_dpd1, regs_reset_dpd4
      - Reset mid-window, mid-frame, mid-solve, mid-identification and with a
        load pending, pins held during reset, an SPI access and a pair in the

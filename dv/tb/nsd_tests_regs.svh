@@ -1349,6 +1349,103 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // STARVE_LIMIT lowered below the count
+  // ---------------------------------------------------------------------------
+  // Short bursts abort every window, so each burst adds one outcome without a
+  // solved window. The limit is then written below the count with TX off.
+  // Only the next outcome may set STARVE, and it does so once.
+  localparam int STARVE_BURSTS     = 20;
+  localparam int STARVE_BURST_HIGH = 400;
+  localparam int STARVE_BURST_LOW  = 200;
+  localparam int STARVE_LOW_LIMIT  = 10;
+
+  bit          starve_watch;
+  int unsigned starve_irq_rises;
+  logic        starve_irq_before;
+
+  always @(posedge clk) begin
+    if (starve_watch && irq === 1'b1 && starve_irq_before !== 1'b1) starve_irq_rises++;
+    starve_irq_before = irq;
+  end
+
+  task automatic starve_burst();
+    set_tx(1'b1);
+    cycles(STARVE_BURST_HIGH - 1);
+    set_tx(1'b0);
+    cycles(STARVE_BURST_LOW - 1);
+  endtask
+
+  // Every window that opened has its verdict
+  task automatic starve_settle(input string what, output int unsigned windows);
+    int unsigned outcomes;
+    longint      stop = cycle + 20_000;
+
+    do begin
+      cycles(200);
+      reg_read(REG_CNT_WINDOWS, windows);
+      reg_read(REG_CNT_OUTCOMES, outcomes);
+    end while (outcomes != windows && cycle < stop);
+    $display("%s: %s, CNT_WINDOWS %0d, CNT_OUTCOMES %0d, %0d accepted", test_name, what,
+             windows, outcomes, obs_accepts);
+    expect_true(outcomes == windows, $sformatf("%s: %0d outcomes of %0d windows", what, outcomes,
+                                               windows));
+  endtask
+
+  task automatic starve_expect(input bit set, input string what);
+    int unsigned status;
+    reg_read(REG_IRQ_STATUS, status);
+    cycles(2);
+    $display("%s: %s, IRQ_STATUS 0x%02h, irq %b, %0d irq rises", test_name, what, status, irq,
+             starve_irq_rises);
+    expect_true(status[IRQ_STARVE_BIT] == set && irq === set, $sformatf(
+                "%s: STARVE %0d and irq %b, expected %0d", what, status[IRQ_STARVE_BIT], irq,
+                set));
+  endtask
+
+  task automatic test_regs_starve_lowered();
+    int unsigned windows;
+    int unsigned opened;
+
+    for (int burst = 0; burst < STARVE_BURSTS; burst++) starve_burst();
+    starve_settle("after the bursts", windows);
+    expect_true(windows > STARVE_LOW_LIMIT && obs_accepts == 0, $sformatf(
+                "%0d windows with %0d accepted, expected more than %0d refused", windows,
+                obs_accepts, STARVE_LOW_LIMIT));
+    expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS below the reset limit");
+
+    // Limit lowered with no outcome in flight
+    reg_write(REG_IRQ_ENABLE, 1 << IRQ_STARVE_BIT);
+    starve_irq_rises = 0;
+    starve_watch = 1'b1;
+    reg_write(REG_STARVE_LIMIT, STARVE_LOW_LIMIT);
+    starve_expect(1'b0, $sformatf("STARVE_LIMIT %0d written below the count", STARVE_LOW_LIMIT));
+    reg_write(REG_IRQ_STATUS, 1 << IRQ_STARVE_BIT);
+    starve_expect(1'b0, "after a W1C of STARVE");
+    expect_true(starve_irq_rises == 0, $sformatf("irq rose %0d times with no outcome",
+                                                 starve_irq_rises));
+
+    // One more outcome sets it once
+    opened = windows;
+    starve_burst();
+    starve_settle("after one more burst", windows);
+    expect_true(windows == opened + 1, $sformatf("%0d windows opened in the last burst, expected 1",
+                                                 windows - opened));
+    starve_expect(1'b1, "after one more outcome");
+    expect_true(starve_irq_rises == 1, $sformatf("irq rose %0d times, expected once",
+                                                 starve_irq_rises));
+
+    // Cleared, it stays clear while TX is off
+    reg_write(REG_IRQ_STATUS, 1 << IRQ_STARVE_BIT);
+    starve_expect(1'b0, "after the second W1C");
+    cycles(DRAIN_CYCLES);
+    starve_expect(1'b0, "with TX off after the second W1C");
+    expect_true(starve_irq_rises == 1, $sformatf("irq rose %0d times, expected once",
+                                                 starve_irq_rises));
+    starve_watch = 1'b0;
+    reg_write(REG_IRQ_ENABLE, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Resets in each state, with an access and a pair in the first cycle after
   // ---------------------------------------------------------------------------
   bit reset_watch;
@@ -1621,15 +1718,16 @@
     known = 1'b1;
     nsd_random_seed(seed);
     case (name)
-      "regs_header":       test_regs_header();
-      "regs_spi_timing":   test_regs_spi_timing();
-      "regs_map":          test_regs_map();
-      "regs_wide_atomic":  test_regs_wide_atomic();
-      "regs_hist_tlm":     test_regs_hist_tlm();
-      "regs_irq":          test_regs_irq();
-      "regs_reset":        test_regs_reset();
-      "regs_high_latch":   test_regs_high_latch();
-      "regs_skew_command": test_regs_skew_command();
-      default:             known = 1'b0;
+      "regs_header":          test_regs_header();
+      "regs_spi_timing":      test_regs_spi_timing();
+      "regs_map":             test_regs_map();
+      "regs_wide_atomic":     test_regs_wide_atomic();
+      "regs_hist_tlm":        test_regs_hist_tlm();
+      "regs_irq":             test_regs_irq();
+      "regs_reset":           test_regs_reset();
+      "regs_high_latch":      test_regs_high_latch();
+      "regs_skew_command":    test_regs_skew_command();
+      "starve_lowered_limit": test_regs_starve_lowered();
+      default:                known = 1'b0;
     endcase
   endtask
