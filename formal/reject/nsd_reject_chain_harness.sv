@@ -60,7 +60,9 @@ module nsd_reject_chain_harness
       .qual_seq_busy      (qual_seq_busy)
   );
 
-  nsd_corr u_corr (
+  nsd_corr #(
+      .LOG2N_LOW(LOG2N_LOW)
+  ) u_corr (
       .clk                (clk),
       .rst_n              (rst_n),
       .fe_bus             (fe_bus),
@@ -88,6 +90,10 @@ module nsd_reject_chain_harness
   // ---------------------------------------------------------------------------
   // Front end framing rules
   // ---------------------------------------------------------------------------
+  // A window's phi scale is set at the entry just past its scale block, so
+  // its tag may change there and nowhere else.
+  localparam int BLOCK_PAIRS = 1 << ((LOG2N_LOW - 3 < 6) ? LOG2N_LOW - 3 : 6);
+
   logic                   open_q;
   logic     [COUNT_W-1:0] count_q;
   win_tag_t               tag_q;
@@ -116,6 +122,7 @@ module nsd_reject_chain_harness
         open_q <= 1'b0;
       end else if (fe_bus.pair) begin
         count_q <= count_q + 1'b1;
+        if (count_q == COUNT_W'(BLOCK_PAIRS)) tag_q <= fe_bus.tag;
       end else if (fe_bus.abort) begin
         open_q <= 1'b0;
       end
@@ -157,12 +164,20 @@ module nsd_reject_chain_harness
         assume (fe_bus.tag.seq == next_seq_q);
         assume (fe_bus.tag.log2n == LOG2N_W'(LOG2N_LOW));
       end
+      if ((fe_bus.pair && !fe_bus.first) || fe_bus.abort) begin
+        assume (open_q);
+        assume (fe_bus.tag.seq == tag_q.seq && fe_bus.tag.elem == tag_q.elem && fe_bus.tag.log2n == tag_q.log2n);
+        if (count_q != COUNT_W'(BLOCK_PAIRS)) begin
+          assume (fe_bus.tag.phi_shift == tag_q.phi_shift);
+        end
+      end
       if (fe_bus.pair && !fe_bus.first) begin
-        assume (open_q && fe_bus.tag == tag_q);
         assume (fe_bus.last == (count_q == last_count));
       end
-      if (fe_bus.abort) begin
-        assume (open_q && fe_bus.tag == tag_q);
+      // Every slot of an open window is a pair or its abort. The engine takes
+      // the window's tag from the entry one scale block after the first pair.
+      if (open_q) begin
+        assume (fe_bus.pair || fe_bus.abort);
       end
 
       // Tail events, one per closed window and in order

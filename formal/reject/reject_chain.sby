@@ -20,7 +20,7 @@ upstream: depth 40
 downstream: mode prove
 downstream: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 32
 cover: vcd off
 
 [engines]
