@@ -200,6 +200,8 @@ static struct {
   closed_t waiting[WAITING];
   int      waiting_count;
   verdict_event_t verdicts[WAITING * 2];
+  int      verdict_seen;
+  int      verdict_seq;
   stats_t  stats_now;
   stats_t  stats_staged;
   int64_t  stats_cycle;
@@ -323,6 +325,8 @@ static void clear_state(void) {
   m.hist_pending = 0;
   memset(m.hist_copy, 0, sizeof(m.hist_copy));
   m.waiting_count = 0;
+  m.verdict_seen = 0;
+  m.verdict_seq = 0;
   memset(m.verdicts, 0, sizeof(m.verdicts));
   memset(&m.stats_now, 0, sizeof(m.stats_now));
   m.block_dev_now = 0;
@@ -1116,6 +1120,10 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
     verdict_event_t *v = &m.verdicts[n];
     if (v->valid && v->cycle == k) {
       m.out_verdict = *v;
+      if (m.verdict_seen && tag_seq(v->tag) != ((m.verdict_seq + 1) & 0xFF))
+        model_error("verdict out of sequence order");
+      m.verdict_seen = 1;
+      m.verdict_seq = tag_seq(v->tag);
       if (v->closed) m.block_dev_now = v->block_dev;
       v->valid = 0;
     } else if (v->valid && v->cycle < k) {
