@@ -1120,8 +1120,12 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
     verdict_event_t *v = &m.verdicts[n];
     if (v->valid && v->cycle == k) {
       m.out_verdict = *v;
-      if (m.verdict_seen && tag_seq(v->tag) != ((m.verdict_seq + 1) & 0xFF))
-        model_error("verdict out of sequence order");
+      if (m.verdict_seen && tag_seq(v->tag) != ((m.verdict_seq + 1) & 0xFF)) {
+        char text[64];
+        snprintf(text, sizeof text, "verdict of window %d follows that of window %d",
+                 tag_seq(v->tag), m.verdict_seq);
+        model_error(text);
+      }
       m.verdict_seen = 1;
       m.verdict_seq = tag_seq(v->tag);
       if (v->closed) m.block_dev_now = v->block_dev;
