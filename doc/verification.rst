@@ -1045,24 +1045,27 @@ counts are those of one run under the simulator.
      - Stimulus and expected outcome
      - Cycles
    * - phi_scale_{0032,005,010,025,035}_{dpd1,dpd4}
-     - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, the first
-       window of the element opens at the reset scale 0, and at 0.0316, 0.05
-       and 0.10 it is refused with PHI_SCALE. In the 24 windows after it p lies
-       within one step of the scale of a block at the nominal level, and no
-       window is refused by PHI_SAT or PHI_SCALE. Every one is accepted,
-       except that at 0.0316 a window whose own power falls below the reset
-       power limit may be refused with POWER_LOW.
+     - At 0.0316, 0.05, 0.10, 0.25 and 0.35 of full scale rms, every window
+       carries the scale of its own first 64 pairs, recomputed by the test
+       from fe_bus, at its verdict and on every fe_bus entry after the block,
+       and 0 on the entries of the block. p lies within one step of the scale
+       of a block at the nominal level, and no window, the first included, is
+       refused by PHI_SAT or PHI_SCALE. Every one is accepted, except that at
+       0.0316 a window whose own power falls below the reset power limit may
+       be refused with POWER_LOW.
      - 42,500 to 43,800
    * - phi_sat_reject_dpd1, phi_sat_reject_dpd4
-     - A fivefold level jump from 0.05 of full scale saturates phi in the
-       next window, which is refused with PHI_SAT, and the window after it
-       scales down again
+     - x rises fivefold from 0.05 of full scale at pair 100 of a window,
+       after its scale block, with the block level test off. The window keeps
+       the scale of its quiet block and is refused by PHI_SAT alone, and the
+       window after it takes a scale of at most 1 from its own block.
      - 23,000 to 24,500
    * - phi_low_reject_dpd1, phi_low_reject_dpd4
-     - x falls by 12 dB four pairs before a close. The next window opens
-       at the loud scale and is refused by PHI_SCALE alone, CNT_CAUSE of
-       PHI_SCALE counts it, and the window after it is accepted at a scale
-       at least three steps higher.
+     - x falls by 9 dB at pair 100 of a window, after its scale block, with
+       the block level test off and PAPR_MAX at its maximum, which the fall
+       would also fail. The window keeps the loud scale of its block and is
+       refused by PHI_SCALE alone, CNT_CAUSE of PHI_SCALE counts it, and the
+       window after it is accepted at a scale at least three steps higher.
      - 23,000 to 24,500
    * - phi_bursts_dpd1, phi_bursts_dpd4
      - 24 bursts of one closed window alternating between -12 and -18 dBFS,
@@ -1075,19 +1078,21 @@ counts are those of one run under the simulator.
    * - phi_drop_first_dpd1, phi_drop_first_dpd4
      - Listed in dv/tests/audit.list. 16 drops from two windows at 0.35 of
        full scale rms to one at 0.10 after 600 cycles of TX-off, at
-       N = 4,096. Every first quiet window is refused with PHI_SCALE or is
-       solved within 0.12 (dpd1) or 0.35 (dpd4) LSB-equivalent of the
-       double-precision fit, the error of a window at its own scale at that
-       level, and every loud window within 1/8.
+       N = 4,096. Every first quiet window carries the scale of its own first
+       64 pairs, is accepted, and is solved within 0.12 (dpd1) or 0.35 (dpd4)
+       LSB-equivalent of the double-precision fit, the error of a window at
+       its own scale at that level, and every loud window within 1/8. At
+       least one first quiet window must be solved.
      - 240,000 to 241,500
    * - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first, with 16 drops from
        two windows at 0.10 of full scale rms to one at 0.05, three steps of
-       p. Every first quiet window is refused with PHI_SCALE or is solved
-       within 0.69 LSB-equivalent of the double-precision fit, and every
-       loud window within 0.12 (dpd1) or 0.35 (dpd4). The verdict, p, own p
-       and r3 distance of each first quiet window are printed, with the
-       worst distance and the count of accepted first windows.
+       p. Every first quiet window carries the scale of its own first 64
+       pairs, is accepted, and is solved within 0.69 LSB-equivalent of the
+       double-precision fit, and every loud window within 0.12 (dpd1) or
+       0.35 (dpd4). The verdict, p, own p and r3 distance of each first
+       quiet window are printed, with the worst distance and the count of
+       solved first windows.
      - 240,000 to 241,500
    * - phi_drop_first_006_dpd1, phi_drop_first_006_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first_005, with drops to
@@ -1103,17 +1108,21 @@ counts are those of one run under the simulator.
        Nisida-DPD-1 fails this bound and is a known failure.
      - 240,000 to 241,500
    * - phi_own_edge_dpd1, phi_own_edge_dpd4
-     - Listed in dv/tests/audit.list. Drops from 0.10, 0.12 and 0.009 of
-       full scale rms at N = 4,096 to levels on a fine grid across the edge
-       of the own-level phi scale test, where the PHI_SCALE bit of every
-       closed window must match the rule and phi_low as formed from its own
-       fe_bus pairs.
+     - Listed in dv/tests/audit.list. Bursts of two windows at N = 4,096 at
+       0.10, 0.12 and 0.009 of full scale rms. At pair 100 of the second
+       window, after its scale block, x falls to a level on a fine grid
+       across the edge of the own-level phi scale test. The PHI_SCALE bit of
+       every closed window must match the rule and phi_low as formed from its
+       own fe_bus pairs, each scaled with the p and m of the entry after the
+       scale block, and that p must be the scale of the block.
      - 570,000 to 571,000
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
-       rounds. After its first window no window of any element is refused
-       by PHI_SAT or PHI_SCALE, and every element is served. The causes per
-       element are printed.
+       rounds. Every window carries the scale of its own first 64 pairs, no
+       window of any element is refused by PHI_SAT or PHI_SCALE, and every
+       element is served. ELEM_PHI_SHIFT of each element reads the p of its
+       latest window that completed its scale block. The causes per element
+       are printed.
      - 111,000
    * - gap_run_reject_dpd1, gap_run_reject_dpd4
      - gap_run = 10 with the other short-fault limits off, and a 20-pair

@@ -157,13 +157,12 @@
   // First window after a level drop
   // ---------------------------------------------------------------------------
   // Bursts of two loud windows alternate with bursts of one quiet window, with
-  // 600 cycles of TX-off between them. The quiet window opens with the p of the
-  // loud burst's last block, below the scale of its own level. It must be
-  // refused with PHI_SCALE or be solved as well as a window at its own scale.
-  // The bound for such a window, and for loud windows below 0.25 of full
-  // scale, is the error that windows at that level and N = 4,096 show at their
-  // own scale, a known issue of both builds. Loud windows at 0.25 of full scale
-  // or above are held to the 1/8 LSB-equivalent target.
+  // 600 cycles of TX-off between them. The quiet window takes p from its own
+  // first block, so it must be accepted and solved as well as any window at
+  // its level. The bound for such a window, and for loud windows below 0.25 of
+  // full scale, is the error that windows at that level and N = 4,096 show at
+  // their own scale, a known issue of both builds. Loud windows at 0.25 of full
+  // scale or above are held to the 1/8 LSB-equivalent target.
   localparam int  AUDIT_LOUD_WINDOWS = 2;
   localparam int  AUDIT_DROP_GAP     = 600;
   localparam int  AUDIT_DROPS        = 16;
@@ -191,19 +190,13 @@
     cycles(AUDIT_DROP_GAP);
   endtask
 
-  function automatic int audit_result_index(input int seq);
-    for (int i = nsd_loop_pkg::loop_results.size() - 1; i >= 0; i--)
-      if (nsd_loop_pkg::loop_results[i].seq == seq) return i;
-    return -1;
-  endfunction
-
   // Writes the solved windows of the list and returns their count
   function automatic int audit_write_results(input string path, input int seqs[$]);
     int file = $fopen(path, "w");
     int count = 0;
 
     foreach (seqs[index]) begin
-      int found = audit_result_index(seqs[index]);
+      int found = obs2_result_index(seqs[index]);
       if (found < 0 || nsd_loop_pkg::loop_results[found].status != int'(RES_OK)) continue;
       $fdisplay(file, "%0d %0d %0d %0d", seqs[index], nsd_loop_pkg::loop_results[found].r3_re,
                 nsd_loop_pkg::loop_results[found].r3_im, nsd_loop_pkg::loop_results[found].rho2);
@@ -226,39 +219,11 @@
                                 label, tolerance, label));
   endtask
 
-  // Double-precision fit of every window in the pair file, by sequence number
-  task automatic audit_fits(output real fit_re[int], output real fit_im[int]);
-    string line;
-    int    file;
-    int    rc;
-
-    fit_re.delete();
-    fit_im.delete();
-    rc = $system($sformatf("python3 %s/dv/model/ls_ref.py audit_pairs.txt > audit_fits.txt 2>&1",
-                           loop_repo));
-    file = rc == 0 ? $fopen("audit_fits.txt", "r") : 0;
-    if (file == 0) begin
-      fail("no double-precision fits of the windows, see audit_fits.txt");
-      return;
-    end
-
-    while ($fgets(line, file)) begin
-      int  window;
-      real re;
-      real im;
-      if ($sscanf(line, "%d %f %f", window, re, im) != 3) continue;
-      fit_re[window] = re;
-      fit_im[window] = im;
-    end
-    $fclose(file);
-  endtask
-
   task automatic test_audit_phi_drop(input real loud_rms, input real quiet_rms,
                                      input real loud_lsb, input real quiet_lsb);
     int  seqs[$];
     int  loud[$];
     int  quiet[$];
-    int  own_shift[$];
     real fit_re[int];
     real fit_im[int];
     int  solved_quiet = 0;
@@ -275,27 +240,23 @@
     set_tx(1'b0);
     cycles(AUDIT_DROP_GAP);
 
-    // The stored scale after the quiet burst is the window's own scale
     for (int drop = 0; drop < AUDIT_DROPS && !test_failed; drop++) begin
       audit_burst(loud_rms, AUDIT_LOUD_WINDOWS, seqs);
       if (seqs.size() == AUDIT_LOUD_WINDOWS) loud.push_back(seqs[AUDIT_LOUD_WINDOWS - 1]);
       audit_burst(quiet_rms, 1, seqs);
-      if (seqs.size() == 1) begin
-        quiet.push_back(seqs[0]);
-        own_shift.push_back(int'(obs2_stored_phi(int'(obs2_window(seqs[0]).tag.elem))));
-      end
+      if (seqs.size() == 1) quiet.push_back(seqs[0]);
     end
     cycles(2000);
     $fclose(nsd_loop_pkg::loop_pair_file);
     nsd_loop_pkg::loop_pair_file = 0;
     expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
                 "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
-    audit_fits(fit_re, fit_im);
+    obs2_fits("audit_pairs.txt", "audit_fits.txt", fit_re, fit_im);
 
     // Verdicts of the first quiet windows
     foreach (quiet[index]) begin
       obs2_window_t w = obs2_window(quiet[index]);
-      int           found = audit_result_index(quiet[index]);
+      int           found = obs2_result_index(quiet[index]);
       real          peak_phi = 1.5 * $ln(real'(w.peak_x > 0 ? w.peak_x : 1)) / $ln(2.0) - 13.0
                                + real'(w.tag.phi_shift);
       string        verdict;
@@ -324,17 +285,18 @@
         end
       end
       $display("%s: first quiet window %0d %s, p %0d, own p %0d, peak |phi| about 2^%0.2f, %s",
-               test_name, quiet[index], verdict, w.tag.phi_shift, own_shift[index], peak_phi,
-               distance);
+               test_name, quiet[index], verdict, w.tag.phi_shift, obs2_own_phi(quiet[index]),
+               peak_phi, distance);
 
       if (w.mask[CAUSE_PHI_SCALE]) refused++;
-      expect_true(w.closed && (w.accept || w.mask[CAUSE_PHI_SCALE]), $sformatf(
+      if (w.closed) obs2_expect_own_scale(test_name, quiet[index]);
+      expect_true(w.closed && w.accept, $sformatf(
                   "first quiet window %0d ended with %s, mask 0x%05x", quiet[index],
                   cause_name(int'(w.cause)), w.mask));
     end
     $display("%s: %0d drops, %0d first quiet windows with peak |phi| at or above 2^9, %0d refused with PHI_SCALE, %0d of %0d accepted and solved",
              test_name, quiet.size(), high_peak, refused, solved_quiet, quiet.size());
-    if (solved_quiet == 0) $display("%s: no first quiet window solved", test_name);
+    if (solved_quiet == 0) fail("no first quiet window solved");
     else
       $display("%s: worst r3 distance of a solved first quiet window %0.4f LSB-equivalent, bound %0.3f",
                test_name, worst, quiet_lsb);
@@ -352,33 +314,39 @@
   // ---------------------------------------------------------------------------
   // Own-level phi scale test at its edge
   // ---------------------------------------------------------------------------
-  // Drops from a loud level to quiet levels on a fine grid across the edge of
-  // the qualifier's own-level test, at N = 4,096. The first phase drops from
-  // 0.10 of full scale rms, where p = 4 and the edge lies near 0.068. The
-  // second drops from 0.12 (p = 3), where the margin can be exactly zero, and
-  // the third from 0.009 (p = 14), where only the p <= 13 term keeps the rule
-  // from refusing. The expected PHI_SCALE bit of every closed window is
-  // formed here from the window's fe_bus pairs and the specification's
-  // formulas, and not from the observation model, so that the check does not
-  // lean on it.
+  // Each burst closes a window at a loud level, and from pair 100 of the next
+  // window, after its scale block, x falls to a quiet level on a fine grid
+  // across the edge of the qualifier's own-level test, at N = 4,096. That
+  // window keeps the loud scale of its block. The first phase falls from 0.10
+  // of full scale rms, where p = 4 and the edge lies near a mean of 0.068.
+  // The second falls from 0.12 (p = 3), where the margin can be exactly zero,
+  // and the third from 0.009 (p = 14), where only the p <= 13 term keeps the
+  // rule from refusing. The grids sit a little below the edge, because the
+  // loud pairs before the fall raise the window's mean. The expected
+  // PHI_SCALE bit of every closed window is formed here from the window's
+  // fe_bus pairs and the specification's formulas, and not from the
+  // observation model, so that the check does not lean on it.
   localparam int  AUDIT_EDGE_PHASES                     = 3;
   localparam real AUDIT_EDGE_LOUD  [AUDIT_EDGE_PHASES] = '{0.10, 0.12, 0.009};
-  localparam real AUDIT_EDGE_LOWEST[AUDIT_EDGE_PHASES] = '{0.055, 0.0835, 0.004};
+  localparam real AUDIT_EDGE_LOWEST[AUDIT_EDGE_PHASES] = '{0.055, 0.0825, 0.004};
   localparam real AUDIT_EDGE_STEP  [AUDIT_EDGE_PHASES] = '{0.002, 0.0005, 0.0005};
   localparam int  AUDIT_EDGE_LEVELS[AUDIT_EDGE_PHASES] = '{11, 7, 4};
   localparam int  AUDIT_EDGE_ROUNDS[AUDIT_EDGE_PHASES] = '{2, 2, 1};
-  localparam int  AUDIT_EDGE_SIDE_MIN = 2;
-  localparam int  AUDIT_EDGE_OFFSET   = 832;
-  localparam int  AUDIT_EDGE_STEP_LOG = 32;
-  localparam int  AUDIT_EDGE_OWN_MAX  = 13;
-  localparam int  AUDIT_EDGE_LOW_LOG2 = 18;
-  localparam int  AUDIT_EDGE_PHI_MAX  = 32767;
+  localparam int  AUDIT_EDGE_FALL_PAIR = 100;
+  localparam int  AUDIT_EDGE_SIDE_MIN  = 2;
+  localparam int  AUDIT_EDGE_OFFSET    = 832;
+  localparam int  AUDIT_EDGE_STEP_LOG  = 32;
+  localparam int  AUDIT_EDGE_OWN_MAX   = 13;
+  localparam int  AUDIT_EDGE_LOW_LOG2  = 18;
+  localparam int  AUDIT_EDGE_PHI_MAX   = 32767;
 
   typedef struct {
     bit     open;
     int     pairs;
     longint sum_x;
+    bit     scaled;
     int     phi_shift;
+    int     phi_margin;
     int     log2n;
     longint peak_phi;
     bit     above_low;
@@ -387,6 +355,13 @@
     bit     stats_seen;
     int     stats_pwr_x;
   } audit_edge_window_t;
+
+  typedef struct {
+    logic signed [ADC_W-1:0] re;
+    logic signed [ADC_W-1:0] im;
+    logic [POW_W-1:0]        x_pow;
+    bit                      clip;
+  } audit_edge_pair_t;
 
   typedef struct {
     int    pwr_x;
@@ -400,6 +375,7 @@
   } audit_edge_result_t;
 
   audit_edge_window_t audit_edge_windows[256];
+  audit_edge_pair_t   audit_edge_block[$];
   bit                 audit_edge_on;
   corr_close_t        audit_close;
 
@@ -419,34 +395,54 @@
     return full;
   endfunction
 
-  // Window records from fe_bus, the close report and qual_stats
+  // One pair of a window, scaled with the window's p and m
+  function automatic void audit_edge_take(input int seq, input audit_edge_pair_t pair);
+    longint phi_re;
+    longint phi_im;
+    longint phi_power;
+    int     shift = audit_edge_windows[seq].phi_shift;
+
+    if (pair.clip) return;
+    phi_re = audit_edge_phi(pair.re, pair.x_pow, shift);
+    phi_im = audit_edge_phi(pair.im, pair.x_pow, shift);
+    phi_power = phi_re * phi_re + phi_im * phi_im;
+    audit_edge_windows[seq].sum_x += longint'(pair.x_pow);
+    if (phi_power > audit_edge_windows[seq].peak_phi) audit_edge_windows[seq].peak_phi = phi_power;
+    if (phi_power >= longint'(1) << (AUDIT_EDGE_LOW_LOG2 + 2 * audit_edge_windows[seq].phi_margin))
+      audit_edge_windows[seq].above_low = 1'b1;
+  endfunction
+
+  // Window records from fe_bus, the close report and qual_stats. Every pair is
+  // multiplied with the p and m of the entry after the scale block, so the
+  // block's pairs wait for it.
   always @(posedge clk) begin
     if (audit_edge_on && core_rst_n_sync === 1'b1) begin
       if (obs2_fe_bus.pair === 1'b1) begin
-        automatic int     seq = int'(obs2_fe_bus.tag.seq);
-        automatic int     shift = int'(obs2_fe_bus.tag.phi_shift);
-        automatic longint phi_re;
-        automatic longint phi_im;
-        automatic longint phi_power;
+        automatic int               seq = int'(obs2_fe_bus.tag.seq);
+        automatic audit_edge_pair_t pair = '{obs2_fe_bus.x.re, obs2_fe_bus.x.im,
+                                             obs2_fe_bus.x_pow, obs2_fe_bus.clip === 1'b1};
 
         if (obs2_fe_bus.first === 1'b1) begin
           audit_edge_windows[seq] = '{default: 0};
-          audit_edge_windows[seq].open      = 1'b1;
-          audit_edge_windows[seq].phi_shift = shift;
-          audit_edge_windows[seq].log2n     = int'(obs2_fe_bus.tag.log2n);
+          audit_edge_windows[seq].open  = 1'b1;
+          audit_edge_windows[seq].log2n = int'(obs2_fe_bus.tag.log2n);
+          audit_edge_block.delete();
         end
         audit_edge_windows[seq].pairs++;
-        if (shift == OBS2_PHI_MAX) audit_edge_windows[seq].above_low = 1'b1;
 
-        if (obs2_fe_bus.clip !== 1'b1) begin
-          phi_re = audit_edge_phi(obs2_fe_bus.x.re, obs2_fe_bus.x_pow, shift);
-          phi_im = audit_edge_phi(obs2_fe_bus.x.im, obs2_fe_bus.x_pow, shift);
-          phi_power = phi_re * phi_re + phi_im * phi_im;
-          audit_edge_windows[seq].sum_x += longint'(obs2_fe_bus.x_pow);
-          if (phi_power > audit_edge_windows[seq].peak_phi)
-            audit_edge_windows[seq].peak_phi = phi_power;
-          if (phi_power >= longint'(1) << (AUDIT_EDGE_LOW_LOG2 + 2 * int'(obs2_fe_bus.phi_margin)))
-            audit_edge_windows[seq].above_low = 1'b1;
+        if (!audit_edge_windows[seq].scaled && audit_edge_windows[seq].pairs <= OBS2_SCALE_PAIRS) begin
+          audit_edge_block.push_back(pair);
+        end else begin
+          if (!audit_edge_windows[seq].scaled) begin
+            audit_edge_windows[seq].scaled     = 1'b1;
+            audit_edge_windows[seq].phi_shift  = int'(obs2_fe_bus.tag.phi_shift);
+            audit_edge_windows[seq].phi_margin = int'(obs2_fe_bus.phi_margin);
+            if (audit_edge_windows[seq].phi_shift == OBS2_PHI_MAX)
+              audit_edge_windows[seq].above_low = 1'b1;
+            foreach (audit_edge_block[index]) audit_edge_take(seq, audit_edge_block[index]);
+            audit_edge_block.delete();
+          end
+          audit_edge_take(seq, pair);
         end
       end
 
@@ -479,6 +475,11 @@
     result.seen     = w.mask[CAUSE_PHI_SCALE];
 
     if (!record.open) result.problem = "no first pair on fe_bus";
+    else if (!record.scaled) result.problem = "no pair after the scale block";
+    else if (record.phi_shift != obs2_own_phi(seq) || int'(w.tag.phi_shift) != record.phi_shift)
+      result.problem = $sformatf("p %0d on fe_bus and %0d at the verdict, its first %0d pairs give %0d",
+                                 record.phi_shift, w.tag.phi_shift, OBS2_SCALE_PAIRS,
+                                 obs2_own_phi(seq));
     else if (record.pairs != 1 << record.log2n)
       result.problem = $sformatf("%0d pairs on fe_bus for N = %0d", record.pairs,
                                  1 << record.log2n);
@@ -493,8 +494,35 @@
     return result;
   endfunction
 
+  // A window at the loud level, then one that falls to the quiet level after
+  // its scale block, and the tail guard. Returns the second window, or -1.
+  task automatic audit_edge_burst(input real loud_rms, input real quiet_rms, output int seq);
+    framer_t state;
+    longint  plant_at;
+    longint  n = window_cycles();
+    longint  stop;
+    bit      closed = 1'b0;
+
+    seq = -1;
+    void'(nsd_plant_set("x_gain", loud_rms / OBS2_STIM_RMS));
+    set_tx(1'b1);
+    obs2_wait_pair(int'(n) + AUDIT_EDGE_FALL_PAIR, state, plant_at);
+    void'(nsd_plant_fault("x_gain", 0, plant_at, n, quiet_rms / loud_rms));
+
+    stop = cycle + 2 * n;
+    while (!closed && cycle < stop) begin
+      @(posedge clk);
+      closed = obs2_fe_bus.last === 1'b1 && int'(obs2_fe_bus.tag.seq) == ((state.seq + 1) & 8'hFF);
+    end
+    cycles(int'(cfg.guard_off) + OBS2_BURST_TAIL);
+    set_tx(1'b0);
+    if (closed) seq = (state.seq + 1) & 8'hFF;
+    else fail($sformatf("window %0d with the fall to %0.4f FS rms never closed", state.seq + 1,
+                        quiet_rms));
+    cycles(AUDIT_DROP_GAP);
+  endtask
+
   task automatic test_audit_phi_edge();
-    int  seqs[$];
     real window_level[int];
     bit  quiet[int];
     int  drops = 0;
@@ -521,12 +549,12 @@
       for (int round = 0; round < AUDIT_EDGE_ROUNDS[phase] && !test_failed; round++) begin
         for (int step = 0; step < AUDIT_EDGE_LEVELS[phase] && !test_failed; step++) begin
           real level = AUDIT_EDGE_LOWEST[phase] + AUDIT_EDGE_STEP[phase] * real'(step);
-          audit_burst(AUDIT_EDGE_LOUD[phase], AUDIT_LOUD_WINDOWS, seqs);
-          foreach (seqs[index]) window_level[seqs[index]] = AUDIT_EDGE_LOUD[phase];
-          audit_burst(level, 1, seqs);
-          if (seqs.size() == 1) begin
-            window_level[seqs[0]] = level;
-            quiet[seqs[0]] = 1'b1;
+          int  seq;
+          audit_edge_burst(AUDIT_EDGE_LOUD[phase], level, seq);
+          if (seq >= 0) begin
+            window_level[(seq - 1) & 8'hFF] = AUDIT_EDGE_LOUD[phase];
+            window_level[seq] = level;
+            quiet[seq] = 1'b1;
             drops++;
           end
         end
@@ -537,7 +565,7 @@
     expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
                 "%0d windows opened, so sequence numbers repeat", obs_verdicts));
 
-    // Every closed window, with a line for each first quiet window
+    // Every closed window, with a line for each window with a fall
     foreach (obs2_order[index]) begin
       int                 seq = obs2_order[index];
       obs2_window_t       w = obs2_window(seq);
@@ -571,17 +599,17 @@
       end
     end
 
-    $display("%s: %0d first quiet windows, %0d refused by the rule (%0d at margin 0), %0d kept by it with phi_low clear (%0d by p above %0d alone), %0d closed windows (%0d with phi_low), %0d mismatches",
+    $display("%s: %0d windows with a fall, %0d refused by the rule (%0d at margin 0), %0d kept by it with phi_low clear (%0d by p above %0d alone), %0d closed windows (%0d with phi_low), %0d mismatches",
              test_name, quiet.num(), rule_refuses, edge_zero, rule_keeps, clamp_keeps,
              AUDIT_EDGE_OWN_MAX, closed, low_windows, mismatches);
-    expect_true(drops == planned, $sformatf("%0d of %0d drops closed a quiet window", drops,
+    expect_true(drops == planned, $sformatf("%0d of %0d bursts closed a window with a fall", drops,
                                             planned));
     expect_true(rule_refuses >= AUDIT_EDGE_SIDE_MIN && rule_keeps >= AUDIT_EDGE_SIDE_MIN,
-                $sformatf("%0d first quiet windows refused and %0d kept by the rule, %0d of each needed",
+                $sformatf("%0d windows with a fall refused and %0d kept by the rule, %0d of each needed",
                           rule_refuses, rule_keeps, AUDIT_EDGE_SIDE_MIN));
-    expect_true(edge_zero != 0, "no first quiet window at margin 0");
+    expect_true(edge_zero != 0, "no window with a fall at margin 0");
     expect_true(clamp_keeps != 0, $sformatf(
-                "no first quiet window kept by p above %0d alone", AUDIT_EDGE_OWN_MAX));
+                "no window with a fall kept by p above %0d alone", AUDIT_EDGE_OWN_MAX));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -31,17 +31,6 @@
   end
   assign obs2_freeze = core_cfg.freeze;
 
-  fe_status_t obs2_fe_status;
-  if (ELEMENTS == 4) begin : g_obs2_status_dpd4
-    assign obs2_fe_status = g_dpd4.u_dut.u_core.fe_status;
-  end else begin : g_obs2_status_dpd1
-    assign obs2_fe_status = g_dpd1.u_dut.u_core.fe_status;
-  end
-
-  function automatic logic [PHI_SHIFT_W-1:0] obs2_stored_phi(input int elem);
-    return obs2_fe_status.phi_shift[elem];
-  endfunction
-
   typedef struct {
     bit          seen;
     bit          closed;
@@ -63,11 +52,6 @@
   // counts them
   int           obs2_dwell_verdicts;
   logic [ELEM_W-1:0] obs2_sel_before;
-
-  function automatic void obs2_clear();
-    foreach (obs2_windows[seq]) obs2_windows[seq] = '{cause: cause_e'(0), default: 0};
-    obs2_order.delete();
-  endfunction
 
   always @(posedge clk) begin
     if (core_rst_n_sync === 1'b1) begin
@@ -96,10 +80,73 @@
   end
 
   // ---------------------------------------------------------------------------
+  // Scale block of every window, taken from fe_bus
+  // ---------------------------------------------------------------------------
+  localparam int OBS2_SCALE_LOG2  = phi_block_log2(LOG2N_LOW);
+  localparam int OBS2_SCALE_PAIRS = 1 << OBS2_SCALE_LOG2;
+
+  typedef struct {
+    int     elem;
+    int     log2n;
+    int     pairs;
+    longint block_sum;
+    bit     block_done;
+    int     window_p;
+    int     window_m;
+    int     tag_errors;
+    string  tag_first;
+  } obs2_scale_t;
+
+  obs2_scale_t obs2_scales[256];
+
+  // The entries of the block carry p = 0 and m = 0, and every later entry the
+  // p and m of the entry right after the block
+  always @(posedge clk) begin
+    if (core_rst_n_sync === 1'b1 && (obs2_fe_bus.pair === 1'b1 || obs2_fe_bus.abort === 1'b1)) begin
+      automatic int    seq     = int'(obs2_fe_bus.tag.seq);
+      automatic int    shift   = int'(obs2_fe_bus.tag.phi_shift);
+      automatic int    margin  = int'(obs2_fe_bus.phi_margin);
+      automatic int    index;
+      automatic string problem = "";
+
+      if (obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1) begin
+        obs2_scales[seq]       = '{tag_first: "", default: 0};
+        obs2_scales[seq].elem  = int'(obs2_fe_bus.tag.elem);
+        obs2_scales[seq].log2n = int'(obs2_fe_bus.tag.log2n);
+      end
+      index = obs2_scales[seq].pairs;
+
+      if (index < OBS2_SCALE_PAIRS) begin
+        if (obs2_fe_bus.pair === 1'b1) obs2_scales[seq].block_sum += longint'(obs2_fe_bus.x_pow);
+        if (shift != 0 || margin != 0)
+          problem = $sformatf("entry %0d of the scale block has p %0d, m %0d", index, shift, margin);
+      end else if (index == OBS2_SCALE_PAIRS && !obs2_scales[seq].block_done) begin
+        obs2_scales[seq].block_done = 1'b1;
+        obs2_scales[seq].window_p   = shift;
+        obs2_scales[seq].window_m   = margin;
+      end else if (shift != obs2_scales[seq].window_p || margin != obs2_scales[seq].window_m) begin
+        problem = $sformatf("entry %0d has p %0d, m %0d, the entry after the block %0d, %0d", index,
+                            shift, margin, obs2_scales[seq].window_p, obs2_scales[seq].window_m);
+      end
+      if (problem != "") begin
+        if (obs2_scales[seq].tag_errors == 0) obs2_scales[seq].tag_first = problem;
+        obs2_scales[seq].tag_errors++;
+      end
+      if (obs2_fe_bus.pair === 1'b1) obs2_scales[seq].pairs++;
+    end
+  end
+
+  function automatic void obs2_clear();
+    foreach (obs2_windows[seq]) obs2_windows[seq] = '{cause: cause_e'(0), default: 0};
+    foreach (obs2_scales[seq]) obs2_scales[seq] = '{tag_first: "", default: 0};
+    obs2_order.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  localparam int OBS2_PHI_RESET = 0;
-  localparam int OBS2_PHI_MAX   = 15;
+  localparam int OBS2_PHI_MAX    = 15;
+  localparam int OBS2_MARGIN_MAX = 2;
 
   // Expected peak-to-mean ratio of |x|^2 over 2^L pairs, 1/16 octave
   localparam int OBS2_PEAK_TO_MEAN[17] = '{0, 0, 0, 0, 28, 33, 36, 40, 42, 45, 47, 49, 51, 53, 54,
@@ -114,14 +161,51 @@
     return 16 * exponent + int'(mantissa) - 16;
   endfunction
 
-  // Phi scale of a level block holding the nominal power of rms_fs
+  // Unclamped scale q of a scale block whose |x|^2 adds up to sum
+  function automatic int obs2_scale_q(input longint sum, input int log2n);
+    int z = obs2_lg16(sum) - 16 * OBS2_SCALE_LOG2 + OBS2_PEAK_TO_MEAN[log2n];
+    int numerator = 832 - 3 * z;
+    return numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
+  endfunction
+
+  function automatic int obs2_clamp(input int value, input int high);
+    return value < 0 ? 0 : (value > high ? high : value);
+  endfunction
+
+  // Phi scale of a scale block holding the nominal power of rms_fs
   function automatic int obs2_nominal_phi(input real rms_fs, input int log2n);
-    int     block_log2 = log2n - 3 < 6 ? log2n - 3 : 6;
-    longint sum = longint'((rms_fs * 512.0) ** 2 * real'(1 << block_log2));
-    int     z = obs2_lg16(sum) - 16 * block_log2 + OBS2_PEAK_TO_MEAN[log2n];
-    int     numerator = 832 - 3 * z;
-    int     shift = numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
-    return shift < 0 ? 0 : (shift > OBS2_PHI_MAX ? OBS2_PHI_MAX : shift);
+    longint sum = longint'((rms_fs * 512.0) ** 2 * real'(OBS2_SCALE_PAIRS));
+    return obs2_clamp(obs2_scale_q(sum, log2n), OBS2_PHI_MAX);
+  endfunction
+
+  // p and m of a window, formed here from its own scale block
+  function automatic int obs2_own_phi(input int seq);
+    obs2_scale_t record = obs2_scales[seq&8'hFF];
+    return obs2_clamp(obs2_scale_q(record.block_sum, record.log2n), OBS2_PHI_MAX);
+  endfunction
+
+  function automatic int obs2_own_margin(input int seq);
+    obs2_scale_t record = obs2_scales[seq&8'hFF];
+    return obs2_clamp(-obs2_scale_q(record.block_sum, record.log2n), OBS2_MARGIN_MAX);
+  endfunction
+
+  // A closed window carries the scale of its own block, on fe_bus and at its verdict
+  function automatic void obs2_expect_own_scale(input string name, input int seq);
+    obs2_scale_t  record = obs2_scales[seq&8'hFF];
+    obs2_window_t w = obs2_window(seq);
+    int           p = obs2_own_phi(seq);
+    int           m = obs2_own_margin(seq);
+
+    if (!record.block_done) begin
+      fail($sformatf("%s: window %0d has no entry after its scale block", name, seq));
+      return;
+    end
+    expect_true(int'(w.tag.phi_shift) == p && record.window_p == p && record.window_m == m,
+                $sformatf("%s: window %0d has p %0d at its verdict and p %0d, m %0d on fe_bus, its first %0d pairs give p %0d, m %0d",
+                          name, seq, w.tag.phi_shift, record.window_p, record.window_m,
+                          OBS2_SCALE_PAIRS, p, m));
+    expect_true(record.tag_errors == 0, $sformatf("%s: window %0d has %0d fe_bus entries off its scale, first %s",
+                                                  name, seq, record.tag_errors, record.tag_first));
   endfunction
 
   function automatic bit obs2_phi_refused(input obs2_window_t w);
@@ -172,17 +256,14 @@
   // ---------------------------------------------------------------------------
   // Phi scale against the signal level
   // ---------------------------------------------------------------------------
-  // The first window of an element opens at the reset scale. It saturates
-  // phi when that scale lies above the nominal one and falls below the
-  // prediction when it lies far below. Every later window takes p from the
-  // level block before it, within one step of the scale of the nominal
-  // level, and neither saturates nor falls below the prediction.
+  // Every window, an element's first included, takes p from its own scale
+  // block. At a steady level p lies within one step of the scale of the
+  // nominal level, and no window saturates or falls below the prediction.
   localparam real OBS2_NEAR_POWER_MIN = 0.04;
 
   task automatic test_obs2_phi_scale(input real rms_fs, input int windows);
-    bit seen   [MAX_ELEMENTS] = '{default: 0};
     int nominal = obs2_nominal_phi(rms_fs, int'(cfg.win_log2));
-    int later  = 0;
+    int checked = 0;
 
     void'(nsd_plant_set("x_gain", rms_fs / OBS2_STIM_RMS));
     cfg.occ_min = '0;
@@ -193,26 +274,9 @@
     foreach (obs2_order[index]) begin
       obs2_window_t w = obs2_windows[obs2_order[index]];
       obs2_report("phi_scale", int'(w.tag.seq));
-      if (!w.closed) begin
-        seen[w.tag.elem] = 1'b1;
-        continue;
-      end
-      if (!seen[w.tag.elem]) begin
-        seen[w.tag.elem] = 1'b1;
-        expect_true(int'(w.tag.phi_shift) == OBS2_PHI_RESET, $sformatf(
-                    "first window %0d of element %0d has p %0d, expected the reset scale %0d",
-                    w.tag.seq, w.tag.elem, w.tag.phi_shift, OBS2_PHI_RESET));
-        if (OBS2_PHI_RESET > nominal + 1)
-          expect_true(w.cause == CAUSE_PHI_SAT, $sformatf(
-                      "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SAT",
-                      w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
-        else if (OBS2_PHI_RESET < nominal - 3)
-          expect_true(w.cause == CAUSE_PHI_SCALE, $sformatf(
-                      "first window %0d at %0.3f FS rms and p %0d ended with %s, expected PHI_SCALE",
-                      w.tag.seq, rms_fs, w.tag.phi_shift, cause_name(int'(w.cause))));
-        continue;
-      end
-      later++;
+      if (!w.closed) continue;
+      checked++;
+      obs2_expect_own_scale("phi_scale", int'(w.tag.seq));
       expect_true(int'(w.tag.phi_shift) >= nominal - 1 && int'(w.tag.phi_shift) <= nominal + 1,
                   $sformatf("window %0d has p %0d, nominal scale %0d at %0.3f FS rms", w.tag.seq,
                             w.tag.phi_shift, nominal, rms_fs));
@@ -224,16 +288,20 @@
                   $sformatf("clean window %0d at %0.3f FS rms rejected with %s", w.tag.seq,
                             rms_fs, cause_name(int'(w.cause))));
     end
-    $display("phi_scale: %0.3f FS rms, nominal p %0d, %0d windows after the first", rms_fs,
-             nominal, later);
-    expect_true(later >= windows - 2, $sformatf("p checked on only %0d later windows", later));
+    $display("phi_scale: %0.3f FS rms, nominal p %0d, %0d closed windows", rms_fs, nominal,
+             checked);
+    expect_true(checked >= windows - 1, $sformatf("p checked on only %0d windows", checked));
   endtask
 
   // ---------------------------------------------------------------------------
   // Saturated phi after a level jump
   // ---------------------------------------------------------------------------
-  // At 0.05 FS rms p is about 7. A fivefold level from pair 16 of the next
-  // window saturates its phi, and the window after it scales down again.
+  // At 0.05 FS rms p is about 7. A fivefold level from pair 100 of the next
+  // window, after its scale block, saturates its phi, and the window after it
+  // takes a low scale from its own block. The block level test is off,
+  // because the jump between two blocks would fail it as well.
+  localparam int OBS2_JUMP_PAIR = 100;
+
   task automatic test_obs2_phi_sat();
     framer_t state;
     longint  plant_at;
@@ -241,12 +309,13 @@
     int      seq;
 
     void'(nsd_plant_set("x_gain", 0.05 / OBS2_STIM_RMS));
-    cfg.occ_min = '0;
+    cfg.occ_min   = '0;
+    cfg.level_tol = '0;
     obs2_clear();
     obs2_start();
     wait_verdicts(2, 4 * n + 20_000);
 
-    obs2_wait_pair(int'(n) + 16, state, plant_at);
+    obs2_wait_pair(int'(n) + OBS2_JUMP_PAIR, state, plant_at);
     seq = state.seq + 1;
     void'(nsd_plant_fault("x_gain", 0, plant_at, -1, 5.0));
     wait_verdicts(3, 5 * n + 20_000);
@@ -255,6 +324,8 @@
     obs2_report("phi_sat", seq);
     obs2_report("phi_sat", seq + 1);
     expect_true(obs2_window(seq - 1).tag.phi_shift >= 4, "the weak window before the jump has p below 4");
+    expect_true(obs2_window(seq).tag.phi_shift >= 4, "the window of the jump has p below 4");
+    for (int offset = -1; offset <= 1; offset++) obs2_expect_own_scale("phi_sat", seq + offset);
     expect_seq_cause(seq, CAUSE_PHI_SAT, CAUSE_PHI_SAT);
     expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
     expect_true(obs2_window(seq + 1).tag.phi_shift <= 1, "p not lowered after the saturated window");
@@ -262,14 +333,16 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Window far below the scale of the block before it
+  // Level fall after the scale block
   // ---------------------------------------------------------------------------
-  // A 12 dB drop four pairs before a close leaves the last block of the loud
-  // window nearly whole, so the next window opens with the loud scale. Its
-  // peak phi lies about six octaves below the prediction, and it is refused
-  // by PHI_SCALE alone. The window after it takes the new level.
-  localparam real OBS2_DROP_GAIN  = 0.25;
-  localparam int  OBS2_DROP_AHEAD = 4;
+  // x falls by 9 dB from pair 100 of a window and stays there, so the window
+  // keeps the loud scale of its block while its mean power lies about 7 dB
+  // lower. The own-level test refuses it with PHI_SCALE, and the window after
+  // it takes the quiet scale of its own block. The fall also fails the block
+  // level test, and the loud peak over the lower mean the reset PAPR_HIGH
+  // limit, so both are opened to leave PHI_SCALE alone.
+  localparam real OBS2_FALL_GAIN = 0.3548;  // -9 dB
+  localparam int  OBS2_FALL_PAIR = 100;
 
   task automatic test_obs2_phi_low();
     framer_t     state;
@@ -278,28 +351,32 @@
     int unsigned counter;
     int          seq;
 
+    cfg.level_tol = '0;
+    cfg.papr_max  = '1;
     obs2_clear();
     obs2_start();
     wait_verdicts(2, 4 * n + 20_000);
 
-    obs2_wait_pair(int'(n) - OBS2_DROP_AHEAD, state, plant_at);
+    obs2_wait_pair(int'(n) + OBS2_FALL_PAIR, state, plant_at);
     seq = state.seq + 1;
-    void'(nsd_plant_fault("idle", 0, plant_at, -1, OBS2_DROP_GAIN));
+    void'(nsd_plant_fault("idle", 0, plant_at, -1, OBS2_FALL_GAIN));
     obs2_wait_verdict(seq + 1, 4 * n + 20_000);
 
     obs2_report("phi_low", seq - 1);
     obs2_report("phi_low", seq);
     obs2_report("phi_low", seq + 1);
+    for (int offset = -1; offset <= 1; offset++) obs2_expect_own_scale("phi_low", seq + offset);
     expect_seq_cause(seq - 1, CAUSE_NONE, CAUSE_NONE);
     expect_seq_cause(seq, CAUSE_PHI_SCALE, CAUSE_PHI_SCALE);
     expect_true(obs2_window(seq).mask == cause_mask_t'(1) << CAUSE_PHI_SCALE, $sformatf(
-                "window %0d below the scale has mask 0x%0h", seq, obs2_window(seq).mask));
+                "window %0d with the fall after its scale block has mask 0x%05x", seq,
+                obs2_window(seq).mask));
     expect_true(obs2_window(seq).tag.phi_shift <= obs2_window(seq - 1).tag.phi_shift + 1, $sformatf(
                 "window %0d has p %0d, the loud window before it %0d", seq,
                 obs2_window(seq).tag.phi_shift, obs2_window(seq - 1).tag.phi_shift));
     expect_seq_cause(seq + 1, CAUSE_NONE, CAUSE_NONE);
     expect_true(obs2_window(seq + 1).tag.phi_shift >= obs2_window(seq).tag.phi_shift + 3,
-                $sformatf("window %0d after the drop has p %0d, the refused window %0d",
+                $sformatf("window %0d after the fall has p %0d, the refused window %0d",
                           seq + 1, obs2_window(seq + 1).tag.phi_shift,
                           obs2_window(seq).tag.phi_shift));
     expect_primary(CAUSE_PHI_SCALE, 1'b1);
@@ -309,6 +386,46 @@
     expect_true(counter == obs_cause_count[CAUSE_PHI_SCALE] && counter != 0, $sformatf(
                 "CNT_CAUSE(PHI_SCALE) reads %0d, %0d verdicts", counter,
                 obs_cause_count[CAUSE_PHI_SCALE]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // r3 against a double-precision fit
+  // ---------------------------------------------------------------------------
+  // The smallest supported a3 per code makes 1/8 LSB-equivalent tightest
+  localparam real OBS2_ACCURACY_A3  = 1.0 / 2048.0;
+  localparam real OBS2_ACCURACY_LSB = 0.125;
+
+  function automatic int obs2_result_index(input int seq);
+    for (int i = nsd_loop_pkg::loop_results.size() - 1; i >= 0; i--)
+      if (nsd_loop_pkg::loop_results[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  // Double-precision fit of every window in a pair file, by sequence number
+  task automatic obs2_fits(input string pairs, input string fits, output real fit_re[int],
+                           output real fit_im[int]);
+    string line;
+    int    file;
+    int    rc;
+
+    fit_re.delete();
+    fit_im.delete();
+    rc = $system($sformatf("python3 %s/dv/model/ls_ref.py %s > %s 2>&1", loop_repo, pairs, fits));
+    file = rc == 0 ? $fopen(fits, "r") : 0;
+    if (file == 0) begin
+      fail($sformatf("no double-precision fits of the windows, see %s", fits));
+      return;
+    end
+
+    while ($fgets(line, file)) begin
+      int  window;
+      real re;
+      real im;
+      if ($sscanf(line, "%d %f %f", window, re, im) != 3) continue;
+      fit_re[window] = re;
+      fit_im[window] = im;
+    end
+    $fclose(file);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -405,15 +522,17 @@
   // ---------------------------------------------------------------------------
   // Four-element switching
   // ---------------------------------------------------------------------------
-  // The round robin runs at 0.05 FS rms, where p is about 7. Each element
-  // keeps its scale over the other elements' dwells, so after its first
-  // window no window of any element is refused by the phi scale.
+  // The round robin runs at 0.05 FS rms, where p is about 7. Every window
+  // takes its scale from its own block, so no window of any element is
+  // refused by the phi scale, the first of each dwell included. ELEM_PHI_SHIFT
+  // of each element must then read the p of its latest window that completed
+  // its scale block.
   localparam int  OBS2_SWITCH_ROUNDS = 3;
   localparam real OBS2_SWITCH_RMS    = 0.05;
 
   task automatic test_obs2_phi_switch();
     longint      n = window_cycles();
-    bit          seen[MAX_ELEMENTS] = '{default: 0};
+    int          latest[MAX_ELEMENTS] = '{default: -1};
     int          verdicts[MAX_ELEMENTS] = '{default: 0};
     int          accepts[MAX_ELEMENTS] = '{default: 0};
     int          dwells[MAX_ELEMENTS] = '{default: 0};
@@ -451,18 +570,23 @@
       verdicts[elem]++;
       causes[elem][w.cause]++;
       if (w.accept) accepts[elem]++;
+      if (obs2_scales[obs2_order[index]].block_done) latest[elem] = obs2_order[index];
       if (!w.closed) continue;
-      if (!seen[elem]) begin
-        seen[elem] = 1'b1;
-        continue;
-      end
+      obs2_expect_own_scale("phi_switch", obs2_order[index]);
       expect_true(!obs2_phi_refused(w), $sformatf(
                   "window %0d of element %0d refused by the phi scale, mask 0x%0h, p %0d",
                   w.tag.seq, elem, w.mask, w.tag.phi_shift));
     end
     for (int elem = 0; elem < ELEMENTS; elem++) begin
-      $display("phi_switch: element %0d, %0d dwells, %0d verdicts, %0d accepted, stored p %0d",
-               elem, dwells[elem], verdicts[elem], accepts[elem], int'(obs2_stored_phi(elem)));
+      int unsigned stored;
+      int          expected = latest[elem] < 0 ? 0 : obs2_own_phi(latest[elem]);
+
+      reg_read(elem_addr(elem, ELEM_PHI_SHIFT_OFFSET), stored);
+      $display("phi_switch: element %0d, %0d dwells, %0d verdicts, %0d accepted, ELEM_PHI_SHIFT %0d, latest scale block in window %0d with p %0d",
+               elem, dwells[elem], verdicts[elem], accepts[elem], stored, latest[elem], expected);
+      expect_true(latest[elem] >= 0 && stored == expected, $sformatf(
+                  "element %0d ELEM_PHI_SHIFT reads %0d, its latest scale block in window %0d gives %0d",
+                  elem, stored, latest[elem], expected));
       for (int cause = 1; cause < CAUSES; cause++)
         if (causes[elem][cause] != 0)
           $display("phi_switch: element %0d, %0d refused by %s", elem, causes[elem][cause],
