@@ -1068,13 +1068,21 @@ counts are those of one run under the simulator.
        window after it is accepted at a scale at least three steps higher.
      - 23,000 to 24,500
    * - phi_bursts_dpd1, phi_bursts_dpd4
-     - 24 bursts of one closed window alternating between -12 and -18 dBFS,
-       each window scaled from the other level's burst. At least a quarter
-       of the closed windows are accepted and no more than three in a row
-       are refused. The accepted fraction and the causes per level are
-       printed. Both builds fail since the own-level phi scale test and are
-       known failures.
+     - 24 bursts of one closed window at N = 4,096 alternating between -12
+       and -18 dBFS, each burst ending 80 pairs after the tail guard of its
+       close. At least a quarter of the closed windows are accepted, no more
+       than three in a row are refused, and r3 of every accepted window lies
+       within 1/8 LSB-equivalent of a double-precision fit of its pairs. The
+       accepted fraction, the causes and the r3 distances per level are
+       printed.
      - 117,000 to 119,000
+   * - phi_bursts_1k_dpd1, phi_bursts_1k_dpd4
+     - 40 bursts at N = 1,024 with TX on for 1,374 cycles, so that one window
+       closes and the next aborts, and off for 600, alternating between 0.25
+       and 0.125 of full scale rms. The acceptance figures of phi_bursts
+       apply. The accuracy target covers N = 4,096 and above only, so r3 is
+       not judged.
+     - 80,000
    * - phi_drop_first_dpd1, phi_drop_first_dpd4
      - Listed in dv/tests/audit.list. 16 drops from two windows at 0.35 of
        full scale rms to one at 0.10 after 600 cycles of TX-off, at

@@ -429,66 +429,103 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Bursts of one window alternating between -12 and -18 dBFS
+  // Bursts of one window alternating between two levels
   // ---------------------------------------------------------------------------
-  // Each burst ends 80 pairs after the guard of its first closed window, so
-  // it holds one closed window and one aborted one. The scale of a burst's
-  // window comes from the last block of the burst before, at the other
-  // level. The element must keep getting accepted windows.
-  localparam int  OBS2_BURSTS      = 24;
-  localparam int  OBS2_BURST_TAIL  = 80;
-  localparam int  OBS2_BURST_GAP   = 3000;
-  localparam real OBS2_QUIET_GAIN  = 0.5012;  // -18 dBFS
-  localparam int  OBS2_REFUSED_RUN = 3;
+  // Each burst closes one window and aborts the next. It ends a fixed number
+  // of cycles after tx_en rises, or with high = 0 a guard and 80 pairs after
+  // the first close. Each window takes its scale from its own first block,
+  // and the element must keep getting accepted windows. At N = 4,096 and
+  // above, r3 of every accepted window is also held to the 1/8
+  // LSB-equivalent target against a double-precision fit of its pairs.
+  localparam int  OBS2_BURST_TAIL     = 80;
+  localparam real OBS2_QUIET_GAIN     = 0.5012;  // 6 dB
+  localparam int  OBS2_REFUSED_RUN    = 3;
+  localparam int  OBS2_ACCURACY_LOG2N = 12;
 
-  task automatic test_obs2_phi_bursts();
-    longint      n = window_cycles();
+  function automatic int obs2_first_close(input longint since);
+    int     found = -1;
+    longint earliest = 0;
+    foreach (obs2_windows[seq])
+      if (obs2_windows[seq].closed && obs2_windows[seq].end_cycle >= since &&
+          (found < 0 || obs2_windows[seq].end_cycle < earliest)) begin
+        found    = seq;
+        earliest = obs2_windows[seq].end_cycle;
+      end
+    return found;
+  endfunction
+
+  function automatic string obs2_level_name(input real rms_fs);
+    return $sformatf("%0.1f dBFS", 20.0 * $log10(rms_fs));
+  endfunction
+
+  task automatic test_obs2_phi_bursts(input int log2n, input int bursts, input int high,
+                                      input int low, input real loud_rms, input real quiet_rms);
+    longint      n;
     int          closed_seq[$];
     bit          loud_of[int];
     int          accepted[2] = '{0, 0};
     int          windows[2] = '{0, 0};
     int unsigned causes[2][CAUSE_SLOTS];
+    string       level_name[2] = '{obs2_level_name(loud_rms), obs2_level_name(quiet_rms)};
+    bit          accuracy = log2n >= OBS2_ACCURACY_LOG2N;
     int          run = 0;
     int          worst_run = 0;
     int          first_seq;
     longint      stop;
 
     foreach (causes[level, cause]) causes[level][cause] = 0;
+    cfg.win_log2 = LOG2N_W'(log2n);
+    n = window_cycles();
     cfg.block_tol = 8'(RESET_BLOCK_TOL);
     write_config();
     reg_write(REG_BLOCK_TOL, cfg.block_tol);
     obs2_clear();
+    if (accuracy) begin
+      void'(nsd_plant_set("a3_lsb", OBS2_ACCURACY_A3));
+      nsd_loop_pkg::loop_pair_file = $fopen("phi_bursts_pairs.txt", "w");
+    end
     cfg.enable = '1;
     reg_write(REG_CTRL, ctrl_word());
 
-    for (int burst = 0; burst < OBS2_BURSTS; burst++) begin
-      bit loud = burst % 2 == 0;
-      void'(nsd_plant_set("x_gain", loud ? 1.0 : OBS2_QUIET_GAIN));
-      set_tx(1'b1);
+    for (int burst = 0; burst < bursts; burst++) begin
+      bit     loud = burst % 2 == 0;
+      longint start;
 
-      // First closed window of this burst
+      void'(nsd_plant_set("x_gain", (loud ? loud_rms : quiet_rms) / OBS2_STIM_RMS));
+      set_tx(1'b1);
+      start = cycle;
+
+      // First closed window of this burst. A close can reach fe_bus a few
+      // cycles after tx_en falls, so a fixed burst is searched after its gap.
       first_seq = -1;
-      stop = cycle + 4 * n + 20_000;
-      while (first_seq < 0 && cycle < stop) begin
-        @(posedge clk);
-        if (obs2_fe_bus.last === 1'b1) first_seq = int'(obs2_fe_bus.tag.seq);
+      if (high > 0) begin
+        cycles(high - 1);
+        set_tx(1'b0);
+        cycles(low);
+        first_seq = obs2_first_close(start);
+      end else begin
+        stop = cycle + 4 * n + 20_000;
+        while (first_seq < 0 && cycle < stop) begin
+          @(posedge clk);
+          if (obs2_fe_bus.last === 1'b1) first_seq = int'(obs2_fe_bus.tag.seq);
+        end
+        if (first_seq >= 0) cycles(int'(cfg.guard_off) + OBS2_BURST_TAIL);
+        set_tx(1'b0);
       end
       if (first_seq < 0) begin
         fail($sformatf("burst %0d closed no window", burst));
         break;
       end
-      cycles(int'(cfg.guard_off) + OBS2_BURST_TAIL);
-      set_tx(1'b0);
       obs2_wait_verdict(first_seq, 2 * n + 20_000);
       closed_seq.push_back(first_seq);
       loud_of[first_seq] = loud;
-      cycles(OBS2_BURST_GAP);
+      if (high == 0) cycles(low);
     end
 
     foreach (closed_seq[index]) begin
       obs2_window_t w = obs2_window(closed_seq[index]);
       int level = loud_of[closed_seq[index]] ? 0 : 1;
-      obs2_report(level == 0 ? "phi_bursts -12 dBFS" : "phi_bursts -18 dBFS", closed_seq[index]);
+      obs2_report({test_name, " ", level_name[level]}, closed_seq[index]);
       windows[level]++;
       causes[level][w.cause]++;
       if (w.accept) begin
@@ -500,23 +537,73 @@
       end
     end
     for (int level = 0; level < 2; level++) begin
-      $display("phi_bursts: %s dBFS, %0d of %0d closed windows accepted",
-               level == 0 ? "-12" : "-18", accepted[level], windows[level]);
+      $display("%s: %s, %0d of %0d closed windows accepted", test_name, level_name[level],
+               accepted[level], windows[level]);
       for (int cause = 1; cause < CAUSES; cause++)
         if (causes[level][cause] != 0)
-          $display("phi_bursts: %s dBFS, %0d refused by %s", level == 0 ? "-12" : "-18",
+          $display("%s: %s, %0d refused by %s", test_name, level_name[level],
                    causes[level][cause], cause_name(cause));
     end
-    $display("phi_bursts: %0d of %0d closed windows accepted, longest refused run %0d",
+    $display("%s: %0d of %0d closed windows accepted, longest refused run %0d", test_name,
              accepted[0] + accepted[1], closed_seq.size(), worst_run);
-    expect_true(closed_seq.size() == OBS2_BURSTS, $sformatf(
-                "%0d of %0d bursts closed a window", closed_seq.size(), OBS2_BURSTS));
+    expect_true(closed_seq.size() == bursts, $sformatf(
+                "%0d of %0d bursts closed a window", closed_seq.size(), bursts));
     expect_true(4 * (accepted[0] + accepted[1]) >= closed_seq.size(), $sformatf(
                 "only %0d of %0d closed windows accepted", accepted[0] + accepted[1],
                 closed_seq.size()));
     expect_true(worst_run <= OBS2_REFUSED_RUN, $sformatf(
                 "%0d closed windows in a row refused, at most %0d allowed", worst_run,
                 OBS2_REFUSED_RUN));
+    foreach (closed_seq[index]) obs2_expect_own_scale(test_name, closed_seq[index]);
+    if (accuracy) obs2_bursts_accuracy(closed_seq, loud_of, level_name);
+  endtask
+
+  task automatic obs2_bursts_accuracy(input int closed_seq[$], input bit loud_of[int],
+                                      input string level_name[2]);
+    real fit_re[int];
+    real fit_im[int];
+    real worst[2] = '{0.0, 0.0};
+    int  solved[2] = '{0, 0};
+    int  other[2] = '{0, 0};
+    int  beyond = 0;
+
+    cycles(1000);
+    $fclose(nsd_loop_pkg::loop_pair_file);
+    nsd_loop_pkg::loop_pair_file = 0;
+    obs2_fits("phi_bursts_pairs.txt", "phi_bursts_fits.txt", fit_re, fit_im);
+
+    foreach (closed_seq[index]) begin
+      int  seq = closed_seq[index];
+      int  level = loud_of[seq] ? 0 : 1;
+      int  found = obs2_result_index(seq);
+      real error;
+
+      if (!obs2_window(seq).accept) continue;
+      if (found < 0 || nsd_loop_pkg::loop_results[found].status != int'(RES_OK)) begin
+        other[level]++;
+        continue;
+      end
+      if (!fit_re.exists(seq)) begin
+        fail($sformatf("accepted window %0d has no double-precision fit", seq));
+        continue;
+      end
+      error = $sqrt((real'(nsd_loop_pkg::loop_results[found].r3_re) * 2.0 ** -20 - fit_re[seq]) ** 2 +
+                    (real'(nsd_loop_pkg::loop_results[found].r3_im) * 2.0 ** -20 - fit_im[seq]) ** 2)
+              / OBS2_ACCURACY_A3;
+      solved[level]++;
+      if (error > worst[level]) worst[level] = error;
+      if (error > OBS2_ACCURACY_LSB) beyond++;
+      $display("%s: %s window %0d, r3 %0d %0d, %0.4f LSB-equivalent from the fit", test_name,
+               level_name[level], seq, nsd_loop_pkg::loop_results[found].r3_re,
+               nsd_loop_pkg::loop_results[found].r3_im, error);
+    end
+    for (int level = 0; level < 2; level++)
+      $display("%s: %s, %0d accepted windows solved, %0d with another status, worst r3 %0.4f LSB-equivalent, bound %0.3f",
+               test_name, level_name[level], solved[level], other[level], worst[level],
+               OBS2_ACCURACY_LSB);
+    expect_true(beyond == 0, $sformatf(
+                "%0d accepted windows with r3 beyond %0.3f LSB-equivalent of the double-precision fit",
+                beyond, OBS2_ACCURACY_LSB));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -931,7 +1018,9 @@
       "phi_scale_0032":   test_obs2_phi_scale(0.0316, 24);
       "phi_sat_reject":   test_obs2_phi_sat();
       "phi_low_reject":   test_obs2_phi_low();
-      "phi_bursts":       test_obs2_phi_bursts();
+      "phi_bursts":       test_obs2_phi_bursts(12, 24, 0, 3000, OBS2_STIM_RMS,
+                                               OBS2_STIM_RMS * OBS2_QUIET_GAIN);
+      "phi_bursts_1k":    test_obs2_phi_bursts(10, 40, 1374, 600, 0.25, 0.125);
       "phi_switch":       test_obs2_phi_switch();
       "gap_run_reject":   test_obs2_short(OBS2_SHORT_GAP_RUN);
       "dc_reject":        test_obs2_short(OBS2_SHORT_DC);
