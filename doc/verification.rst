@@ -1075,14 +1075,14 @@ counts are those of one run under the simulator.
        within 1/8 LSB-equivalent of a double-precision fit of its pairs. The
        accepted fraction, the causes and the r3 distances per level are
        printed.
-     - 117,000 to 119,000
+     - 192,000 to 194,000
    * - phi_bursts_1k_dpd1, phi_bursts_1k_dpd4
      - 40 bursts at N = 1,024 with TX on for 1,374 cycles, so that one window
        closes and the next aborts, and off for 600, alternating between 0.25
        and 0.125 of full scale rms. The acceptance figures of phi_bursts
        apply. The accuracy target covers N = 4,096 and above only, so r3 is
        not judged.
-     - 80,000
+     - 96,800 to 98,100
    * - phi_drop_first_dpd1, phi_drop_first_dpd4
      - Listed in dv/tests/audit.list. 16 drops from two windows at 0.35 of
        full scale rms to one at 0.10 after 600 cycles of TX-off, at
@@ -1090,7 +1090,8 @@ counts are those of one run under the simulator.
        64 pairs, is accepted, and is solved within 0.12 (dpd1) or 0.35 (dpd4)
        LSB-equivalent of the double-precision fit, the error of a window at
        its own scale at that level, and every loud window within 1/8. At
-       least one first quiet window must be solved.
+       least one first quiet window must be solved. Nisida-DPD-1 fails the
+       bound of its first quiet windows and is a known failure.
      - 240,000 to 241,500
    * - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first, with 16 drops from
@@ -1123,7 +1124,7 @@ counts are those of one run under the simulator.
        every closed window must match the rule and phi_low as formed from its
        own fe_bus pairs, each scaled with the p and m of the entry after the
        scale block, and that p must be the scale of the block.
-     - 570,000 to 571,000
+     - 377,000 to 378,300
    * - phi_switch_dpd4
      - Round robin over four elements at 0.05 of full scale for three
        rounds. Every window carries the scale of its own first 64 pairs, no
@@ -1131,7 +1132,7 @@ counts are those of one run under the simulator.
        element is served. ELEM_PHI_SHIFT of each element reads the p of its
        latest window that completed its scale block. The causes per element
        are printed.
-     - 111,000
+     - 107,700
    * - gap_run_reject_dpd1, gap_run_reject_dpd4
      - gap_run = 10 with the other short-fault limits off, and a 20-pair
        gap in mid-window. The window is refused by GAP_RUN alone, its
