@@ -25,7 +25,6 @@ module nsd_obs_frontend_sva
     input logic        fe_seq_busy,
     input logic        fe_regs_open,
 
-    input logic [     LOG2N_W-1:0]                  win_log2,
     input logic [MAX_ELEMENTS-1:0][PHI_SHIFT_W-1:0] fe_phi_shift
 );
 
@@ -191,11 +190,19 @@ module nsd_obs_frontend_sva
   a_open_seq :
   assert property (fe_bus.first |-> fe_bus.tag.seq == model_next_seq);
 
+  // The scale changes inside a window, so it is left out here
+  function automatic bit same_window(input win_tag_t tag, input win_tag_t open_tag);
+    return tag.seq == open_tag.seq && tag.elem == open_tag.elem && tag.log2n == open_tag.log2n;
+  endfunction
+
   a_pair_in_window :
-  assert property (fe_bus.pair && !fe_bus.first |-> model_open && fe_bus.tag == model_tag);
+  assert property (fe_bus.pair && !fe_bus.first |-> model_open && same_window(fe_bus.tag, model_tag));
 
   a_abort_in_window :
-  assert property (fe_bus.abort |-> model_open && fe_bus.tag == model_tag);
+  assert property (fe_bus.abort |-> model_open && same_window(fe_bus.tag, model_tag));
+
+  a_window_every_slot :
+  assert property (model_open |-> fe_bus.pair || fe_bus.abort);
 
   a_last_at_n :
   assert property (fe_bus.pair && !fe_bus.first
@@ -204,27 +211,10 @@ module nsd_obs_frontend_sva
   // ---------------------------------------------------------------------------
   // Phi scale
   // ---------------------------------------------------------------------------
-  // Level blocks and the per-element store, rebuilt from the service entries
-  // of fe_bus. The slot on fe_bus read win_log2 in S3, one cycle earlier.
-  localparam int STORE_RESET = 0;
-
-  int                 scale_store       [MAX_ELEMENTS];
-  int                 scale_store_next  [MAX_ELEMENTS];
-  int                 margin_store      [MAX_ELEMENTS];
-  int                 margin_store_next [MAX_ELEMENTS];
-  int                 block_steps;
-  int                 scale_count;
-  int                 scale_count_next;
-  int                 scale_sum;
-  int                 scale_sum_next;
-  int                 scale_elem;
-  int                 scale_log2n;
-  int                 scale_block_log2;
-  int                 scale_slot_elem;
-  bit                 scale_active;
-  bit                 scale_active_next;
-  bit                 scale_start;
-  logic [LOG2N_W-1:0] scale_win_log2;
+  // The scale block is the first 2^s pairs of every window. Its p and m ride
+  // on the window's entries from index 2^s on, and the entries before carry 0.
+  localparam int BLOCK_LOG2  = (LOG2N_LOW - 3 < 6) ? LOG2N_LOW - 3 : 6;
+  localparam int BLOCK_PAIRS = 1 << BLOCK_LOG2;
 
   function automatic int expected_peak_ratio(input int window_log2);
     real ratio;
@@ -232,7 +222,7 @@ module nsd_obs_frontend_sva
     return int'($ceil(16.0 * $ln(ratio) / $ln(2.0) - 1.0e-9));
   endfunction
 
-  // Unclamped scale q of a block
+  // Unclamped scale q of a block sum
   function automatic int block_scale(input int sum, input int block_log2, input int window_log2);
     int exponent;
     int level;
@@ -251,84 +241,86 @@ module nsd_obs_frontend_sva
     return scale;
   endfunction
 
-  always_comb begin
-    scale_log2n = int'(scale_win_log2);
-    if (scale_log2n < LOG2N_LOW) scale_log2n = LOG2N_LOW;
-    if (scale_log2n > LOG2N_MAX) scale_log2n = LOG2N_MAX;
-    scale_block_log2  = (scale_log2n - 3 < 6) ? scale_log2n - 3 : 6;
-    scale_slot_elem   = int'(elem_history[slot_delay]);
+  int  entry_index;
+  bit  window_entry;
+  bit  block_entry;
+  bit  scaled_entry;
+  bit  block_end;
+  int  block_sum;
+  int  block_sum_now;
+  int  block_steps;
+  int  scale_now;
+  int  margin_now;
+  int  window_scale;
+  int  window_margin;
+  int  scale_store [MAX_ELEMENTS];
 
-    scale_store_next  = scale_store;
-    margin_store_next = margin_store;
-    block_steps       = 0;
-    scale_active_next = 1'b0;
-    scale_start       = !scale_active || fe_bus.first || scale_slot_elem != scale_elem;
-    scale_count_next  = scale_start ? 1 : scale_count + 1;
-    scale_sum_next    = (scale_start ? 0 : scale_sum) + int'(fe_bus.x_pow);
-    if (fe_bus.service) begin
-      if (scale_count_next >= (1 << scale_block_log2)) begin
-        block_steps = block_scale(scale_sum_next, scale_block_log2, scale_log2n);
-        scale_store_next[scale_slot_elem] = block_steps < 0 ? 0 : block_steps > 15 ? 15 : block_steps;
-        margin_store_next[scale_slot_elem] = block_steps < -2 ? 2 : block_steps < 0 ? -block_steps : 0;
-      end else begin
-        scale_active_next = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) scale_win_log2 <= win_log2;
+  assign window_entry  = fe_bus.pair || fe_bus.abort;
+  assign entry_index   = fe_bus.first ? 0 : int'(model_count);
+  assign block_entry   = window_entry && entry_index < BLOCK_PAIRS;
+  assign scaled_entry  = window_entry && entry_index >= BLOCK_PAIRS;
+  assign block_end     = fe_bus.pair && entry_index == BLOCK_PAIRS - 1;
+  assign block_sum_now = (fe_bus.first ? 0 : block_sum) + int'(fe_bus.x_pow);
+  assign block_steps   = block_scale(block_sum_now, BLOCK_LOG2, int'(fe_bus.tag.log2n));
+  assign scale_now     = block_steps < 0 ? 0 : block_steps > 15 ? 15 : block_steps;
+  assign margin_now    = block_steps < -2 ? 2 : block_steps < 0 ? -block_steps : 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_store  <= '{default: STORE_RESET};
-      margin_store <= '{default: 0};
-      scale_active <= 1'b0;
-      scale_count  <= 0;
-      scale_sum    <= 0;
-      scale_elem   <= 0;
+      block_sum     <= 0;
+      window_scale  <= 0;
+      window_margin <= 0;
+      scale_store   <= '{default: 0};
     end else begin
-      scale_store  <= scale_store_next;
-      margin_store <= margin_store_next;
-      scale_active <= scale_active_next;
-      if (fe_bus.service) begin
-        scale_count <= scale_count_next;
-        scale_sum   <= scale_sum_next;
-        scale_elem  <= scale_slot_elem;
+      if (fe_bus.pair && entry_index < BLOCK_PAIRS) block_sum <= block_sum_now;
+      if (block_end) begin
+        window_scale                      <= scale_now;
+        window_margin                     <= margin_now;
+        scale_store[int'(fe_bus.tag.elem)] <= scale_now;
       end
     end
   end
 
-  a_phi_shift_at_open :
-  assert property (fe_bus.first |-> int'(fe_bus.tag.phi_shift) == scale_store[fe_bus.tag.elem]);
+  a_phi_block_zero :
+  assert property (block_entry |-> fe_bus.tag.phi_shift == '0 && fe_bus.phi_margin == '0);
+
+  a_phi_shift_scaled :
+  assert property (scaled_entry |-> int'(fe_bus.tag.phi_shift) == window_scale);
+
+  a_phi_margin_scaled :
+  assert property (scaled_entry |-> int'(fe_bus.phi_margin) == window_margin);
+
+  a_phi_margin_outside :
+  assert property (!window_entry |-> fe_bus.phi_margin == '0);
+
+  a_phi_margin_clamped :
+  assert property (fe_bus.phi_margin != '0 |-> fe_bus.tag.phi_shift == '0 && fe_bus.phi_margin <= 2'd2);
 
   for (genvar elem = 0; elem < MAX_ELEMENTS; elem++) begin : g_phi_store
     a_phi_store :
     assert property (int'(fe_phi_shift[elem]) == scale_store[elem]);
   end
 
-  // Clamp margin of the window
-  phi_margin_t model_margin;
+  // Windows that open on the slot after a close, for the cover points
+  bit scale_entry;
+  bit close_seen;
+  bit rejoin;
+  int closed_scale;
+
+  assign scale_entry = window_entry && entry_index == BLOCK_PAIRS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_margin <= '0;
-    end else if (fe_bus.first) begin
-      model_margin <= fe_bus.phi_margin;
+      close_seen   <= 1'b0;
+      rejoin       <= 1'b0;
+      closed_scale <= 0;
+    end else begin
+      close_seen <= fe_bus.last;
+      if (fe_bus.last) closed_scale <= int'(fe_bus.tag.phi_shift);
+      if (fe_bus.first) rejoin <= close_seen;
     end
   end
 
-  a_phi_margin_at_open :
-  assert property (fe_bus.first |-> int'(fe_bus.phi_margin) == margin_store[fe_bus.tag.elem]);
-
-  a_phi_margin_in_window :
-  assert property ((fe_bus.pair && !fe_bus.first) || fe_bus.abort
-                   |-> fe_bus.phi_margin == model_margin);
-
-  a_phi_margin_outside :
-  assert property (!fe_bus.pair && !fe_bus.abort |-> fe_bus.phi_margin == '0);
-
-  a_phi_margin_clamped :
-  assert property (fe_bus.phi_margin != '0 |-> fe_bus.tag.phi_shift == '0 && fe_bus.phi_margin <= 2'd2);
 
   // ---------------------------------------------------------------------------
   // Tail events
@@ -447,15 +439,19 @@ module nsd_obs_frontend_sva
   c_service_halt :
   cover property (fe_bus.service && fe_bus.abort);
   c_phi_shift :
-  cover property (fe_bus.first && fe_bus.tag.phi_shift != '0);
+  cover property (scale_entry && fe_bus.tag.phi_shift != '0);
   c_phi_shift_high :
-  cover property (fe_bus.first && fe_bus.tag.phi_shift > 4'd7);
+  cover property (scale_entry && fe_bus.tag.phi_shift > 4'd7);
   c_phi_margin :
-  cover property (fe_bus.first && fe_bus.phi_margin == 2'd1);
+  cover property (scale_entry && fe_bus.phi_margin == 2'd1);
   c_phi_margin_top :
-  cover property (fe_bus.first && fe_bus.phi_margin == 2'd2);
-  c_phi_block_before_open :
-  cover property (fe_bus.service && !fe_bus.pair ##1 fe_bus.first);
+  cover property (scale_entry && fe_bus.phi_margin == 2'd2);
+  c_phi_block_abort :
+  cover property (fe_bus.abort && entry_index < BLOCK_PAIRS);
+  c_phi_scale_abort :
+  cover property (fe_bus.abort && entry_index == BLOCK_PAIRS);
+  c_phi_back_to_back :
+  cover property (scale_entry && rejoin && window_scale != closed_scale);
 
 endmodule
 
@@ -476,6 +472,5 @@ bind nsd_obs_frontend nsd_obs_frontend_sva #(
     .fe_tail_pending(fe_status.tail_pending),
     .fe_seq_busy    (fe_seq_busy),
     .fe_regs_open   (fe_regs_open),
-    .win_log2       (cfg.win_log2),
     .fe_phi_shift   (fe_status.phi_shift)
 );
