@@ -183,7 +183,7 @@ formal: | $(BUILD)
 	  label="$$file$${task:+ $$task}"; log=$(CURDIR)/$(BUILD)/formal/$$name$${task:+_$$task}.log; \
 	  if ( cd $$(dirname $$file) && $(PYTHON) $(CURDIR)/dv/run_tests.py --hold-slot \
 	       /usr/bin/time -f "%e s, %U s processor" -o $$log.time \
-	       timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$file) $$task ) \
+	       timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix $(CURDIR)/$(BUILD)/formal/$$name$${task:+_$$task} $$(basename $$file) $$task ) \
 	       > $$log 2>&1; \
 	  then echo "PASS   $$label $$(tail -1 $$log.time)"; \
 	  else tail -20 $$log; echo "FAILED $$label $$(tail -1 $$log.time)"; exit 1; fi' \
