@@ -1575,7 +1575,7 @@ the cycle counts of the simulator run.
      - N = 1,024 and tx_delay = 63. tx_en falls at the accept verdict of
        element 0's last identification window, while its solve runs. The
        Jacobian job runs in the drain, K is written before HOLD, HOLD comes
-       within d + 768 cycles of TX-off, obs_sel stays on element 0 through
+       within d + 832 cycles of TX-off, obs_sel stays on element 0 through
        the drain, and every element reaches ADAPT after the burst resumes
      - 159,606
    * - ident_txoff_job_dpd4
@@ -1623,7 +1623,7 @@ the cycle counts of the simulator run.
      - WIN_LOG2 = 4 written during a first window of 1,024 pairs with
        GUARD_OFF = 0, and of 256 pairs with GUARD_OFF = 1, then 24 windows
        of 16 pairs, all rejected on mean power. Every verdict matches the
-       observation model and HOLD comes within d + 768 cycles of TX-off
+       observation model and HOLD comes within d + 832 cycles of TX-off
      - 34,880
    * - skew_avg_lower_dpd1
      - Skew search of element 0 from code 30 with the plant's optimum at 36

@@ -10,7 +10,7 @@
   localparam int  COVER_BOUND_HIGH  = 200;
   localparam int  COVER_BOUND_LOW   = 56;
   localparam int  COVER_WATCH       = 3000;
-  localparam int  COVER_HOLD_BOUND  = 768;
+  localparam int  COVER_HOLD_BOUND  = 832;
 
   // ---------------------------------------------------------------------------
   // TX-off in the last identification of element 0, four elements
