@@ -47,6 +47,7 @@
 
   obs2_window_t obs2_windows[256];
   int           obs2_order  [$];
+  bit           obs2_abort_verdicts[longint];
 
   // Verdicts of the observed element since obs_sel last moved, as the dwell
   // counts them
@@ -71,6 +72,7 @@
         obs2_windows[seq].peak_x        = int'(obs2_stats.peak_x);
         obs2_windows[seq].block_dev     = int'(obs2_stats.block_dev_max);
         obs2_order.push_back(seq);
+        if (!obs2_windows[seq].closed) obs2_abort_verdicts[cycle] = 1'b1;
       end
       if (obs_sel !== obs2_sel_before) obs2_dwell_verdicts = 0;
       else if (obs2_verdict.valid === 1'b1 && obs2_verdict.tag.elem == obs_sel)
@@ -140,6 +142,7 @@
     foreach (obs2_windows[seq]) obs2_windows[seq] = '{cause: cause_e'(0), default: 0};
     foreach (obs2_scales[seq]) obs2_scales[seq] = '{tag_first: "", default: 0};
     obs2_order.delete();
+    obs2_abort_verdicts.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -887,7 +890,10 @@
       seq = state.seq;
       plant_at = plant_cycle() + longint'(int'(n) - 20 - state.count) - 3;
       void'(nsd_plant_fault("gain_step", 0, plant_at, -1, step));
+
+      // The halt verdict of the next window can come ahead of this one's
       obs2_wait_verdict(seq + 1, 3 * n + 20_000);
+      obs2_wait_verdict(seq, 3 * n + 20_000);
       obs2_report("dwell_end", seq);
       obs2_report("dwell_end", seq + 1);
       placed = !obs2_window(seq + 1).closed && obs2_window(seq + 1).cause == CAUSE_HALT;
@@ -910,22 +916,44 @@
   // ---------------------------------------------------------------------------
   // Service ending a few pairs after a close
   // ---------------------------------------------------------------------------
-  // The verdict of the closed window must still come, at most one block and
-  // the look-ahead latency after its last pair.
+  // The verdict of the closed window must still come, no later than its close
+  // report or the end of its longest look-ahead. The window opened after it
+  // aborts at the cut, and its verdict comes 8 cycles later, ahead of the
+  // closed window's verdict when the cut falls before the close report.
   typedef enum {
     OBS2_BURST_END,
     OBS2_LOAD_BLANK,
     OBS2_FREEZE
   } obs2_cut_e;
 
+  localparam int OBS2_ABORT_DELAY = 8;
+
+  function automatic int obs2_verdicts_of(input int seq);
+    int count = 0;
+    foreach (obs2_order[index]) if (obs2_order[index] == (seq & 8'hFF)) count++;
+    return count;
+  endfunction
+
+  // An aborted window's verdict in the cycle of the bound moves the closed
+  // window's verdict one cycle later
   function automatic void obs2_expect_bound(input int seq, input string what);
     obs2_window_t w = obs2_window(seq);
-    longint bound = longint'(OBS2_BLOCK + OBS2_LOOK_DELAY);
+    longint bound = longint'((OBS2_SCALE_PAIRS > OBS2_BLOCK ? OBS2_SCALE_PAIRS : OBS2_BLOCK) +
+                             OBS2_LOOK_DELAY);
+    if (obs2_abort_verdicts.exists(w.end_cycle + bound)) bound++;
     obs2_report(what, seq);
     expect_true(w.seen, $sformatf("%s: window %0d got no verdict", what, seq));
     expect_true(!w.seen || w.verdict_cycle - w.end_cycle <= bound, $sformatf(
                 "%s: verdict of window %0d came %0d cycles after its last pair, bound %0d", what,
                 seq, w.verdict_cycle - w.end_cycle, bound));
+  endfunction
+
+  function automatic void obs2_expect_abort(input int seq, input string what);
+    obs2_window_t w = obs2_window(seq);
+    obs2_report(what, seq);
+    expect_true(w.seen && !w.closed && w.verdict_cycle - w.end_cycle == OBS2_ABORT_DELAY,
+                $sformatf("%s: aborted window %0d has its verdict %0d cycles after its end, expected %0d",
+                          what, seq, w.verdict_cycle - w.end_cycle, OBS2_ABORT_DELAY));
   endfunction
 
   // The register write takes effect at its last bit, so it is started that
@@ -979,8 +1007,12 @@
       end
     endcase
     obs2_wait_verdict(seq + 1, 2 * n + 20_000);
+    obs2_wait_verdict(seq, 2 * n + 20_000);
     obs2_expect_bound(seq, what);
-    obs2_report(what, seq + 1);
+    obs2_expect_abort(seq + 1, what);
+    expect_true(obs2_verdicts_of(seq) == 1 && obs2_verdicts_of(seq + 1) == 1, $sformatf(
+                "%s: windows %0d and %0d have %0d and %0d verdicts", what, seq, seq + 1,
+                obs2_verdicts_of(seq), obs2_verdicts_of(seq + 1)));
     if (pairs_after < OBS2_GUARD_OFF)
       expect_seq_cause(seq, cut == OBS2_FREEZE ? CAUSE_HALT : CAUSE_TAIL, CAUSE_TAIL);
     else expect_seq_cause(seq, CAUSE_NONE, CAUSE_NONE);
