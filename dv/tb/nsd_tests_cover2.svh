@@ -34,6 +34,10 @@
   localparam int  COVER2_CLIP_LEAD    = 5;  // two pairs plus the capture delay
   localparam int  COVER2_CLIP_SPAN    = 12;
   localparam real COVER2_WEAK_RMS     = 0.05;
+  localparam real COVER2_STRONG_RMS   = 0.2;
+  localparam real COVER2_QUIET_RMS    = 0.005;
+  localparam real COVER2_LOUD_RMS     = 0.36;
+  localparam real COVER2_LOUDER_RMS   = 0.5;
   localparam int  COVER2_TX_GAP       = 2000;
   localparam int  COVER2_ADAPT_LIMIT  = 3;
   localparam int  COVER2_JAC_TAU      = 'h4000;  // 1/4
@@ -83,6 +87,22 @@
 
   cover2_verdict_t cover2_verdicts[256];
   int              cover2_order[$];
+
+  // Scale block and scale entry of every window, from fe_bus
+  typedef struct {
+    bit     done;
+    int     log2n;
+    longint block_sum;
+    int     phi_shift;
+    int     margin;
+  } cover2_scale_t;
+
+  localparam int COVER2_SCALE_LOG2  = phi_block_log2(LOG2N_LOW);
+  localparam int COVER2_SCALE_PAIRS = 1 << COVER2_SCALE_LOG2;
+
+  cover2_scale_t   cover2_scales[256];
+  int              cover2_scale_last[ELEMENTS];
+  int              cover2_entry;
   int unsigned     cover2_open_after_service;
   int unsigned     cover2_tail_at_close;
   int unsigned     cover2_capture_at_release;
@@ -105,6 +125,7 @@
     cover2_load_cycles        = 0;
     cover2_stale              = 0;
     cover2_last_open          = -1;
+    foreach (cover2_scales[seq]) cover2_scales[seq] = '{default: 0};
   endfunction
 
   always @(posedge clk) begin
@@ -124,6 +145,23 @@
       if (cover2_close.valid === 1'b1 && cover2_release === 1'b1) cover2_close_with_release++;
       if (cover2_fe_bus.first === 1'b1 && cover2_fe_bus.clip === 1'b1) cover2_first_clipped++;
       if (cover2_fe_bus.first === 1'b1) cover2_last_open = int'(cover2_fe_bus.tag.seq);
+      if (cover2_fe_bus.pair === 1'b1 || cover2_fe_bus.abort === 1'b1) begin
+        automatic int seq = int'(cover2_fe_bus.tag.seq);
+        if (cover2_fe_bus.first === 1'b1) begin
+          cover2_entry        = 0;
+          cover2_scales[seq]  = '{default: 0};
+          cover2_scales[seq].log2n = int'(cover2_fe_bus.tag.log2n);
+        end
+        if (cover2_entry < COVER2_SCALE_PAIRS && cover2_fe_bus.pair === 1'b1)
+          cover2_scales[seq].block_sum += longint'(cover2_fe_bus.x_pow);
+        if (cover2_entry == COVER2_SCALE_PAIRS) begin
+          cover2_scales[seq].done      = 1'b1;
+          cover2_scales[seq].phi_shift = int'(cover2_fe_bus.tag.phi_shift);
+          cover2_scales[seq].margin    = int'(cover2_fe_bus.phi_margin);
+          cover2_scale_last[int'(cover2_fe_bus.tag.elem)] = cover2_scales[seq].phi_shift;
+        end
+        if (cover2_fe_bus.pair === 1'b1) cover2_entry++;
+      end
       if (|dac_load === 1'b1) cover2_load_cycles++;
       if (cover2_event.stale === 1'b1) cover2_stale++;
       cover2_service_before = cover2_fe_bus.service && !cover2_fe_bus.pair;
@@ -155,6 +193,40 @@
     expect_true(record.seen && record.cause == cause && record.mask == cause_mask_t'(1) << cause,
                 $sformatf("window %0d ended with %s, mask 0x%05h, expected %s alone", seq,
                           cause_name(int'(record.cause)), record.mask, cause.name()));
+  endfunction
+
+  // Unclamped scale q of a window's scale block
+  localparam int COVER2_PEAK_TO_MEAN[17] = '{0, 0, 0, 0, 28, 33, 36, 40, 42, 45, 47, 49, 51, 53,
+                                             54, 56, 57};
+
+  function automatic int cover2_scale_q(input int seq);
+    cover2_scale_t record = cover2_scales[seq&8'hFF];
+    int     exponent;
+    longint mantissa;
+    int     level = 0;
+    int     numerator;
+
+    if (record.block_sum > 0) begin
+      exponent = $clog2(record.block_sum + 1) - 1;
+      mantissa = exponent <= 4 ? record.block_sum << (4 - exponent) :
+                                 record.block_sum >> (exponent - 4);
+      level = 16 * exponent + int'(mantissa) - 16;
+    end
+    numerator = 832 - 3 * (level - 16 * COVER2_SCALE_LOG2 + COVER2_PEAK_TO_MEAN[record.log2n]);
+    return numerator >= 0 ? numerator / 32 : -((-numerator + 31) / 32);
+  endfunction
+
+  // fe_bus and the verdict carry the p and m of the window's own scale block
+  function automatic void cover2_expect_own_scale(input int seq);
+    cover2_scale_t   record = cover2_scales[seq&8'hFF];
+    cover2_verdict_t verdict = cover2_verdicts[seq&8'hFF];
+    int q = cover2_scale_q(seq);
+    int p = q < 0 ? 0 : (q > COVER2_PHI_MAX ? COVER2_PHI_MAX : q);
+    int m = q > 0 ? 0 : (q < -2 ? 2 : -q);
+    expect_true(record.done && record.phi_shift == p && record.margin == m &&
+                int'(verdict.tag.phi_shift) == p, $sformatf(
+                "window %0d has p %0d, m %0d on fe_bus and p %0d at its verdict, its scale block gives q %0d",
+                seq, record.phi_shift, record.margin, verdict.tag.phi_shift, q));
   endfunction
 
   task automatic cover2_expect_counter(input cause_e cause);
@@ -276,23 +348,35 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Phi scale at its upper clamp
+  // Phi scale at both clamps
   // ---------------------------------------------------------------------------
-  // At 0.005 of full scale rms the level block asks for p above 15, so every
-  // window after the first takes p = 15. Such a window never sets phi_low,
-  // so it is not refused by PHI_SCALE. The first window opens at the reset
-  // scale of 0, where its peak phi lies far below 2^9, and PHI_SCALE refuses
-  // it. The power, gap and occupancy limits are off so that the windows reach
-  // the solver.
-  task automatic test_cover2_phi_clamp(input real rms_fs, input int windows);
+  // At 0.005 of full scale rms the scale block asks for p above 15, so every
+  // window, the first included, takes p = 15. Such a window never sets
+  // phi_low, so it is not refused by PHI_SCALE. After a gap in tx_en x rises
+  // to 0.36 and then 0.5 of full scale rms, where q falls below 0, so the
+  // windows take p = 0 with a margin of 1 or 2. The power, gap and occupancy
+  // limits are off so that the windows reach the solver.
+  localparam int COVER2_LOUD_WINDOWS = 4;
+
+  task automatic cover2_phi_level(input real rms_fs, input int windows);
+    set_tx(1'b0);
+    cycles(COVER2_TX_GAP);
+    void'(nsd_plant_set("x_gain", rms_fs / COVER2_STIM_RMS));
+    set_tx(1'b1);
+    wait_verdicts(windows, longint'(windows + 2) * (window_cycles() + 200) + 20_000);
+  endtask
+
+  task automatic test_cover2_phi_clamp(input int windows);
+    int          first;
     int          closed;
     int          clamped;
+    int          margins[3];
     int unsigned verdict;
     int unsigned verdict_seq;
     int unsigned mask_high;
     int unsigned stored;
 
-    void'(nsd_plant_set("x_gain", rms_fs / COVER2_STIM_RMS));
+    void'(nsd_plant_set("x_gain", COVER2_QUIET_RMS / COVER2_STIM_RMS));
     cfg.pwr_min   = '0;
     cfg.occ_min   = '0;
     cfg.gap_floor = '0;
@@ -301,6 +385,7 @@
     cover2_observe();
     wait_verdicts(windows, longint'(windows + 2) * (window_cycles() + 200) + 20_000);
 
+    // Upper clamp
     closed  = 0;
     clamped = 0;
     foreach (cover2_order[index]) begin
@@ -308,12 +393,7 @@
       cover2_report(int'(record.tag.seq));
       if (record.cause == CAUSE_ABORT) continue;
       closed++;
-      if (closed == 1) begin
-        expect_true(int'(record.tag.phi_shift) == 0 && record.cause == CAUSE_PHI_SCALE,
-                    $sformatf("first window has p %0d and %s, expected p 0 and PHI_SCALE",
-                              record.tag.phi_shift, cause_name(int'(record.cause))));
-        continue;
-      end
+      cover2_expect_own_scale(int'(record.tag.seq));
       if (int'(record.tag.phi_shift) == COVER2_PHI_MAX) clamped++;
       expect_true(int'(record.tag.phi_shift) == COVER2_PHI_MAX, $sformatf(
                   "window %0d has p %0d, expected the clamp %0d", record.tag.seq,
@@ -322,9 +402,8 @@
                   "window %0d at p 15 refused by the phi scale, mask 0x%05h", record.tag.seq,
                   record.mask));
     end
-    expect_true(clamped >= windows - 3, $sformatf("only %0d windows at p 15", clamped));
+    expect_true(clamped >= windows - 1, $sformatf("only %0d windows at p 15", clamped));
 
-    // Registers agree with the last verdict and the stored scale
     cover2_read_verdict(verdict, verdict_seq, mask_high);
     reg_read(elem_addr(0, ELEM_PHI_SHIFT_OFFSET), stored);
     $display("%s: %0d windows at p 15 of %0d closed, VERDICT_SEQ 0x%03h, PHI_SHIFT %0d", test_name,
@@ -332,16 +411,49 @@
     expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == COVER2_PHI_MAX, $sformatf(
                 "VERDICT_SEQ reads p %0d", verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
     expect_true(stored == COVER2_PHI_MAX, $sformatf("PHI_SHIFT(0) reads %0d", stored));
+
+    // Lower clamp with a margin
+    first = cover2_order.size();
+    cover2_phi_level(COVER2_LOUD_RMS, COVER2_LOUD_WINDOWS);
+    cover2_phi_level(COVER2_LOUDER_RMS, COVER2_LOUD_WINDOWS);
+    margins = '{default: 0};
+    for (int index = first; index < cover2_order.size(); index++) begin
+      cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
+      cover2_scale_t   scale = cover2_scales[cover2_order[index]];
+      if (record.cause == CAUSE_ABORT) continue;
+      cover2_report(int'(record.tag.seq));
+      $display("%s: window %0d, scale block q %0d, m %0d", test_name, record.tag.seq,
+               cover2_scale_q(int'(record.tag.seq)), scale.margin);
+      cover2_expect_own_scale(int'(record.tag.seq));
+      margins[scale.margin]++;
+      expect_true(int'(record.tag.phi_shift) == 0 && scale.margin != 0, $sformatf(
+                  "loud window %0d has p %0d, m %0d, expected p 0 with a margin",
+                  record.tag.seq, record.tag.phi_shift, scale.margin));
+      expect_true(!record.mask[CAUSE_PHI_SCALE], $sformatf(
+                  "loud window %0d refused by PHI_SCALE, mask 0x%05h", record.tag.seq,
+                  record.mask));
+    end
+    cover2_read_verdict(verdict, verdict_seq, mask_high);
+    reg_read(elem_addr(0, ELEM_PHI_SHIFT_OFFSET), stored);
+    $display("%s: loud windows with m 1: %0d, with m 2: %0d, VERDICT_SEQ 0x%03h, PHI_SHIFT %0d",
+             test_name, margins[1], margins[2], verdict_seq, stored);
+    expect_true(margins[1] != 0 && margins[2] != 0, $sformatf(
+                "loud windows with m 1: %0d, with m 2: %0d, expected both", margins[1],
+                margins[2]));
+    expect_true(int'(verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB) == 0, $sformatf(
+                "VERDICT_SEQ reads p %0d after the loud windows",
+                verdict_seq >> VERDICT_SEQ_PHI_SHIFT_LSB));
+    expect_true(stored == 0, $sformatf("PHI_SHIFT(0) reads %0d after the loud windows", stored));
   endtask
 
   // ---------------------------------------------------------------------------
-  // Phi scale kept over TX gaps
+  // Phi scale over TX gaps
   // ---------------------------------------------------------------------------
-  // At 0.05 of full scale rms the scale is about 7. Each gap in tx_en takes
-  // the engine through HOLD, and the first window after it opens before any
-  // block of the new burst ends, so it takes the stored scale, which PHI_SHIFT
-  // shows during the gap. At the reset scale of 0 it would be refused by
-  // PHI_SCALE.
+  // Bursts alternate between 0.05 and 0.2 of full scale rms, where p is about
+  // 7 and 1. PHI_SHIFT(0) keeps the p of the last window that completed its
+  // scale block through each gap of 2,000 cycles, HOLD included. The first
+  // closed window after the gap takes the p of its own scale block, not the
+  // one kept, and is accepted.
   task automatic test_cover2_phi_gap(input int gaps);
     longint n = window_cycles();
     int     stored;
@@ -353,25 +465,37 @@
     wait_verdicts(3, 4 * n + 20_000);
 
     for (int gap = 0; gap < gaps && !test_failed; gap++) begin
-      int first;
+      real level = gap % 2 == 0 ? COVER2_STRONG_RMS : COVER2_WEAK_RMS;
+      int  first;
+      bit  found = 1'b0;
+
       set_tx(1'b0);
       cycles(COVER2_TX_GAP);
       cover2_read_elem(ELEM_PHI_SHIFT_OFFSET, stored);
+      $display("%s: PHI_SHIFT(0) reads %0d in gap %0d, the last scale block gave %0d", test_name,
+               stored, gap, cover2_scale_last[0]);
+      expect_true(stored == cover2_scale_last[0], $sformatf(
+                  "PHI_SHIFT(0) reads %0d in gap %0d, the last scale block gave p %0d", stored,
+                  gap, cover2_scale_last[0]));
+      void'(nsd_plant_set("x_gain", level / COVER2_STIM_RMS));
       first = cover2_order.size();
       set_tx(1'b1);
       wait_verdicts(2, 3 * n + 20_000);
-      for (int index = first; index < cover2_order.size(); index++) begin
+
+      for (int index = first; index < cover2_order.size() && !found; index++) begin
         cover2_verdict_t record = cover2_verdicts[cover2_order[index]];
         if (record.cause == CAUSE_ABORT) continue;
+        found = 1'b1;
         cover2_report(int'(record.tag.seq));
-        expect_true(int'(record.tag.phi_shift) == stored, $sformatf(
-                    "first window after gap %0d has p %0d, PHI_SHIFT read %0d in the gap", gap,
-                    record.tag.phi_shift, stored));
-        expect_true(stored >= 5 && record.accept, $sformatf(
-                    "first window after gap %0d at p %0d ended with %s", gap, record.tag.phi_shift,
-                    cause_name(int'(record.cause))));
-        break;
+        cover2_expect_own_scale(int'(record.tag.seq));
+        expect_true(int'(record.tag.phi_shift) != stored, $sformatf(
+                    "first window after gap %0d at %0.2f FS rms has p %0d, the p kept in the gap",
+                    gap, level, record.tag.phi_shift));
+        expect_true(record.accept, $sformatf("first window after gap %0d at p %0d ended with %s",
+                                             gap, record.tag.phi_shift,
+                                             cause_name(int'(record.cause))));
       end
+      expect_true(found, $sformatf("no closed window after gap %0d", gap));
     end
   endtask
 
@@ -1269,7 +1393,7 @@
     if (!$value$plusargs("repo=%s", loop_repo)) loop_repo = repo_root(`__FILE__);
     nsd_loop_pkg::loop_clear();
     case (name)
-      "cover_phi_clamp":     test_cover2_phi_clamp(0.005, 12);
+      "cover_phi_clamp":     test_cover2_phi_clamp(12);
       "cover_guard_zero":    test_cover2_guard_zero(3);
       "cover_n32":           test_cover2_n32(60);
       "cover_release_phase": test_cover2_release_phase(COVER2_PHASE_DROPS);
