@@ -1179,21 +1179,24 @@ counts are those of one run under the simulator.
        look-ahead against the last block
      - 22,000 to 23,500
    * - look_burst_end_dpd1, look_burst_end_dpd4
-     - A burst end 8, 30 and 50 pairs after a close with guard_off = 16, the
-       verdict within its bound
-     - 29,000 to 30,100
+     - A burst end 8, 30 and 50 pairs after a close with guard_off = 16. The
+       closed window's verdict comes within 71 cycles of its last pair, or
+       72 when the aborted window's verdict takes that cycle. The aborted
+       window's verdict comes 8 cycles after its abort, ahead of the closed
+       window's when the cut is earlier, and each window has one verdict
+     - 28,900 to 30,200
    * - look_load_blank_dpd1, look_load_blank_dpd4
-     - A load blank 8, 30 and 50 pairs after a close with guard_off = 16,
-       the verdict within its bound
-     - 49,000 to 50,300
+     - As look_burst_end, with a load blank in place of the burst end
+     - 47,900 to 49,200
    * - look_freeze_dpd1, look_freeze_dpd4
-     - A freeze 8, 30 and 50 pairs after a close with guard_off = 16, the
-       verdict within its bound
+     - As look_burst_end, with a freeze in place of the burst end, so the
+       next window ends with HALT
      - 29,000 to 30,300
    * - step_dwell_end_dpd4
      - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
-       caught by the look-ahead
-     - 35,500
+       caught by the look-ahead. The test waits for the verdicts of both
+       that window and the halted one after it, in either order
+     - 35,400
 
 15. Operating Configuration Tests
 =================================
@@ -1634,17 +1637,22 @@ the cycle counts of the simulator run.
      - 46,250
    * - cover_phi_clamp_{dpd1,dpd4}
      - x at 0.005 of full scale rms with the power, gap and occupancy limits
-       off. The first window opens at p = 0 and is refused by PHI_SCALE.
-       Every later window takes p = 15, the clamp, is not refused by
-       PHI_SCALE or PHI_SAT, and VERDICT_SEQ and PHI_SHIFT(0) read 15
-       (c_phi_shift_high, phi 15 without saturation, phi_shift bin 15)
-     - 30,771 and 32,040
+       off. Every window, the first included, takes p = 15, the clamp, from
+       its own scale block, is not refused by PHI_SCALE or PHI_SAT, and
+       VERDICT_SEQ and PHI_SHIFT(0) read 15. After gaps in tx_en, four
+       windows at 0.36 and four at 0.5 of full scale rms take p = 0 with a
+       margin of 1 or 2 (both seen), are not refused by PHI_SCALE, and
+       VERDICT_SEQ and PHI_SHIFT(0) then read 0. The p and m of every window
+       match its own scale block (c_phi_shift_high, c_phi_margin,
+       c_phi_margin_top, phi 15 without saturation, phi_shift bins 0 and 15)
+     - 44,004 and 45,273
    * - cover_phi_gap_{dpd1,dpd4}
-     - x at 0.05 of full scale rms, where p is about 7, with three gaps of
-       2,000 cycles in tx_en. The first closed window after each gap opens
-       before a block of the new burst ends, takes the scale that PHI_SHIFT(0)
-       read during the gap and is accepted, because HOLD and a gap leave the
-       stored scale as it is
+     - Bursts alternate between 0.05 and 0.2 of full scale rms, where p is
+       about 7 and 1, with three gaps of 2,000 cycles in tx_en. In each gap
+       PHI_SHIFT(0) reads the p of the last window that completed its scale
+       block. The first closed window after the gap takes the p of its own
+       scale block, not the one read in the gap, and is accepted
+       (c_phi_back_to_back)
      - 33,570 and 34,841
    * - cover_guard_zero_{dpd1,dpd4}
      - guard_off = 0, so the tail event comes in the close slot. tx_en falls
