@@ -167,7 +167,7 @@ not fail a test.
 =========
 
 make formal runs every proof file of Table 3 at the reduced size N = 16,
-with arithmetic left free, and is part of the per-landing run. A proof that
+except two tasks of reject_chain.sby at N = 32, with arithmetic left free, and is part of the per-landing run. A proof that
 fails, ends undecided or times out fails the target. The four controller
 proofs instantiate the controller through one wrapper,
 formal/common/nsd_ctrl_formal.sv, which leaves every controller input free
@@ -205,13 +205,20 @@ with the command of make formal.
      - A window solve starts only on a snapshot whose own verdict accepted
        it, and every window result comes from such a start, through the
        qualifier, the correlation engine and the solver. The chain is split
-       at the snapshot hand-off, whose contract is that verdicts come in
-       window order, that a snapshot is captured before its own verdict and
-       that a held snapshot stays until the solver releases it
+       at the snapshot hand-off. Its contract is that a verdict is for the
+       next window in order or is the abort or halt reject of a later window
+       while exactly one earlier closed window waits, whose verdict then
+       follows, that a snapshot is captured before its own verdict and that
+       a held snapshot stays until the solver releases it
      - Contract on the qualifier and the engine bounded at 40 cycles from
-       reset (upstream task). Solver side proved by k-induction, depth 4,
+       reset (upstream task). At N = 16 no verdict can pass another, so the
+       contract is also bounded at 48 cycles with 32-pair windows and a
+       delay line of 4, where an aborted window's verdict can pass a closed
+       one (upstream_pass task). Solver side proved by k-induction, depth 4,
        under the contract (downstream task). A cover run of the whole chain
-       to depth 30 reaches a window result in 29 steps
+       to depth 32 reaches a window result in 30 steps, and a cover run of
+       the 32-pair build to depth 48 reaches the verdict of a passed window
+       in 43 steps (cover_pass task)
    * - formal/reject/reject_ctrl.sby
      - Only solved results move the controller
      - k-induction depth 6
@@ -2280,11 +2287,11 @@ measured.
      - make elab
      - 5 s wall-clock (the synthesis tool's own processor time is not
        reported to the shell)
-   * - Twelve proof tasks of seven files
+   * - Fourteen proof tasks of seven files
      - make formal
-     - 7.5 processor minutes. The longest tasks are steps.sby prove_4
-       (3.8) and bank.sby centre (1.2). The three tasks of
-       reject_chain.sby take 0.9 together
+     - 6.7 processor minutes. The longest tasks are steps.sby prove_4
+       (1.4), reject_chain.sby upstream_pass (1.3) and bank.sby centre
+       (1.2). The five tasks of reject_chain.sby take 3.3 together
    * - Simulator runs of the per-landing lists
      - make test-sim
      - 139.1 processor minutes for 434 tests in the last per-landing run.

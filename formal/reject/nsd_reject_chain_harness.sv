@@ -6,8 +6,9 @@
 module nsd_reject_chain_harness
   import nsd_pkg::*;
 #(
-    parameter int LOG2N_LOW  = LOG2N_MIN_SMALL,
-    parameter bit DOWNSTREAM = 1'b0
+    parameter int LOG2N_LOW      = LOG2N_MIN_SMALL,
+    parameter bit DOWNSTREAM     = 1'b0,
+    parameter bit COVER_OVERTAKE = 1'b0
 ) (
     input logic clk,
 
@@ -224,31 +225,69 @@ module nsd_reject_chain_harness
   // ---------------------------------------------------------------------------
   // Hand-off contract
   // ---------------------------------------------------------------------------
-  // The verdicts come in window order, a snapshot is captured before its own
-  // verdict, and a held snapshot stays until the solver releases it. The
-  // upstream task checks these on the qualifier and the engine with the
-  // solver free, and the downstream task assumes them with the qualifier and
-  // the engine free.
+  // A verdict is for the next window in order, or it is the abort or halt
+  // reject of a later window while exactly one earlier closed window waits
+  // at the qualifier's join, whose verdict then follows. A snapshot is
+  // captured before its own verdict, and a held snapshot stays until the
+  // solver releases it. The upstream tasks check these on the qualifier and
+  // the engine with the solver free, and the downstream task assumes them
+  // with the qualifier and the engine free.
   localparam logic [SEQ_W-1:0] AHEAD_MAX = SEQ_W'(1) << (SEQ_W - 1);
 
   logic [SEQ_W-1:0] verdict_seq_q;
+  logic             wait_valid_q;
+  logic [SEQ_W-1:0] wait_seq_q;
+  logic [SEQ_W-1:0] last_seq_q;
   logic             snap_valid_q;
   logic             release_q;
   win_tag_t         snap_tag_q;
+  logic [SEQ_W-1:0] oldest_seq;
+  logic [SEQ_W-1:0] wait_distance;
+  logic [SEQ_W-1:0] capture_distance;
   logic             capture;
+  logic             verdict_end_reject;
+  logic [SEQ_W-1:0] pass_seq;
+  logic             verdict_next;
+  logic             verdict_pass;
+  logic             verdict_fill;
   logic             verdict_in_order;
   logic             capture_ahead;
   logic             snap_held;
 
+  assign verdict_end_reject = !qual_verdict.accept
+                              && (qual_verdict.cause == CAUSE_ABORT || qual_verdict.cause == CAUSE_HALT);
+
+  // A window passes the waiting one only while their numbers stay less than
+  // half the sequence range apart, so that every comparison below is exact.
+  assign pass_seq     = wait_valid_q ? verdict_seq_q : SEQ_W'(verdict_seq_q + 1'b1);
+  assign verdict_next = !wait_valid_q && qual_verdict.tag.seq == verdict_seq_q;
+  assign verdict_pass = verdict_end_reject && qual_verdict.tag.seq == pass_seq
+                        && (!wait_valid_q || SEQ_W'(pass_seq - wait_seq_q) < AHEAD_MAX);
+  assign verdict_fill = wait_valid_q && qual_verdict.tag.seq == wait_seq_q;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       verdict_seq_q <= '0;
+      wait_valid_q  <= 1'b0;
+      wait_seq_q    <= '0;
+      last_seq_q    <= '1;
       snap_valid_q  <= 1'b0;
       release_q     <= 1'b0;
       snap_tag_q    <= '0;
     end else begin
       if (qual_verdict.valid) begin
-        verdict_seq_q <= verdict_seq_q + 1'b1;
+        last_seq_q <= qual_verdict.tag.seq;
+        if (verdict_fill) begin
+          wait_valid_q <= 1'b0;
+        end else if (verdict_next) begin
+          verdict_seq_q <= verdict_seq_q + 1'b1;
+        end else if (verdict_pass) begin
+          verdict_seq_q <= pass_seq + 1'b1;
+          if (!wait_valid_q) begin
+            wait_valid_q <= 1'b1;
+            wait_seq_q   <= verdict_seq_q;
+          end
+        end
       end
       snap_valid_q <= corr_snap_valid;
       release_q    <= solver_corr_release;
@@ -256,9 +295,16 @@ module nsd_reject_chain_harness
     end
   end
 
+  // Sequence numbers count from the oldest window without a verdict. The
+  // windows that passed the waiting one lie below wait_distance.
+  assign oldest_seq       = wait_valid_q ? wait_seq_q : verdict_seq_q;
+  assign wait_distance    = SEQ_W'(verdict_seq_q - oldest_seq);
+  assign capture_distance = SEQ_W'(corr_snap.tag.seq - oldest_seq);
+
   assign capture          = corr_snap_valid && (!snap_valid_q || release_q);
-  assign verdict_in_order = !qual_verdict.valid || qual_verdict.tag.seq == verdict_seq_q;
-  assign capture_ahead    = !capture || SEQ_W'(corr_snap.tag.seq - verdict_seq_q) < AHEAD_MAX;
+  assign verdict_in_order = !qual_verdict.valid || verdict_next || verdict_pass || verdict_fill;
+  assign capture_ahead    = !capture || (capture_distance < AHEAD_MAX
+                                          && (capture_distance == '0 || capture_distance >= wait_distance));
   assign snap_held        = !(snap_valid_q && !release_q) || (corr_snap_valid && corr_snap.tag == snap_tag_q);
 
   always_comb begin
@@ -279,8 +325,8 @@ module nsd_reject_chain_harness
   // Own verdict of the held snapshot
   // ---------------------------------------------------------------------------
   // The first verdict that carries the snapshot's sequence number after its
-  // capture is its own, because the contract leaves fewer than 256 verdicts
-  // of older windows between the capture and it.
+  // capture is its own, because the contract keeps the numbers of the other
+  // verdicts before it less than half the sequence range away.
   logic own_verdict;
   logic own_seen_q;
   logic own_accept_q;
@@ -349,12 +395,23 @@ module nsd_reject_chain_harness
     assign pending_valid  = u_solver.u_join.pending_valid_q;
     assign pending_accept = u_solver.u_join.pending_accept_q;
     assign pending_seq    = u_solver.u_join.pending_seq_q;
-    assign pending_latest = pending_seq == SEQ_W'(verdict_seq_q - 1'b1);
+    assign pending_latest = pending_seq == last_seq_q;
     assign snap_seen      = corr_snap_valid && !capture && !u_solver.u_join.release_q && !u_solver.snap_in_use;
     assign pending_match  = pending_valid && pending_seq == corr_snap.tag.seq;
 
+    // The latest verdict lies less than half the sequence range below the
+    // next window in order, and while a window waits it is the latest pass.
+    logic [SEQ_W-1:0] latest_distance;
+
+    assign latest_distance = SEQ_W'(verdict_seq_q - last_seq_q);
+
     always_comb begin
       if (rst_n) begin
+        if (wait_valid_q) begin
+          assert (latest_distance == SEQ_W'(1) && wait_distance >= SEQ_W'(2) && wait_distance <= AHEAD_MAX);
+        end else begin
+          assert (latest_distance != '0 && latest_distance <= AHEAD_MAX);
+        end
         assert (u_solver.jacobian_q || solve_ok_q);
         if (snap_seen && pending_match) begin
           assert (own_seen_q && own_accept_q == pending_accept);
@@ -374,10 +431,28 @@ module nsd_reject_chain_harness
     assign solve_ok_q = 1'b1;
   end
 
-  // Result reachability
-  always_comb begin
-    if (rst_n) begin
-      cover (window_result);
+  // Reachability of a window result, or of an overtaken window's verdict
+  if (COVER_OVERTAKE) begin : g_cover_overtake
+    logic pass_seen_q;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pass_seen_q <= 1'b0;
+      end else if (qual_verdict.valid && verdict_pass) begin
+        pass_seen_q <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (pass_seen_q && qual_verdict.valid && verdict_fill);
+      end
+    end
+  end else begin : g_cover_result
+    always_comb begin
+      if (rst_n) begin
+        cover (window_result);
+      end
     end
   end
 
