@@ -536,9 +536,11 @@ capped at 2 because phi cannot exceed 16 bits, so a prediction above 2^15
 means no more than 2^15. The linear mantissa and its truncation read the
 level low by at most 0.15 octave, which K(L) absorbs.
 
-PLACEHOLDER (lead): clean-window phi saturation rate at a steady level with
-the scale block inside the window, from make phi-rates, at L = 10 to 16 and
-in the reduced build.
+For Gaussian-like x at a steady level from 0.03 to 0.35 of full scale rms,
+a model of the rule (make phi-rates) saturates phi in one clean window of
+100,000 at L = 10 and in none of 25,000 at L = 12 and 1,550 at L = 16. In
+the reduced build, where the scale comes from two pairs, about one window in
+seven saturates at L = 4 to 7.
 
 Table 8 gives p and m for the nominal block sum of a 64-pair block at a few
 levels.

@@ -336,13 +336,14 @@ set. A window is therefore accepted at most one step below its own scale.
 
 p is set from the window's first 2^s pairs, its scale block, so the test
 acts on a window whose level falls after that block, by about 4 dB or more
-in its mean. A window at a steady level is refused only when its scale
-block reads the level high by about two steps or more, whatever the level of the
+in its mean. A window at a steady level is refused only when its scale block
+reads the level high by about two steps or more, whatever the level of the
 window before it.
 
-PLACEHOLDER (lead): clean-window refusal rates of the own-level test at a
-steady level with p from the window's own first block, from make phi-rates
-(L = 10, 12 and 16, and the reduced build with its 2-pair block).
+For Gaussian-like x at a steady level from 0.03 to 0.35 of full scale rms,
+a model of the rule (make phi-rates) refuses no clean window in 100,000 at
+L = 10, 25,000 at L = 12 and 1,550 at L = 16, but about one in twelve at
+L = 4 to 7 in the reduced build, where p comes from a block of two pairs.
 
 The PAPR tests compare peak_x * N / sum_x with papr / 8, so papr_min and
 papr_max are unsigned with 3 fraction bits and range from 0 to 31.875. A
