@@ -200,8 +200,8 @@ static struct {
   closed_t waiting[WAITING];
   int      waiting_count;
   verdict_event_t verdicts[WAITING * 2];
-  int      verdict_seen;
-  int      verdict_seq;
+  int      verdict_next;
+  int      verdict_owed;
   stats_t  stats_now;
   stats_t  stats_staged;
   int64_t  stats_cycle;
@@ -325,8 +325,8 @@ static void clear_state(void) {
   m.hist_pending = 0;
   memset(m.hist_copy, 0, sizeof(m.hist_copy));
   m.waiting_count = 0;
-  m.verdict_seen = 0;
-  m.verdict_seq = 0;
+  m.verdict_next = 0;
+  m.verdict_owed = -1;
   memset(m.verdicts, 0, sizeof(m.verdicts));
   memset(&m.stats_now, 0, sizeof(m.stats_now));
   m.block_dev_now = 0;
@@ -618,8 +618,13 @@ static int lowest_cause(int mask) {
 static void schedule_verdict(int64_t due, int mask, int tag, const closed_t *closed) {
   for (int k = 0; k < WAITING * 2; k++) {
     verdict_event_t *v = &m.verdicts[k];
-    if (v->valid && v->cycle == due) {
-      model_error("two verdicts in one cycle");
+    if (!v->valid || v->closed != (closed != NULL)) continue;
+    if (closed) {
+      model_error("a closed window reached the verdict join while another waits");
+      return;
+    }
+    if (v->cycle == due) {
+      model_error("two aborted windows' verdicts in one cycle");
       return;
     }
   }
@@ -643,6 +648,68 @@ static void schedule_verdict(int64_t due, int mask, int tag, const closed_t *clo
     return;
   }
   model_error("verdict schedule full");
+}
+
+/* An aborted window's verdict keeps its cycle t + 8. A closed window's
+ * verdict that is due in that cycle moves on by one cycle, so the two are
+ * looked up apart. */
+static verdict_event_t *abort_verdict_at(int64_t cycle) {
+  for (int n = 0; n < WAITING * 2; n++)
+    if (m.verdicts[n].valid && !m.verdicts[n].closed && m.verdicts[n].cycle == cycle)
+      return &m.verdicts[n];
+  return NULL;
+}
+
+static verdict_event_t *closed_verdict_due(int64_t cycle) {
+  for (int n = 0; n < WAITING * 2; n++)
+    if (m.verdicts[n].valid && m.verdicts[n].closed && m.verdicts[n].cycle <= cycle)
+      return &m.verdicts[n];
+  return NULL;
+}
+
+/* Closed window with this sequence number that has no verdict yet */
+static int closed_window_waits(int seq) {
+  for (int k = 0; k < m.waiting_count; k++)
+    if (tag_seq(m.waiting[k].tag) == seq) return 1;
+  for (int n = 0; n < WAITING * 2; n++)
+    if (m.verdicts[n].valid && m.verdicts[n].closed && tag_seq(m.verdicts[n].tag) == seq)
+      return 1;
+  return 0;
+}
+
+/* Verdict order. Windows get their verdicts in sequence order, except that
+ * aborted windows can pass the one closed window that waits at the join.
+ * That window is owed a verdict until it gets one, and no other closed
+ * window may come first. */
+static void verdict_order(const verdict_event_t *v) {
+  int  seq = tag_seq(v->tag);
+  char text[96];
+
+  if (seq == m.verdict_owed) {
+    if (!v->closed) {
+      snprintf(text, sizeof text, "aborted window %d was passed by a later window", seq);
+      model_error(text);
+    }
+    m.verdict_owed = -1;
+  } else if (seq == m.verdict_next) {
+    if (v->closed && m.verdict_owed >= 0) {
+      snprintf(text, sizeof text, "closed window %d passed closed window %d", seq,
+               m.verdict_owed);
+      model_error(text);
+      m.verdict_owed = -1;
+    }
+    m.verdict_next = (seq + 1) & 0xFF;
+  } else if (seq == ((m.verdict_next + 1) & 0xFF) && !v->closed && m.verdict_owed < 0 &&
+             closed_window_waits(m.verdict_next)) {
+    m.verdict_owed = m.verdict_next;
+    m.verdict_next = (seq + 1) & 0xFF;
+  } else {
+    snprintf(text, sizeof text, "verdict of window %d where window %d is next", seq,
+             m.verdict_owed >= 0 ? m.verdict_owed : m.verdict_next);
+    model_error(text);
+    m.verdict_owed = -1;
+    m.verdict_next = (seq + 1) & 0xFF;
+  }
 }
 
 /* Release the oldest closed windows whose inputs are complete */
@@ -1079,6 +1146,7 @@ static void busy_flags(int64_t k) {
   int qual_busy = m.waiting_count > 0;
   for (int n = 0; n < WAITING * 2; n++)
     if (m.verdicts[n].valid && m.verdicts[n].cycle > k) qual_busy = 1;
+  if (closed_verdict_due(k) && abort_verdict_at(k)) qual_busy = 1;
   m.out_qual_busy = qual_busy;
 
   m.out_corr_busy = m.snap_valid || m.close_count > 0 || m.line_lasts > 0;
@@ -1115,22 +1183,21 @@ void nsd_obs_step(int rst_n, int adc_valid, int ref_i, int ref_q, int obs_i, int
   else m.close_now.valid = 0;
   memset(&m.close_next, 0, sizeof(m.close_next));
 
+  /* Verdict of this cycle, an aborted window's first */
   memset(&m.out_verdict, 0, sizeof(m.out_verdict));
+  verdict_event_t *aborted = abort_verdict_at(k);
+  verdict_event_t *closed = closed_verdict_due(k);
+  verdict_event_t *chosen = aborted ? aborted : closed;
+  if (aborted && closed) closed->cycle = k + 1;
+  if (chosen) {
+    m.out_verdict = *chosen;
+    verdict_order(chosen);
+    if (chosen->closed) m.block_dev_now = chosen->block_dev;
+    chosen->valid = 0;
+  }
   for (int n = 0; n < WAITING * 2; n++) {
     verdict_event_t *v = &m.verdicts[n];
-    if (v->valid && v->cycle == k) {
-      m.out_verdict = *v;
-      if (m.verdict_seen && tag_seq(v->tag) != ((m.verdict_seq + 1) & 0xFF)) {
-        char text[64];
-        snprintf(text, sizeof text, "verdict of window %d follows that of window %d",
-                 tag_seq(v->tag), m.verdict_seq);
-        model_error(text);
-      }
-      m.verdict_seen = 1;
-      m.verdict_seq = tag_seq(v->tag);
-      if (v->closed) m.block_dev_now = v->block_dev;
-      v->valid = 0;
-    } else if (v->valid && v->cycle < k) {
+    if (v->valid && v->cycle < k) {
       model_error("verdict missed its cycle");
       v->valid = 0;
     }
