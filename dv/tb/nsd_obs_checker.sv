@@ -265,6 +265,90 @@ module nsd_obs_checker
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Verdict order at the join
+  // ---------------------------------------------------------------------------
+  // Taken from the design's own fe_bus and qual_verdict. Verdicts come in
+  // sequence order, except that aborted windows can pass the one closed window
+  // that waits at the join, which is then owed exactly one verdict.
+  typedef enum logic [1:0] {
+    END_NONE,
+    END_CLOSED,
+    END_ABORTED
+  } window_end_e;
+
+  window_end_e      window_end   [1 << SEQ_W];
+  logic [SEQ_W-1:0] order_next;
+  logic [SEQ_W-1:0] order_owed;
+  bit               order_owed_valid;
+  int unsigned      order_passes;
+  int unsigned      order_reports;
+
+  function automatic void order_break(input string text);
+    obs_seq_breaks++;
+    if (order_reports < REPORT_LIMIT) $error("verdict order at cycle %0d: %s", cycle, text);
+    order_reports++;
+  endfunction
+
+  function automatic void order_clear();
+    foreach (window_end[seq]) window_end[seq] = END_NONE;
+    order_next       = '0;
+    order_owed       = '0;
+    order_owed_valid = 1'b0;
+  endfunction
+
+  function automatic void order_verdict(input logic [SEQ_W-1:0] seq);
+    window_end_e ended = window_end[seq];
+    window_end[seq] = END_NONE;
+
+    if (ended == END_NONE) begin
+      order_break($sformatf("verdict of window %0d, which has not ended or has had one", seq));
+    end else if (order_owed_valid && seq == order_owed) begin
+      if (ended != END_CLOSED)
+        order_break($sformatf("window %0d was passed but did not close", seq));
+      order_owed_valid = 1'b0;
+    end else if (seq == order_next) begin
+      if (ended == END_CLOSED && order_owed_valid) begin
+        order_break($sformatf("closed window %0d passed closed window %0d", seq, order_owed));
+        order_owed_valid = 1'b0;
+      end
+      if (order_owed_valid) order_passes++;
+      order_next = seq + 1'b1;
+    end else if (seq == SEQ_W'(order_next + 1) && ended == END_ABORTED && !order_owed_valid &&
+                 window_end[order_next] == END_CLOSED) begin
+      order_owed       = order_next;
+      order_owed_valid = 1'b1;
+      order_next       = seq + 1'b1;
+      order_passes++;
+    end else begin
+      order_break($sformatf("verdict of window %0d where window %0d is next", seq,
+                            order_owed_valid ? order_owed : order_next));
+      order_owed_valid = 1'b0;
+      order_next       = seq + 1'b1;
+    end
+  endfunction
+
+  function automatic void order_end(input logic [SEQ_W-1:0] seq, input window_end_e ended);
+    if (window_end[seq] != END_NONE)
+      order_break($sformatf("window %0d ended again before its verdict", seq));
+    window_end[seq] = ended;
+  endfunction
+
+  function automatic void order_step();
+    if (rst_n !== 1'b1) begin
+      order_clear();
+      return;
+    end
+    if (qual_verdict.valid === 1'b1) order_verdict(qual_verdict.tag.seq);
+    if (fe_bus.abort === 1'b1) order_end(fe_bus.tag.seq, END_ABORTED);
+    if (fe_bus.pair === 1'b1 && fe_bus.last === 1'b1) order_end(fe_bus.tag.seq, END_CLOSED);
+  endfunction
+
+  initial order_clear();
+
+  final $display("obs checker: %0d verdicts passed a closed window waiting at the join",
+                 order_passes);
+
+  // ---------------------------------------------------------------------------
   // Compare, one call per clock
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -359,12 +443,14 @@ module nsd_obs_checker
 
     // From a random initial state a reset that is low from time zero has no
     // edge, so the flops clear only at the first clock. Compare from then on.
-    if (cycle != 0) compare();
+    if (cycle != 0) begin
+      compare();
+      order_step();
+    end
 
     // Scoreboard
     if (v_valid != 0) begin
       automatic win_tag_t verdict_tag = model_tag(v_tag);
-      if (obs_verdicts != 0 && verdict_tag.seq != SEQ_W'(obs_last_seq + 1)) obs_seq_breaks++;
       if (obs_last_verdict_cycle >= 0 &&
           longint'(cycle) - obs_last_verdict_cycle == longint'(1) << verdict_tag.log2n) begin
         obs_back_to_back++;

@@ -162,7 +162,7 @@ task automatic test_clean(input int log2n, input int windows);
     wait_accepts(windows, (2 * windows + 4) * window_cycles() + 40_000);
     expect_switch_outcomes(windows > int'(cfg.dwell_results));
   end
-  expect_true(obs_seq_breaks == 0, "window sequence numbers not consecutive");
+  expect_true(obs_seq_breaks == 0, "verdicts out of order at the join");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -328,7 +328,7 @@ task automatic test_overrun();
   start_engine();
   wait_verdicts(400, 40_000);
   expect_true(obs_overruns != 0, "no overrun at N = 16");
-  expect_true(obs_seq_breaks == 0, "a window without exactly one verdict");
+  expect_true(obs_seq_breaks == 0, "verdicts out of order at the join or not one per window");
   expect_true(obs_snapshots != 0, "no snapshot captured at N = 16");
 endtask
 
