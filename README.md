@@ -57,17 +57,18 @@ below.
 
 - Observation front end with per-rail DC removal, rail detection, tx_en
   alignment delay, guard intervals and settle blanks that pass through the
-  same delay, and a per-element phi scale from 0 to 15 chosen at each window
-  open from the mean power of the element's last 64-pair block, with two
-  octaves of headroom.
+  same delay, and a phi scale from 0 to 15 for every window, set from the
+  mean power of the window's own first 64 pairs with two octaves of
+  headroom.
 - Window qualifier with a double-buffered 64-bin histogram, power, PAPR, clip
   and two-sided occupancy limits, log-domain gain-step and gap detection over
   eight segments, 64-pair blocks and 16-pair spans, a look-ahead block after
   every close, the short-fault tests (gap run, DC sums, segment crest and
   block level), and one verdict and one cause count per window.
-- Correlation engine with nine 48-bit accumulators, one multiply per stage,
-  phi scaled per window with saturation and low-scale causes, and a window
-  snapshot with overrun reporting.
+- Correlation engine with a delay line of one scale block, so that every
+  pair of a window is multiplied at the window's own phi scale, nine 48-bit
+  accumulators, one multiply per stage, saturation and low-scale causes, and
+  a window snapshot with overrun reporting.
 - Solver with block-floating normalization that carries the phi scale, one
   pipelined 24x24 multiplier, a wide numerator, a radix-4 divider, the
   determinant-ratio test, a poor-fit test against a per-element running
@@ -115,8 +116,8 @@ first. `make lint` runs Verilator `-Wall` and slang on both builds,
 names every test and proof and that the design review record covers every
 finding, and `make elab` runs the synthesis lint (no latch, loop, undriven
 or multiply driven net). `make formal` runs every task of the seven proof
-files at N = 16 as its own job and fails on any proof that fails, ends
-undecided or passes its time limit. `make test-sim` runs the unit, top-level
+files as its own job, at N = 16 except two reject-chain tasks at N = 32,
+and fails on any proof that fails, ends undecided or passes its time limit. `make test-sim` runs the unit, top-level
 and closed-loop tests of `dv/tests/*.list` on fixed seeds under the
 simulator, with the core's registers at random values before reset and
 every stimulus draw from the seeded C generator. `make coverage` runs the
@@ -152,7 +153,7 @@ requirements.
 | Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on the nine fixed runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped; with optima 0.15 code from a code, rotated axes and TX in bursts, 3 to 8 updates on 23 of 24 seeds and 11 on one (optimum 83.85, 79.85), so the worst is 11 (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1), `make nightly` (operating_converge_16k_sweep_*_dpd1) |
 | Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven fixed runs, where one element needs 11 to 19 updates or does not reach the floor within 24; with optima 0.15 code from a code, rotated axes and TX in bursts, 4 to 10 updates on 21 of 24 seeds and 11, 11 and 13 on three, so the worst is no floor within 24 updates (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4), `make nightly` (operating_converge_16k_sweep_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds (0.0040 and 0.0015 for Nisida-DPD-4 at N = 65,536); 0.022 and 0.081 at 0.10 of full scale and N = 65,536; missed at 0.10 of full scale and N = 4,096 (0.13 Nisida-DPD-1 and 0.20 Nisida-DPD-4, 0.21 for Nisida-DPD-1 in bursts at 0.10 between bursts at 0.06) and at 0.08 for first windows after a drop from 0.10, one step below their own scale (0.22 and 0.27), at 0.05 (0.52 and 0.69 at N = 4,096, 0.15 and 0.23 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps, first windows after a drop left out) and at -30 dBFS (1.20 and 1.05 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_drop_first_006_*, phi_drop_first_008_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
+| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds; at 0.10 of full scale 0.117 and 0.118 at N = 4,096 and 0.022 and 0.032 at N = 65,536; in one-window bursts alternating between -12 and -18 dBFS at N = 4,096, 0.013 and 0.050 (Nisida-DPD-1) and 0.015 and 0.080 (Nisida-DPD-4); missed for Nisida-DPD-1 in bursts after a level change at N = 4,096 (0.132 for first windows at 0.10 after 0.35, 0.17 for windows at 0.10 between bursts at 0.06) and for both builds at 0.08 after 0.10 (0.19 and 0.15), at 0.05 (0.77 and 0.78 at N = 4,096, 0.15 and 0.25 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps on the release 1.1 RTL) and at -30 dBFS (1.20 and 1.25 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
 | Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK and one -15 dBFS Nisida-DPD-4 seed where one axis changes twice within 34 windows (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the two runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
@@ -167,9 +168,9 @@ requirements.
 | Receiver steps over the last 1, 20, 100 and 1,000 pairs, ending at the close or lasting, N = 16,384 and 65,536 | 1 of 8 faulty windows accepted in each run, leading to its twin's code | as above | `make test-sim` (reject3_steps_16k), `make nightly` (reject3_steps_64k) |
 | Solver latency | 126 cycles for a solved window, 94 for a poor fit, range or block step, 43 for a Jacobian job | at most 400 and 200 | `make test-sim` (solver_latency) |
 | Controller update latency | 22 cycles, and 22 for the centre error after a Jacobian result | at most 64 | `make test-sim` (ctrl_ident) |
-| Verdict delay of the look-ahead | at most 64 pairs and 7 cycles after a close | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze) |
-| Hold after TX-off | bound tx_en delay + 768 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
-| Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, the contract bounded at 40 cycles from reset) | proved, depth stated where bounded | `make formal` |
+| Verdict delay of a closed window | 71 cycles after its last pair, set by the correlation engine's close and the look-ahead, and 72 when an aborted window's verdict takes that cycle | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze, verdict_collide) |
+| Hold after TX-off | bound tx_en delay + 832 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
+| Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, which lets an aborted window's verdict pass the one closed window waiting; the contract bounded at 40 cycles from reset at N = 16 and at 48 cycles with 32-pair windows, where such a pass occurs) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage, Verilator, 145 tests of the coverage list | 970 of 987 lines (98.3 %) and 1,710 of 1,748 branches (97.8 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 145 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
@@ -272,12 +273,6 @@ without failing it unless they end on another failure):
   TRACK growth test trips on clean data. The other -15 dBFS runs at
   N = 1,024, which reached the ADAPT limit before TRACK, pass since the
   ADAPT limit scales with the filter exponent (Controller Specification).
-- `operating_stable_1k_m15_dpd4`: at -15 dBFS and N = 1,024, element 2's Q
-  axis changes code twice within 34 accepted TRACK windows (codes 167 111
-  against an optimum of 167.38 111.21), against at most one change in 64.
-  The run passed before the first window of each element at reset (p = 0,
-  own scale 2) was refused with PHI_SCALE, which shifts every later window of
-  the run; the cause of the second change has not been analysed further.
 - `operating_stable_16k_m15_s3_dpd4` (nightly): element 2 trips once by the
   growth test on clean data after TRACK entry and identifies again.
 - `rollback_optimum_64k_dpd1` (nightly): at N = 65,536 k_eff is 0, so f is
@@ -307,37 +302,29 @@ without failing it unless they end on another failure):
   are 0.16 to 0.78 LSB off. With the plant cut to third order the test
   passes. No test of one window can see this bias, and the Controller
   Specification states it.
-- Accuracy at weak input (`operating_accuracy_4k_fs005_*`,
-  `operating_accuracy_64k_fs005_*`, `operating_accuracy_4k_fs010_*`,
-  `operating_accuracy_64k_fs010_*`, `operating_accuracy_*_fs0032_*`,
-  `accuracy_4k_occ_off_*`, `operating_accuracy_64k_steps_*_dpd1`): 0.15 to
-  0.69 LSB-equivalent at 0.05 of full scale, 0.13 to 0.35 at 0.10, 1.05 and 1.20 at -30 dBFS, and 2.1 and 2.2
-  with the occupancy limits open, against 1/8. The solver is exact; a
-  double-precision solve with phi rounded as the engine rounds it gives the
-  same error. phi is 16 bits, and two octaves of headroom put the scale at
-  p = 6 or 7 at 0.05 of full scale, where rounding costs about 0.3 to 0.4
-  LSB-equivalent at N = 4,096. At N = 65,536, with the level stepped from
-  0.25 to 0.10 and 0.05 of full scale and the power and occupancy limits
-  off, windows at 0.05 solved at their own scale differ by up to 0.37
-  (p = 6) on 16 seeds, and 14 of the 16 runs exceed 1/8. The window open at
-  each step and the one after it are not judged, so that figure is the
-  rounding alone and leaves out a first window solved at the scale of the
-  level before it. No scale meets 1/8 within 16 bits without
-  saturating clean windows, so meeting it needs a wider phi. At -30 dBFS and N = 4,096 the reset
-  occupancy limit refuses every window. This target is missed after two
-  attempts.
-- Bursts of one window alternating between -12 and -18 dBFS
-  (`phi_bursts_dpd1`, `phi_bursts_dpd4`): each window is scaled from the
-  other level's burst, three steps from its own scale. Every -18 dBFS window
-  is refused with PHI_SCALE, because it would be solved three steps below
-  its own scale, and most -12 dBFS windows saturate phi, so 5 and 3 of 24
-  windows are accepted, against the test's quarter, with up to 7 and 13
-  refused in a row. Traffic whose level alternates by 6 dB from burst to
-  burst with one window per burst therefore starves the loop. The test
-  passed before the own-level refusal, when the -18 dBFS windows were
-  accepted three steps below their own scale; their r3 error was not
-  measured. Serving both needs p from the window's own level, for example
-  by delaying the phi multiply by one block.
+- Accuracy at weak input and after level changes
+  (`operating_accuracy_4k_fs005_*`, `operating_accuracy_64k_fs005_*`,
+  `operating_accuracy_*_fs0032_*`, `accuracy_4k_occ_off_*`,
+  `operating_accuracy_64k_steps_*_dpd1`, `phi_drop_first_dpd1`,
+  `phi_drop_first_006_dpd1`, `phi_drop_first_008_dpd1`): 0.15 to 0.78
+  LSB-equivalent at 0.05 of full scale, 0.13 to 0.19 at 0.08 and 0.10 in
+  Nisida-DPD-1 runs whose bursts change level, 1.20 and 1.25 at -30 dBFS,
+  and 1.6 and 3.0 with the occupancy limits open, against 1/8. The solver is
+  exact; a double-precision solve with phi rounded as the engine rounds it
+  gives the same error. phi is 16 bits, and two octaves of headroom put the
+  scale at p = 6 or 7 at 0.05 of full scale, where rounding costs about 0.3
+  to 0.4 LSB-equivalent at N = 4,096. At N = 65,536, with the level stepped
+  from 0.25 to 0.10 and 0.05 of full scale and the power and occupancy
+  limits off, windows at 0.05 differed by up to 0.37 (p = 6) on 16 seeds on
+  the release 1.1 RTL, and 14 of the 16 runs exceeded 1/8. A window at 0.08
+  or 0.10 whose scale block reads its level high by one step is solved with
+  twice the rounding error of its own scale, which gives the misses of the
+  burst runs. `phi_drop_first_dpd1` passed while the first window after a
+  drop from 0.35 to 0.10 was refused; with its own scale that window is now
+  solved, and at 0.132 it exceeds the test's 0.12. No scale meets 1/8
+  within 16 bits without saturating clean windows, so meeting it needs a
+  wider phi. At -30 dBFS and N = 4,096 the reset occupancy limit refuses
+  every window. This target is missed after two attempts.
 - Short-fault sizes by the rule (`reject4_rule_raise64`, `_raise16`,
   `_dc_step`, `_dc_lasting`, `_dip10`, each `_1k_dpd1` and `_dpd4`): at the
   size at which a fault moves r3 by half of one window's noise, the block
@@ -401,13 +388,25 @@ Weaknesses found by tests, proofs or reasoning:
   Nisida-DPD-1 only.
 - The accuracy tests of the weakest level run at -30 dBFS (0.0316 of full
   scale rms), because the reset power limit refuses most windows at 0.031.
-- The look-ahead block makes a switch drain wait up to 64 in-service pairs and
-  7 cycles after the last close. The block test has its own logarithm pair
-  beside the segment test's.
+- A switch drain waits at least 71 cycles after the last close, for the
+  correlation engine's delay line and the look-ahead block. The block test
+  has its own logarithm pair beside the segment test's.
 - The rejected-window proof is split at the snapshot hand-off. The solver
-  side is proved by k-induction (depth 4) under the hand-off contract, and
-  the contract is proved on the qualifier and correlation engine bounded to
-  40 cycles from reset, because its unbounded search did not converge.
+  side is proved by k-induction (depth 4) under the hand-off contract. The
+  contract is checked on the qualifier and correlation engine only bounded:
+  40 cycles from reset at N = 16, where no verdict passes another, and 48
+  cycles with 32-pair windows and a delay line of 4, which reach one pass.
+  Long runs of passing verdicts, up to about 32 in the product builds, and
+  the limit of 128 windows that the contract puts on them are checked only
+  in simulation by the qualifier checker's verdict-order assertions.
+- An aborted window that ends within about 71 cycles of the close before it
+  receives its verdict before that closed window (Qualifier Specification,
+  verdict timing), so the verdict registers can show an older window after
+  a newer one. The one-cycle delay of a closed window's verdict behind an
+  aborted one is reached by `verdict_collide_*` only.
+- The correlation engine's delay line holds 64 entries of 44 bits in the
+  product builds, 2,816 registers, so that every pair is multiplied at its
+  window's own phi scale.
 - After a watchdog trip the first identification point can be committed
   before the restoring load is granted, so the last-good codes are restored
   in the bank exactly but may never appear on the DAC before identification
@@ -434,12 +433,13 @@ Weaknesses found by tests, proofs or reasoning:
   arms of f, the centre mean, the Jacobian columns and the r3 and rho2
   clamps are reached by no test, and the unreachable case defaults are not
   excluded.
-- The own-level phi scale test refuses about one clean window in eight at
-  N = 16 in the reduced build (12 %, and 6, 2.2 and 0.5 % at N = 32, 64 and
-  128), where the scale comes from a block of two to sixteen pairs. In the
-  product builds it refused no clean window in 100,000 at N = 1,024, 25,000
-  at 4,096 and 1,550 at 65,536. These rates come from a model of the rule
-  with Gaussian x (`make phi-rates`), not from a test of the RTL.
+- In the reduced build, where the phi scale comes from a block of two pairs,
+  about one clean window in seven saturates phi and one in twelve is refused
+  by the own-level test at N = 16 to 128. In the product builds one clean
+  window in 100,000 saturated at N = 1,024, none of 25,000 at 4,096 and of
+  1,550 at 65,536, and the own-level test refused none. These rates come
+  from a model of the rule with Gaussian x (`make phi-rates`), not from a
+  test of the RTL.
 - The SPI input bounds charge the 0.5 ns that the interface budget gives to
   synchronizer setup and clock uncertainty with the flop's setup time only,
   because the timer applies no clock uncertainty to a path-delay bound.
