@@ -13,23 +13,20 @@ Nisida-DPD-4 (`nsd_dpd4`, four elements behind one observation receiver).
 
 ## Release
 
-Release 1.1 is the current release. Its layout and netlist figures (tables
+Release 1.2 is the current release. Its layout and netlist figures (tables
 below the measured results) and its per-landing test figures were measured
 on its own RTL; the nightly figures that were not are named under the known
-issues. Against release 1.0 it
-revises the controller's TRACK drive, growth tests, held-at-bound rule and
-ADAPT limit, chooses the phi scale from 0 to 15 from each element's block
-level, refuses a window solved two or more steps below the scale of its own
-level, and adds four short-fault tests and block spans to the qualifier. It
-also repairs the SPI high-word latch, the qualifier's tail events in the
-reduced build, the poor-fit reference clear, the skew search averages and
-the identification averaging, and the constraints bound the SPI inputs to
-their synchronizers. The register map version is 0x0101. Timing is met at
-both corners at 80 MHz, every net is routed, the router reports no DRC
-violation, both routed netlists are proved equal to the RTL, and the
-gate-level runs pass. No test shows a hang, but bursts of one window whose
-level alternates by 6 dB leave the loop few windows, because a window two or
-more steps below its own phi scale is now refused. The targets that are
+issues. Against release 1.1 it takes the phi scale of every window from the
+window's own first 64 pairs and delays the correlation engine's multiplies
+by one such block, so that windows whose level differs from the burst before
+them are solved at their own scale. One-window bursts that alternate between
+-12 and -18 dBFS, of which release 1.1 accepted 1 to 5 of 24, are now all
+accepted. An aborted window's verdict can therefore come before that of the
+closed window before it, the hold bound grows by 64 cycles, and the
+starvation interrupt is set only by a window outcome. The register map
+version stays 0x0101. Timing is met at both corners at 80 MHz, every net is
+routed, the router reports no DRC violation, both routed netlists are
+proved equal to the RTL, and the gate-level runs pass. The targets that are
 still missed, with their best figures, are listed under the known issues
 below.
 
@@ -175,28 +172,29 @@ requirements.
 | Line and branch coverage, Verilator, 145 tests of the coverage list | 970 of 987 lines (98.3 %) and 1,710 of 1,748 branches (97.8 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 145 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
 | Per-landing run time | 1,890 s on eight cores, for its first 20 minutes beside an equivalence check on the same machine (test-sim 1,849 s and 178.6 processor minutes for 460 tests, the six Verilator coverage models 16.7 and their 145 runs 16.9 processor minutes); not measured on two cores, where the processor time gives about 120 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
-| Clock and layout | met at both corners after layout on the release 1.0 and release 1.1 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
+| Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures of release 1.1 (rtl tree c2192f4, as
+The synthesis and layout figures of release 1.2 (rtl tree 08466f1, as
 `git rev-parse --short HEAD:rtl` gives it) were measured by `make synth`,
 `make pnr` and `make netlist-check` with the constraints of main, in which
 the SPI inputs are bounded to their first synchronizer flop, and with every
-register kept under its RTL name in synthesis. No path needed
-a change to the RTL.
+register kept under its RTL name in synthesis. No path needed a change to
+the RTL.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
-| Synthesis, slow corner, 12.5 ns | 135,122 cells, 16,441 registers; met with 0.38 ns by the synthesis layout estimate | 161,525 cells, 19,713 registers; met with 0.10 ns by the estimate | `make synth` |
-| Setup slack after layout, slow and fast corners | 0.031 ns and 0.309 ns | 0.043 ns and 0.313 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.331 ns and 0.139 ns | 0.328 ns and 0.125 ns | `make pnr` |
-| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.031 ns (spi_sclk) and 0.142 ns (spi_cs_n) | 0.043 ns (spi_cs_n) and 0.141 ns (spi_mosi) | `make pnr` |
-| Routing | 163,651 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 196,224 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
-| Cells without fill and core area | 163,622 cells, 19 of them antenna diodes, in 3.77 mm² at 59 % utilization | 196,181 cells, 5 of them antenna diodes, in 4.52 mm² at 59 % utilization | `make pnr` |
-| Routed netlist against its RTL | proved equal in 1,393 s, with registers free and an unknown RTL value free to take any value | proved equal in 1,012 s, as for Nisida-DPD-1 | `make netlist-equiv` |
+| Synthesis, slow corner, 12.5 ns | 138,450 cells, 19,201 registers; met with 0.10 ns by the synthesis layout estimate | 164,654 cells, 22,485 registers; met with 0.04 ns by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 0.041 ns and 0.312 ns | 0.038 ns and 0.311 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.330 ns and 0.141 ns | 0.328 ns and 0.141 ns | `make pnr` |
+| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.041 ns (spi_cs_n) and 0.141 ns (spi_mosi) | 0.038 ns (spi_sclk) and 0.141 ns (spi_cs_n) | `make pnr` |
+| Routing | 171,244 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 204,445 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 171,228 cells, 32 of them antenna diodes, in 4.05 mm² at 61 % utilization | 204,399 cells, 2 of them antenna diodes, in 4.79 mm² at 60 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal in 145 s, with registers free and an unknown RTL value free to take any value | proved equal in 158 s, as for Nisida-DPD-1 | `make netlist-equiv` |
 | Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles and known from the end of reset | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
 
 The worst setup paths after layout at the slow corner are the SPI input
-bounds.
+bounds, followed by the solver's multiplier stage (0.42 ns, Nisida-DPD-1)
+and the controller's move stage (0.59 ns, Nisida-DPD-4).
 
 The figures below were measured by `make synth`, `make pnr` and
 `make netlist-check` on the RTL of release 1.0.
@@ -222,23 +220,23 @@ SPI pin in the same time step as a clock edge, and the RTL and the netlist
 then sample it in different cycles.
 
 The table below gives the cells and registers of each unit on the release
-1.0 RTL, from `make synth`.
+1.2 RTL, from `make synth`.
 A unit's count includes its own submodules, and the core row holds the logic
 between the units.
 
 | Unit | Module | Nisida-DPD-1 cells | Registers | Nisida-DPD-4 cells | Registers |
 |------|--------|-------------------:|----------:|-------------------:|----------:|
-| Observation front end | `nsd_obs_frontend` | 5,168 | 853 | 5,826 | 1,116 |
-| Window qualifier | `nsd_qualifier` | 26,474 | 4,525 | 26,384 | 4,517 |
-| Correlation engine | `nsd_corr` | 18,622 | 2,007 | 18,695 | 2,019 |
-| Solver | `nsd_solver` | 28,920 | 2,326 | 31,709 | 2,499 |
-| Coefficient controller | `nsd_coef_ctrl` | 15,800 | 1,779 | 26,238 | 3,544 |
-| Skew search | `nsd_skew_search` | 1,285 | 109 | 5,675 | 409 |
-| Sequencer | `nsd_sequencer` | 560 | 34 | 1,141 | 109 |
-| Registers | `nsd_regs` | 13,962 | 2,265 | 16,290 | 2,391 |
+| Observation front end | `nsd_obs_frontend` | 5,849 | 1,096 | 5,897 | 1,108 |
+| Window qualifier | `nsd_qualifier` | 37,045 | 5,790 | 37,026 | 5,790 |
+| Correlation engine | `nsd_corr` | 22,968 | 4,864 | 22,881 | 4,864 |
+| Solver | `nsd_solver` | 32,466 | 2,412 | 34,916 | 2,583 |
+| Coefficient controller | `nsd_coef_ctrl` | 21,285 | 2,329 | 37,365 | 4,997 |
+| Skew search | `nsd_skew_search` | 1,623 | 109 | 6,281 | 409 |
+| Sequencer | `nsd_sequencer` | 690 | 68 | 1,178 | 111 |
+| Registers | `nsd_regs` | 15,847 | 2,531 | 17,965 | 2,621 |
 | Reset synchronizer | `nsd_reset_sync` | 2 | 2 | 2 | 2 |
-| Core | `nsd_core` | 714 | 0 | 1,123 | 0 |
-| Total | | 111,510 | 13,900 | 133,094 | 16,606 |
+| Core | `nsd_core` | 672 | 0 | 1,132 | 0 |
+| Total | | 138,450 | 19,201 | 164,654 | 22,485 |
 
 ## Known issues
 
@@ -461,15 +459,15 @@ Weaknesses found by tests, proofs or reasoning:
   known failures (`rollback_optimum_64k_dpd1`,
   `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
   confirmed by a run.
-- Fast-corner hold margin after layout: 0.139 ns (Nisida-DPD-1) and
-  0.125 ns (Nisida-DPD-4) on release 1.1, and 0.14 and 0.17 ns on release
+- Fast-corner hold margin after layout: 0.141 ns in both builds on release
+  1.2, 0.139 and 0.125 ns on release 1.1, and 0.14 and 0.17 ns on release
   1.0, below the aim of 0.2 ns but positive. The SPI minimum bounds leave
-  0.142 and 0.141 ns; the worst hold paths were not identified. Missed after
-  two attempts.
+  0.141 ns; the worst hold paths were not identified. Missed after two
+  attempts.
 - The per-landing run took 31.5 minutes on eight cores (`.ci/run`), part
   of it beside other work, against the aim of 30, and by its processor time
   about 120 minutes on two cores, against 100. It was not timed on two cores.
-- The SPI input bound leaves 0.031 ns (Nisida-DPD-1) and 0.043 ns
+- The SPI input bound leaves 0.041 ns (Nisida-DPD-1) and 0.038 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
   layout when it does.
@@ -479,11 +477,11 @@ Not built or not run:
 - `make test` (every per-landing list under both simulators) has not been
   run in full on the present sources; the per-landing run compares the two
   simulators on the coverage list only.
-- Of the nightly tests, only the convergence sweep
-  (`operating_converge_16k_sweep_*`) and the accuracy level steps
-  (`operating_accuracy_64k_steps_*`) have been run on the release 1.1 RTL.
-  The other nightly figures were measured on the RTL before its own-level
-  phi scale test, and some nightly tests were not run on that RTL either
+- No nightly test has been run on the release 1.2 RTL. The nightly figures
+  come from the release 1.1 RTL (the convergence sweep
+  `operating_converge_16k_sweep_*` and the accuracy level steps
+  `operating_accuracy_64k_steps_*`) or from earlier RTL, and some nightly
+  tests were not run on either
   (`operating_stable_16k_{m12_s3,m12_s4,m9_s2,m9_s3,m9_s4}_dpd4`,
   `wd_wrong_sign_64k_dpd4`, `rollback_optimum_64k_dpd4`,
   `track_drift_16k_*`).
