@@ -1199,6 +1199,16 @@ counts are those of one run under the simulator.
      - As look_burst_end, with a freeze in place of the burst end, so the
        next window ends with HALT
      - 29,000 to 30,300
+   * - verdict_collide_dpd1, verdict_collide_dpd4
+     - guard_on = 0 and tx_en low for one cycle, so that the window opened
+       after a close aborts 61 to 65 entries after the close's last pair and
+       the window after it opens and halts two entries later. Each aborted
+       verdict comes 8 cycles after its end, and the closed window's verdict
+       comes at max(t + 8, u + 1, a + 7, t + 71), or one cycle later when an
+       aborted verdict takes that cycle (at 61 and 63). qual_seq_busy stays
+       high until the closed window's verdict, every window has one verdict,
+       and the closed window is accepted with the statistics of its pairs
+     - 26,100 to 27,400
    * - step_dwell_end_dpd4
      - A lasting 3 dB step in the last 20 pairs of a dwell's last window,
        caught by the look-ahead. The test waits for the verdicts of both

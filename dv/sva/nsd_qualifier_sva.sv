@@ -526,6 +526,8 @@ module nsd_qualifier_sva
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_DC]);
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_CREST]);
   cover property (qual_verdict.valid && qual_verdict.cause_mask[CAUSE_BLOCK_LEVEL]);
+  cover property ((qual_verdict.valid && !seq_closed[verdict_seq]) ##1 (qual_verdict.valid
+                  && seq_closed[verdict_seq] && $past(close_line[CLOSE_DELAY-1], 2)));
 
 endmodule
 

@@ -1037,6 +1037,259 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Aborted window's verdict in the cycle of a closed window's verdict
+  // ---------------------------------------------------------------------------
+  // With guard_on = 0, tx_en low for one cycle takes exactly one slot out of
+  // service. The window opened on the slot after the close of window n then
+  // aborts at a chosen entry t + offset, where t is the cycle of n's last pair
+  // on fe_bus, and the next window opens on the slot after the abort and
+  // halts when the drain toward HOLD stops the framer. At offset D - 1 the
+  // abort's verdict falls in n's due cycle t + D + 7, and n's verdict must
+  // follow one cycle later. Around it the expected cycle of n's verdict is
+  // formed from the window ends that the test sees, so a halt's verdict in
+  // the due cycle slips it as well.
+  localparam int OBS2_COLLIDE_AT    = OBS2_SCALE_PAIRS - 1;
+  localparam int OBS2_COLLIDE_SPAN  = 200;
+  localparam int OBS2_COLLIDE_TRIES = 4;
+
+  // Window ends this close to the end of the span may have their verdict after it
+  localparam int OBS2_COLLIDE_MARGIN = OBS2_SCALE_PAIRS + OBS2_LOOK_DELAY + 2;
+
+  // A tx_en drop made just after an edge reaches fe_bus tx_delay + 6 cycles
+  // later, one cycle to its sampling edge and five front-end stages
+  localparam int OBS2_TX_TO_BUS = 6;
+
+  tail_event_t obs2_tail;
+  logic        obs2_qual_busy;
+
+  if (ELEMENTS == 4) begin : g_obs2_collide_dpd4
+    assign obs2_tail      = g_dpd4.u_dut.u_core.fe_tail;
+    assign obs2_qual_busy = g_dpd4.u_dut.u_core.qual_seq_busy;
+  end else begin : g_obs2_collide_dpd1
+    assign obs2_tail      = g_dpd1.u_dut.u_core.fe_tail;
+    assign obs2_qual_busy = g_dpd1.u_dut.u_core.qual_seq_busy;
+  end
+
+  function automatic longint obs2_max(input longint first, input longint second);
+    return first > second ? first : second;
+  endfunction
+
+  task automatic obs2_collide(input int offset, output bit collided);
+    longint      stop = cycle + 8 * window_cycles() + 20_000;
+    string       what = $sformatf("collide t + %0d", offset);
+    int          seq = -1;
+    int          next = -1;
+    int          log2n = 0;
+    bit          ended = 1'b0;
+    longint      last_at = -1;
+    longint      next_first_at = -1;
+    longint      tail_at = -1;
+    longint      look_at = -1;
+    int          look_pairs = 0;
+    longint      drop_at = -1;
+    longint      due;
+    longint      expected;
+    longint      busy_low_at = -1;
+    longint      end_at[int];
+    bit          end_closed[int];
+    int          verdicts[int];
+    longint      verdict_at[int];
+    cause_e      verdict_cause[int];
+    bit          abort_verdict_at[longint];
+    verdict_t    closed_verdict;
+    qual_stats_t closed_stats;
+    longint      sum_x = 0;
+    longint      sum_y = 0;
+    int          peak_x = 0;
+    int          clip_pair = 0;
+    int          clip_rail[RAILS] = '{default: 0};
+
+    collided = 1'b0;
+
+    // A closed window n, followed at once by window n + 1
+    for (int attempt = 0; attempt < OBS2_COLLIDE_TRIES && !ended; attempt++) begin
+      seq = -1;
+      while (cycle < stop && !ended) begin
+        @(posedge clk);
+        if (seq < 0) begin
+          if (obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1) begin
+            seq       = int'(obs2_fe_bus.tag.seq);
+            log2n     = int'(obs2_fe_bus.tag.log2n);
+            sum_x     = 0;
+            sum_y     = 0;
+            peak_x    = 0;
+            clip_pair = 0;
+            clip_rail = '{default: 0};
+          end else continue;
+        end
+        if (int'(obs2_fe_bus.tag.seq) != seq) continue;
+        if (obs2_fe_bus.abort === 1'b1) break;
+        if (obs2_fe_bus.pair !== 1'b1) continue;
+
+        // Statistics of window n as Qualifier Specification 4 defines them
+        for (int rail = 0; rail < RAILS; rail++) clip_rail[rail] += int'(obs2_fe_bus.rail_hit[rail]);
+        if (obs2_fe_bus.clip === 1'b1) clip_pair++;
+        else begin
+          sum_x += longint'(obs2_fe_bus.x_pow);
+          sum_y += longint'(obs2_fe_bus.y_pow);
+          if (int'(obs2_fe_bus.x_pow) > peak_x) peak_x = int'(obs2_fe_bus.x_pow);
+        end
+        if (obs2_fe_bus.last === 1'b1) begin
+          last_at = cycle;
+          ended   = 1'b1;
+        end
+      end
+    end
+    if (!ended) begin
+      fail($sformatf("%s: no window closed in %0d tries", what, OBS2_COLLIDE_TRIES));
+      return;
+    end
+    next = (seq + 1) & 8'hFF;
+    drop_at = last_at + longint'(offset - int'(cfg.tx_delay) - OBS2_TX_TO_BUS);
+    end_at[seq] = last_at;
+    end_closed[seq] = 1'b1;
+
+    // Cut, and every entry, tail event and verdict up to the end of the span
+    while (cycle < last_at + OBS2_COLLIDE_SPAN) begin
+      @(posedge clk);
+
+      if (obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1 &&
+          int'(obs2_fe_bus.tag.seq) == next)
+        next_first_at = cycle;
+      if (obs2_fe_bus.last === 1'b1 || obs2_fe_bus.abort === 1'b1) begin
+        end_at[int'(obs2_fe_bus.tag.seq)]     = cycle;
+        end_closed[int'(obs2_fe_bus.tag.seq)] = obs2_fe_bus.last;
+      end
+
+      // Look-ahead of window n (Qualifier Specification 8.2)
+      if (look_at < 0) begin
+        if (obs2_fe_bus.service !== 1'b1) look_at = cycle;
+        else begin
+          look_pairs++;
+          if (look_pairs == OBS2_BLOCK || obs2_fe_bus.last === 1'b1 || obs2_fe_bus.abort === 1'b1)
+            look_at = cycle;
+        end
+      end
+
+      if (obs2_tail.valid === 1'b1 && int'(obs2_tail.tag.seq) == seq) tail_at = cycle;
+
+      if (obs2_verdict.valid === 1'b1) begin
+        automatic int verdict_seq = int'(obs2_verdict.tag.seq);
+        verdicts[verdict_seq] = verdicts.exists(verdict_seq) ? verdicts[verdict_seq] + 1 : 1;
+        verdict_at[verdict_seq] = cycle;
+        verdict_cause[verdict_seq] = obs2_verdict.cause;
+        if (verdict_seq == seq) begin
+          closed_verdict = obs2_verdict;
+          closed_stats   = obs2_stats;
+        end else if (end_at.exists(verdict_seq) && !end_closed[verdict_seq]) begin
+          abort_verdict_at[cycle] = 1'b1;
+        end
+      end
+
+      // qual_seq_busy up to the cycle before n's verdict
+      if (!verdicts.exists(seq) && obs2_qual_busy !== 1'b1 && busy_low_at < 0) busy_low_at = cycle;
+
+      if (cycle == drop_at) #1 tx_en = 1'b0;
+      else if (cycle == drop_at + 1) #1 tx_en = 1'b1;
+    end
+
+    // Cycles of both windows
+    due = obs2_max(obs2_max(last_at + OBS2_ABORT_DELAY, tail_at + 1),
+                   obs2_max(look_at + OBS2_LOOK_DELAY, last_at + OBS2_SCALE_PAIRS + OBS2_LOOK_DELAY));
+    expected = due;
+    while (abort_verdict_at.exists(expected)) expected++;
+    collided = abort_verdict_at.exists(due);
+    $display("%s: window %0d last pair at t = %0d, tail event t + %0d, look-ahead end t + %0d, due t + %0d, verdict t + %0d%s",
+             what, seq, last_at, tail_at - last_at, look_at - last_at, due - last_at,
+             verdicts.exists(seq) ? verdict_at[seq] - last_at : -1,
+             collided ? ", after an aborted window's verdict in its due cycle" : "");
+    foreach (end_at[index]) begin
+      if (index == seq) continue;
+      $display("%s: window %0d %s at t + %0d, %s, verdict t + %0d (%0d verdicts)%s", what,
+               index, end_closed[index] ? "closed" : "aborted", end_at[index] - last_at,
+               verdicts.exists(index) ? cause_name(int'(verdict_cause[index])) : "no cause",
+               verdicts.exists(index) ? verdict_at[index] - last_at : -1,
+               verdicts.exists(index) ? verdicts[index] : 0,
+               verdicts.exists(index) && verdict_at[index] == due ? ", in n's due cycle" : "");
+    end
+
+    // Placement of the cut
+    expect_true(next_first_at == last_at + 1, $sformatf(
+                "%s: window %0d opened at t + %0d, expected t + 1", what, next,
+                next_first_at - last_at));
+    expect_true(end_at.exists(next) && !end_closed[next] && end_at[next] == last_at + offset,
+                $sformatf("%s: window %0d ended at t + %0d, expected an abort at t + %0d", what,
+                          next, end_at.exists(next) ? end_at[next] - last_at : -1, offset));
+    if (offset == OBS2_COLLIDE_AT)
+      expect_true(verdicts.exists(next) && verdict_at[next] == due, $sformatf(
+                  "%s: the verdict of window %0d is not in the due cycle t + %0d of window %0d",
+                  what, next, due - last_at, seq));
+
+    // Verdict cycles and one verdict each
+    expect_true(verdicts.exists(seq) && verdict_at[seq] == expected, $sformatf(
+                "%s: closed window %0d has its verdict at t + %0d, expected t + %0d", what, seq,
+                verdicts.exists(seq) ? verdict_at[seq] - last_at : -1, expected - last_at));
+    foreach (end_at[index]) begin
+      if (end_at[index] > last_at + OBS2_COLLIDE_SPAN - OBS2_COLLIDE_MARGIN) continue;
+      expect_true(verdicts.exists(index) && verdicts[index] == 1, $sformatf(
+                  "%s: window %0d has %0d verdicts", what, index,
+                  verdicts.exists(index) ? verdicts[index] : 0));
+      if (!end_closed[index])
+        expect_true(verdicts.exists(index) &&
+                    verdict_at[index] == end_at[index] + OBS2_ABORT_DELAY, $sformatf(
+                    "%s: aborted window %0d has its verdict %0d cycles after its end, expected %0d",
+                    what, index, verdicts.exists(index) ? verdict_at[index] - end_at[index] : -1,
+                    OBS2_ABORT_DELAY));
+    end
+    expect_true(busy_low_at < 0, $sformatf(
+                "%s: qual_seq_busy low at t + %0d, before the verdict of window %0d", what,
+                busy_low_at - last_at, seq));
+
+    // Outcome and statistics of window n
+    if (verdicts.exists(seq)) begin
+      $display("%s: window %0d %s, pwr_x %0d, pwr_y %0d, peak_x %0d, clip_pair %0d at its verdict",
+               what, seq, cause_name(int'(closed_verdict.cause)), closed_stats.pwr_x,
+               closed_stats.pwr_y, closed_stats.peak_x, closed_stats.clip_pair);
+      expect_true(closed_verdict.accept && closed_verdict.cause == CAUSE_NONE &&
+                  closed_verdict.cause_mask == '0, $sformatf(
+                  "%s: closed window %0d ended with %s, mask 0x%05x", what, seq,
+                  cause_name(int'(closed_verdict.cause)), closed_verdict.cause_mask));
+      expect_true(int'(closed_stats.tag.seq) == seq &&
+                  longint'(closed_stats.pwr_x) == sum_x >> log2n &&
+                  longint'(closed_stats.pwr_y) == sum_y >> log2n &&
+                  int'(closed_stats.peak_x) == peak_x &&
+                  int'(closed_stats.clip_pair) == clip_pair, $sformatf(
+                  "%s: statistics of window %0d at its verdict are tag %0d, pwr_x %0d, pwr_y %0d, peak_x %0d, clip_pair %0d, its pairs give %0d, %0d, %0d, %0d",
+                  what, seq, closed_stats.tag.seq, closed_stats.pwr_x, closed_stats.pwr_y,
+                  closed_stats.peak_x, closed_stats.clip_pair, sum_x >> log2n, sum_y >> log2n,
+                  peak_x, clip_pair));
+      for (int rail = 0; rail < RAILS; rail++)
+        expect_true(int'(closed_stats.clip_rail[rail]) == clip_rail[rail], $sformatf(
+                    "%s: clip_rail[%0d] of window %0d reads %0d, its pairs give %0d", what, rail,
+                    seq, closed_stats.clip_rail[rail], clip_rail[rail]));
+    end
+  endtask
+
+  task automatic test_obs2_collide();
+    int collisions = 0;
+    int cuts = 0;
+    bit collided;
+
+    cfg.guard_on = '0;
+    obs2_clear();
+    obs2_start();
+    wait_verdicts(1, 3 * window_cycles() + 20_000);
+
+    for (int offset = OBS2_COLLIDE_AT - 2; offset <= OBS2_COLLIDE_AT + 2; offset++) begin
+      obs2_collide(offset, collided);
+      cuts++;
+      if (collided) collisions++;
+    end
+    $display("collide: %0d of %0d cuts put an aborted window's verdict in a closed window's due cycle",
+             collisions, cuts);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_obs2_test(input string name, output bit known);
@@ -1073,6 +1326,7 @@
       "look_burst_end":   test_obs2_cut(OBS2_BURST_END);
       "look_load_blank":  test_obs2_cut(OBS2_LOAD_BLANK);
       "look_freeze":      test_obs2_cut(OBS2_FREEZE);
+      "verdict_collide":  test_obs2_collide();
       default:            known = 1'b0;
     endcase
   endtask
