@@ -424,10 +424,9 @@ module nsd_qualifier_sva
 
   assert property (qual_verdict.valid && seq_closed[verdict_seq] |-> seq_reported[verdict_seq]);
 
-  // A closed window's verdict follows the cycle that takes its inputs, or
-  // comes one cycle later when an aborted window's verdict holds the output.
+  // A closed window's verdict follows the cycle that takes its inputs. An
+  // aborted window's verdict that holds the output delays that cycle instead.
   logic     due_valid;
-  logic     due_late;
   win_tag_t due_tag;
   logic     due_ok;
   logic     due_halt;
@@ -438,32 +437,26 @@ module nsd_qualifier_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_valid <= 1'b0;
-      due_late  <= 1'b0;
       due_tag   <= '0;
       due_ok    <= 1'b0;
       due_halt  <= 1'b0;
     end else if (inputs_take) begin
       due_valid <= 1'b1;
-      due_late  <= 1'b0;
       due_tag   <= join_tag;
       due_ok    <= tail_due.ok;
       due_halt  <= tail_due.halt;
     end else if (due_now) begin
       due_valid <= 1'b0;
-    end else if (due_valid) begin
-      due_late <= 1'b1;
     end
   end
 
   assert property (inputs_take |-> !due_valid || due_now);
 
-  assert property (due_valid && !due_now
-                   |-> !due_late && qual_verdict.valid && !seq_closed[verdict_seq]);
+  assert property (due_valid |-> due_now);
 
   assert property (due_now |-> qual_verdict.cause_mask[CAUSE_HALT] == due_halt &&
                                qual_verdict.cause_mask[CAUSE_TAIL] == (!due_ok && !due_halt));
 
-  cover property (due_valid && !due_now);
 
   // ---------------------------------------------------------------------------
   // Inputs
