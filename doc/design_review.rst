@@ -17,14 +17,15 @@ cases, and the fixes of those were read once more. The revisions after the
 first build had a reading of their own, and one more case was found while the
 revised build was tested. The revisions after release 1.0 were read by one
 more reviewer. Runs at the ports found ten more faults before release 1.1,
-and one more fault, which those runs showed, was repaired after it. Each row
+and one more fault, which those runs showed, was repaired after it. Its
+repair, which changes the plan, was read by one more reviewer. Each row
 below names the failing case, its
 severity, the fix now in the specification and the test, proof or make target
 that covers it. Where a covering test still fails, a proof finds a
 counterexample or a case has no test of its own, the row says so. The
 failing tests stand in the known issues of the README.
 
-The record holds findings 1 to 42, numbered across its tables. A test is
+The record holds findings 1 to 49, numbered across its tables. A test is
 named as in its list, and a name with a part in braces stands for every
 choice of that part (look_freeze_{dpd1,dpd4} names look_freeze_dpd1 and
 look_freeze_dpd4).
@@ -620,8 +621,8 @@ a reading by a reviewer with no part in them.
 
 The phi_bursts runs at the ports of both builds failed at release 1.1, with
 the repair of finding 41 in place. Table 8 lists the fault and its repair,
-which changes the specification and has not had a reading by a reviewer
-with no part in it.
+which changes the specification. Section 10 gives the reading of that
+change.
 
 .. list-table:: Table 8. Faults repaired after release 1.1
    :header-rows: 1
@@ -646,3 +647,100 @@ with no part in it.
        that p (Front End Specification, section 9, and Correlation Engine
        Specification, section 5).
      - phi_bursts_{dpd1,dpd4} and phi_bursts_1k_{dpd1,dpd4}
+
+10. Review of the scale-block revision
+======================================
+
+The repair of finding 42 (phi scale from the window's own first block, the
+correlation engine's delay line, the later close report) was read against
+the requirements. Finding 43 was found while the revision was specified,
+findings 44 to 49 by one reviewer with no part in it. Table 9 lists them.
+
+.. list-table:: Table 9. Review of the scale-block revision
+   :header-rows: 1
+   :widths: 4 36 12 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - Window n closes at cycle t and waits at the verdict join for its
+       close report until t + 70. Window n + 1 opens at t + 1 and aborts
+       (burst end, blank, halt or adc_valid gap) before that. Its end
+       reached the join while n waited and was dropped, so n + 1 got no
+       verdict.
+     - Lost verdict
+     - An aborted window's verdict is output 8 cycles after its abort also
+       while a closed window waits, and so overtakes it. A closed window
+       whose verdict falls in that cycle is output one cycle later
+       (Qualifier Specification, section 10.3).
+     - look_burst_end_{dpd1,dpd4}, look_load_blank_{dpd1,dpd4},
+       look_freeze_{dpd1,dpd4}, verdict_collide_{dpd1,dpd4}, and
+       formal/reject/reject_chain.sby, tasks upstream_pass and cover_pass
+   * - 44
+     - Window n + 1 aborts at t + 30. Its reject verdict reaches the solver
+       at t + 38, before the snapshot of window n at t + 70. The Solver
+       Specification stated that the snapshot is present before every later
+       verdict, and its checker that a present snapshot is never older than
+       the pending verdict.
+     - Specification contradiction
+     - The join discards the abort verdict when the snapshot arrives, as it
+       does for any verdict without a snapshot. The Solver Specification
+       (sections 3 and 9) and its checker allow a newer ABORT or HALT
+       verdict.
+     - look_burst_end_{dpd1,dpd4} and verdict_collide_{dpd1,dpd4} with the
+       solver checker
+   * - 45
+     - The abort of n + 1 at t + 63 ends service. Its verdict takes t + 71,
+       so the verdict of n comes at t + 72, one cycle past the drain bound
+       of D + 7 that the Qualifier Specification stated.
+     - Specification contradiction
+     - The drain bound is D + 8 after the last closed pair. The hold bound
+       keeps its margin.
+     - verdict_collide_{dpd1,dpd4}
+   * - 46
+     - An abort verdict that overtakes window n captures n's statistics with
+       the BLOCK_DEV_MAX of window n - 1, and VERDICT_SEQ reads s + 1
+       before s.
+     - Specification contradiction
+     - The Interface Specification (section 6.10) states which window each
+       word belongs to in that case.
+     - look_burst_end_{dpd1,dpd4}, in which the observation model compares
+       qual_stats in every cycle, across overtaking abort verdicts. No test
+       reads the registers captured with such a verdict.
+   * - 47
+     - STARVE_LIMIT written equal to the starvation count leaves the count
+       at the limit, so the bit is never set until a solved window. The
+       order of a STARVE_LIMIT write and an outcome in one cycle, and of a
+       solved window and a reject in one cycle, was not stated.
+     - Lost event
+     - The Interface Specification states the case of an equal limit and
+       both same-cycle orders (section 6.13 and Table 25). The equal-limit
+       case is not changed, because the rule that the bit is set when an
+       outcome moves the count onto the limit is the one the host relies
+       on.
+     - starve_lowered_limit_{dpd1,dpd4}. The equal-limit case stands in the
+       known issues.
+   * - 48
+     - BOUNDARY_LOAD set, a load granted just after window n's last pair,
+       settle_cycles 64, then adc_valid alternating so that windows open
+       and abort every second slot. The 64th window after the load opens
+       before n's result, which comes later with the delayed close, so the
+       stale test had disarmed and n's result, measured at the old codes,
+       was applied after the load.
+     - Wrong result
+     - The stale test of the controller and the skew search disarms after
+       127 windows instead of 64 (Controller Specification, stale test,
+       and Skew Search Specification).
+     - stale_after_aborts_{dpd1,dpd4}
+   * - 49
+     - At N = 16 an aborted window's verdict can never overtake a closed
+       one, so the rejected-window proof at that size never meets the
+       verdict order of finding 43.
+     - Proof gap
+     - The hand-off contract allows the overtaking order, and two tasks
+       run the chain with 32-pair windows and a delay line of 4, where an
+       abort overtakes.
+     - formal/reject/reject_chain.sby, tasks upstream_pass and cover_pass

@@ -1355,7 +1355,13 @@ Table 20 lists the registers that hold the last verdict of the qualifier and
 the statistics of its window. They are captured together in the cycle of the
 verdict, and are not captured while CTRL.TLM_HOLD is set. The qualifier keeps
 its statistics over an aborted window, so the statistics of an abort verdict
-are those of the last closed window. All are read only.
+are those of the last closed window. An aborted window's verdict can come
+while the closed window before it still waits for its verdict (Qualifier
+Specification, verdict timing). The statistics of that abort verdict are then
+those of the waiting window, except BLOCK_DEV_MAX, which is loaded with the
+closed window's verdict and still holds the value of the closed window
+before it. VERDICT_SEQ can therefore read a higher sequence number before a
+lower one. All are read only.
 
 .. list-table:: Table 20. Last verdict and qualifier statistics
    :header-rows: 1
@@ -1677,8 +1683,9 @@ STARVE_LIMIT and stays there until the next solved window. The bit is set
 when an outcome moves the count onto the limit. After a limit below the
 count is written, the next outcome does so unless it or another outcome of
 its cycle is a solved window. A limit written equal to the count does not set
-the bit, and a limit of 0 holds the count at 0. The bit is never set in a
-cycle without a window outcome.
+the bit, and the bit then stays clear until a solved window restarts the
+count. A limit of 0 holds the count at 0. The bit is never set in a cycle
+without a window outcome.
 
 7. Concurrent Requests
 ======================
@@ -1700,6 +1707,12 @@ effect (edge E + 3 of section 4.2).
    * - Result or verdict in the cycle TLM_HOLD is set
      - Captured. Results and verdicts from the next cycle on are not
        captured, and each such result adds one to TLM_MISSED.
+   * - STARVE_LIMIT write and a window outcome in one cycle
+     - The outcome is counted and judged against the old limit. The new
+       limit applies from the next outcome.
+   * - Solved window and another window outcome in one cycle
+     - The starvation count starts again from zero and then counts the
+       other outcome (section 6.13).
    * - Register read while the engine updates it
      - The read returns the value held in the clk cycle of its fetch, one
        SCLK period before its first bit is driven (section 4.1).

@@ -890,8 +890,9 @@ The last verdict of a drain is not delayed past its previous limit. When the
 look-ahead or window enable falls, or service ends, the look-ahead ends in
 the same fe_bus entry as the abort, halt or tail event that the front end
 issues there, so the last verdict still comes no later than 8 cycles after
-that entry, or D + 7 cycles after the last pair of the last closed window
-when that is later. The look-ahead adds at most 6 cycles to a window whose
+that entry, or D + 8 cycles after the last pair of the last closed window
+when that is later (D + 7, and one more when the verdict of an abort in that
+entry takes the same cycle). The look-ahead adds at most 6 cycles to a window whose
 tail guard ends in that entry, which stays within the same 8 cycles. In a
 switch drain the look-ahead enable stays high, so the switch waits for up to
 B service pairs and 7 cycles after the last close, and never less than the
@@ -944,7 +945,8 @@ hold bound lies within the front-end term of the Sequencer Specification
    * - Verdict after the last pair, earliest
      - D + 7: 71 in the product builds, 9 in the reduced build
    * - Verdict after the last pair, longest look-ahead
-     - 71 (64 pairs and 7 cycles)
+     - 71 (64 pairs and 7 cycles), 72 when an aborted window's verdict
+       takes that cycle
    * - Verdict after an abort
      - 8
    * - Verdict after the last pair, longest tail guard
@@ -953,7 +955,7 @@ hold bound lies within the front-end term of the Sequencer Specification
      - 469 at most: the verdict after 256, a solve of 126, a controller
        update of 22, a Jacobian job of 43 and its centre error write of 22
    * - Added to the hold bound by the qualifier
-     - 8 after the entry that ends service, or D + 7 after the last pair
+     - 8 after the entry that ends service, or D + 8 after the last pair
        of the last closed window when that is later
 
 11. Reset

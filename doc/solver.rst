@@ -81,11 +81,15 @@ counts as present while corr_snap_valid is high, except in the cycle in which
 solver_corr_release is asserted and while the solver is reading it.
 
 The verdict and the snapshot may arrive in either order. The snapshot of a
-closed window must be presented before the verdict of the next window. The
-qualifier's verdict of a closed window waits for the correlation engine's
-close report, which comes in the cycle the snapshot is captured (Qualifier
-Specification, verdict timing), so the snapshot is present before that
-verdict and before every later one. The join then acts as follows.
+closed window must be presented before the verdict of the next closed
+window. The qualifier's verdict of a closed window waits for the correlation
+engine's close report, which comes in the cycle the snapshot is captured
+(Qualifier Specification, verdict timing), so the snapshot is present before
+that verdict and before the verdict of every later closed window. The
+verdict of an aborted window that ends while the closed window before it
+waits for its close report can arrive before that snapshot. It is then the
+pending verdict when the snapshot arrives, its sequence number differs, and
+it is discarded as below. The join then acts as follows.
 
 - A matching accept starts the window solve as soon as the solver is idle. The
   snapshot is read in the three cycles after the start cycle, and
@@ -590,7 +594,8 @@ The checker nsd_solver_sva is bound to nsd_solver and asserts the following:
 - solver_jac_ready is asserted only with ctrl_jac_req.valid, and the request
   stays valid and stable until it is accepted.
 - A verdict discarded by the join is a reject.
-- A present snapshot is never older than the pending verdict.
+- A present snapshot is never older than the pending verdict, unless that
+  verdict is the ABORT or HALT reject of a later window.
 - A window result has seeding equal to the inverse of its element's valid at
   the start of its solve, and reseed only with RES_RESIDUAL.
 - solver_resid_ref is 0 while its element's reference is not valid.

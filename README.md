@@ -417,7 +417,12 @@ Weaknesses found by tests, proofs or reasoning:
   a corrected word that saturates, so that a stale estimate after a large
   offset step cannot freeze itself (Front End Specification, DC removal).
 - The starvation interrupt counts all elements together, so in
-  Nisida-DPD-4 one starving element is not flagged while others solve.
+  Nisida-DPD-4 one starving element is not flagged while others solve. A
+  STARVE_LIMIT written equal to the present count never sets the bit until a
+  solved window restarts the count (Interface Specification, section 6.13).
+- No test reads the statistics registers captured with an aborted window's
+  verdict that overtakes a waiting closed window; the observation model
+  checks the qualifier's statistics in every cycle of such runs.
 - The exact dwell targets of the round robin are not modelled; the priority
   pick is checked by an assertion that every alarm event sets it and by turn
   counts.
