@@ -385,8 +385,11 @@ A result is stale when its element has a load pending, or when seq_check is
 set and the window opened before the element's last load. The second test
 takes d = (tag.seq - load_seq) mod 256 and calls the window older than the
 load when d >= 128. seq_check is set at every load and cleared once
-(fe_next_seq - load_seq) mod 256 >= 64, that is, once 64 windows have opened
-since the load. The check therefore never mistakes a window for an old one
+(fe_next_seq - load_seq) mod 256 >= 127, that is, once 127 windows have opened
+since the load. The result of a window opened before the load can come up to
+about 260 cycles after the load, while 127 windows take at least 254 slots
+after the settle blank, so the test is still armed when that result arrives.
+Because 127 is below 128, the check never mistakes a window for an old one
 after the sequence numbers wrap. ctrl_event.stale is raised only by a RES_OK
 result that meets the bank-write rule and would otherwise be used (IDENTIFY
 with an identification point running, or ADAPT or TRACK with ident_step IDLE

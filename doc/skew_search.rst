@@ -202,8 +202,12 @@ A window that opened before the last obs_skew or obs_sel change was sampled
 at another code. The unit keeps base_seq and seq_check for this, both shared
 by all elements. In every cycle with seq_fe_blank_start high, base_seq takes
 fe_next_seq and seq_check is set. Otherwise seq_check is cleared once
-(fe_next_seq - base_seq) mod 256 is 64 or more. A result is stale when
-seq_check is set and (tag.seq - base_seq) mod 256 is 128 or more.
+(fe_next_seq - base_seq) mod 256 is 127 or more. A result is stale when
+seq_check is set and (tag.seq - base_seq) mod 256 is 128 or more. The limit
+is the one of the controller's stale test (Controller Specification, section
+4). 127 windows take at least 254 slots after the settle blank, longer than
+the latest result of a window opened before the change needs, and the limit
+stays below 128, so a wrapped sequence number is never taken for an old one.
 
 A window that opens within the tx_en delay after a change still starts on
 pairs sampled before it. The settle blank aborts such a window, provided

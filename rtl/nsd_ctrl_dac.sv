@@ -35,7 +35,7 @@ module nsd_ctrl_dac
 );
 
   localparam logic [CODE_W-1:0] CODE_MID = CODE_W'(2 ** (CODE_W - 1));
-  localparam int SEQ_CHECK_WINDOWS = 64;
+  localparam int SEQ_CHECK_WINDOWS = 127;
 
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_elem
 
@@ -135,8 +135,8 @@ module nsd_ctrl_dac
     // -------------------------------------------------------------------------
     // Stale test on sequence numbers
     // -------------------------------------------------------------------------
-    // The test is disarmed once 64 windows have opened since the load, so a
-    // wrapped sequence number is never taken for a window older than the load.
+    // Armed for 127 windows, which outlast the latest result of a window opened
+    // before the load and stay below 128, where a wrapped number would look older.
     logic [SEQ_W-1:0] load_seq_q;
     logic             seq_check_q;
     logic [SEQ_W-1:0] opened_since;

@@ -36,7 +36,7 @@ module nsd_skew_search
   localparam int AVG_COUNT_W = AVG_LOG2_MAX;
   localparam int STEP_W = SKEW_W + 1;
   localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1 << (SEQ_W - 1));
-  localparam logic [SEQ_W-1:0] SEQ_ARM = SEQ_W'(64);
+  localparam logic [SEQ_W-1:0] SEQ_ARM = SEQ_W'(127);
 
   localparam logic [SKEW_W-1:0] CODE_LOW = '0;
   localparam logic [SKEW_W-1:0] CODE_HIGH = '1;
