@@ -22,8 +22,9 @@ by one such block, so that windows whose level differs from the burst before
 them are solved at their own scale. One-window bursts that alternate between
 -12 and -18 dBFS, of which release 1.1 accepted 1 to 5 of 24, are now all
 accepted. An aborted window's verdict can therefore come before that of the
-closed window before it, the hold bound grows by 64 cycles, and the
-starvation interrupt is set only by a window outcome. The register map
+closed window before it, the hold bound grows by 64 cycles, and the stale
+test of the controller and the skew search stays armed for 127 windows
+after a load. The starvation interrupt is set only by a window outcome. The register map
 version stays 0x0101. Timing is met at both corners at 80 MHz, every net is
 routed, the router reports no DRC violation, both routed netlists are
 proved equal to the RTL, and the gate-level runs pass. The targets that are
@@ -174,7 +175,7 @@ requirements.
 | Per-landing run time | 1,890 s on eight cores, for its first 20 minutes beside an equivalence check on the same machine (test-sim 1,849 s and 178.6 processor minutes for 460 tests, the six Verilator coverage models 16.7 and their 145 runs 16.9 processor minutes); not measured on two cores, where the processor time gives about 120 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
-The synthesis and layout figures of release 1.2 (rtl tree 08466f1, as
+The synthesis and layout figures of release 1.2 (rtl tree 8550451, as
 `git rev-parse --short HEAD:rtl` gives it) were measured by `make synth`,
 `make pnr` and `make netlist-check` with the constraints of main, in which
 the SPI inputs are bounded to their first synchronizer flop, and with every
@@ -183,18 +184,18 @@ the RTL.
 
 | Item | Nisida-DPD-1 | Nisida-DPD-4 | Make target |
 |------|--------------|--------------|-------------|
-| Synthesis, slow corner, 12.5 ns | 138,450 cells, 19,201 registers; met with 0.10 ns by the synthesis layout estimate | 164,654 cells, 22,485 registers; met with 0.04 ns by the estimate | `make synth` |
-| Setup slack after layout, slow and fast corners | 0.041 ns and 0.312 ns | 0.038 ns and 0.311 ns | `make pnr` |
-| Hold slack after layout, slow and fast corners | 0.330 ns and 0.141 ns | 0.328 ns and 0.141 ns | `make pnr` |
-| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.041 ns (spi_cs_n) and 0.141 ns (spi_mosi) | 0.038 ns (spi_sclk) and 0.141 ns (spi_cs_n) | `make pnr` |
-| Routing | 171,244 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 204,445 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
-| Cells without fill and core area | 171,228 cells, 32 of them antenna diodes, in 4.05 mm² at 61 % utilization | 204,399 cells, 2 of them antenna diodes, in 4.79 mm² at 60 % utilization | `make pnr` |
-| Routed netlist against its RTL | proved equal in 145 s, with registers free and an unknown RTL value free to take any value | proved equal in 158 s, as for Nisida-DPD-1 | `make netlist-equiv` |
+| Synthesis, slow corner, 12.5 ns | 138,320 cells, 19,201 registers; met with 0.01 ns by the synthesis layout estimate | 164,960 cells, 22,485 registers; met with 0.10 ns by the estimate | `make synth` |
+| Setup slack after layout, slow and fast corners | 0.042 ns and 0.313 ns | 0.041 ns and 0.312 ns | `make pnr` |
+| Hold slack after layout, slow and fast corners | 0.316 ns and 0.141 ns | 0.329 ns and 0.128 ns | `make pnr` |
+| SPI input bounds after layout, worst slack of the 2.0 ns maximum (slow) and 0 ns minimum (fast) | 0.042 ns (spi_sclk) and 0.141 ns (spi_cs_n) | 0.041 ns (spi_sclk) and 0.141 ns (spi_mosi) | `make pnr` |
+| Routing | 171,620 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | 203,801 nets, none unrouted, no router DRC violation, no slew, capacitance or fan-out violation | `make pnr` |
+| Cells without fill and core area | 171,596 cells, 24 of them antenna diodes, in 4.05 mm² at 61 % utilization | 203,757 cells, 4 of them antenna diodes, in 4.80 mm² at 60 % utilization | `make pnr` |
+| Routed netlist against its RTL | proved equal in 140 s, with registers free and an unknown RTL value free to take any value | proved equal in 155 s, as for Nisida-DPD-1 | `make netlist-equiv` |
 | Synthesized netlist beside the RTL from unknown values | `clean_1k_dpd1` passes, outputs equal in all 30,112 cycles and known from the end of reset | `clean_1k_dpd4` passes, 31,847 cycles | `make netlist-sim` |
 
 The worst setup paths after layout at the slow corner are the SPI input
-bounds, followed by the solver's multiplier stage (0.42 ns, Nisida-DPD-1)
-and the controller's move stage (0.59 ns, Nisida-DPD-4).
+bounds, followed by the controller's move stage (0.16 ns, Nisida-DPD-4) and
+the solver's multiplier stage (0.57 ns, Nisida-DPD-1).
 
 The figures below were measured by `make synth`, `make pnr` and
 `make netlist-check` on the RTL of release 1.0.
@@ -226,17 +227,17 @@ between the units.
 
 | Unit | Module | Nisida-DPD-1 cells | Registers | Nisida-DPD-4 cells | Registers |
 |------|--------|-------------------:|----------:|-------------------:|----------:|
-| Observation front end | `nsd_obs_frontend` | 5,849 | 1,096 | 5,897 | 1,108 |
-| Window qualifier | `nsd_qualifier` | 37,045 | 5,790 | 37,026 | 5,790 |
-| Correlation engine | `nsd_corr` | 22,968 | 4,864 | 22,881 | 4,864 |
-| Solver | `nsd_solver` | 32,466 | 2,412 | 34,916 | 2,583 |
-| Coefficient controller | `nsd_coef_ctrl` | 21,285 | 2,329 | 37,365 | 4,997 |
-| Skew search | `nsd_skew_search` | 1,623 | 109 | 6,281 | 409 |
-| Sequencer | `nsd_sequencer` | 690 | 68 | 1,178 | 111 |
-| Registers | `nsd_regs` | 15,847 | 2,531 | 17,965 | 2,621 |
+| Observation front end | `nsd_obs_frontend` | 5,850 | 1,096 | 5,917 | 1,108 |
+| Window qualifier | `nsd_qualifier` | 37,122 | 5,790 | 36,982 | 5,790 |
+| Correlation engine | `nsd_corr` | 22,903 | 4,864 | 22,978 | 4,864 |
+| Solver | `nsd_solver` | 32,169 | 2,412 | 34,974 | 2,583 |
+| Coefficient controller | `nsd_coef_ctrl` | 21,317 | 2,329 | 37,479 | 4,997 |
+| Skew search | `nsd_skew_search` | 1,646 | 109 | 6,360 | 409 |
+| Sequencer | `nsd_sequencer` | 687 | 68 | 1,199 | 111 |
+| Registers | `nsd_regs` | 15,942 | 2,531 | 17,945 | 2,621 |
 | Reset synchronizer | `nsd_reset_sync` | 2 | 2 | 2 | 2 |
-| Core | `nsd_core` | 672 | 0 | 1,132 | 0 |
-| Total | | 138,450 | 19,201 | 164,654 | 22,485 |
+| Core | `nsd_core` | 679 | 0 | 1,113 | 0 |
+| Total | | 138,320 | 19,201 | 164,960 | 22,485 |
 
 ## Known issues
 
@@ -464,15 +465,15 @@ Weaknesses found by tests, proofs or reasoning:
   known failures (`rollback_optimum_64k_dpd1`,
   `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
   confirmed by a run.
-- Fast-corner hold margin after layout: 0.141 ns in both builds on release
-  1.2, 0.139 and 0.125 ns on release 1.1, and 0.14 and 0.17 ns on release
+- Fast-corner hold margin after layout: 0.141 ns (Nisida-DPD-1) and
+  0.128 ns (Nisida-DPD-4) on release 1.2, 0.139 and 0.125 ns on release 1.1, and 0.14 and 0.17 ns on release
   1.0, below the aim of 0.2 ns but positive. The SPI minimum bounds leave
   0.141 ns; the worst hold paths were not identified. Missed after two
   attempts.
 - The per-landing run took 31.5 minutes on eight cores (`.ci/run`), part
   of it beside other work, against the aim of 30, and by its processor time
   about 120 minutes on two cores, against 100. It was not timed on two cores.
-- The SPI input bound leaves 0.041 ns (Nisida-DPD-1) and 0.038 ns
+- The SPI input bound leaves 0.042 ns (Nisida-DPD-1) and 0.041 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
   layout when it does.
