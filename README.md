@@ -466,10 +466,10 @@ Weaknesses found by tests, proofs or reasoning:
   `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
   confirmed by a run.
 - Fast-corner hold margin after layout: 0.141 ns (Nisida-DPD-1) and
-  0.128 ns (Nisida-DPD-4) on release 1.2, 0.139 and 0.125 ns on release 1.1, and 0.14 and 0.17 ns on release
-  1.0, below the aim of 0.2 ns but positive. The SPI minimum bounds leave
-  0.141 ns; the worst hold paths were not identified. Missed after two
-  attempts.
+  0.128 ns (Nisida-DPD-4) on release 1.2, 0.139 and 0.125 ns on release
+  1.1, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
+  positive. The SPI minimum bounds leave 0.141 ns; the worst hold paths
+  were not identified. Missed after two attempts.
 - The per-landing run took 31.5 minutes on eight cores (`.ci/run`), part
   of it beside other work, against the aim of 30, and by its processor time
   about 120 minutes on two cores, against 100. It was not timed on two cores.
