@@ -1460,7 +1460,7 @@ int nsd_loop_ctrl_tick(int fe_next_seq)
 
   for (int e = 0; e < bank_count; e++) {
     bank_t *b = &bank[e];
-    if (b->seq_check && ((fe_next_seq - b->load_seq) & 0xff) >= 64)
+    if (b->seq_check && ((fe_next_seq - b->load_seq) & 0xff) >= 127)
       b->seq_check = 0;
     if (b->done_next) {
       b->done_next = 0;

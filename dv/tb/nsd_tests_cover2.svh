@@ -1386,6 +1386,201 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stale result after a run of aborted windows
+  // ---------------------------------------------------------------------------
+  // In ADAPT with boundary loads and guard_off = 0, a load is granted so that
+  // the last pair of window n is the last slot sampled at the old codes and
+  // the settle blank starts on the slot after it. adc_valid then alternates,
+  // so that a window opens and aborts every two slots after the blank. More
+  // than 64 windows open before the result of window n arrives, and the
+  // stale test must still refuse it.
+  localparam int COVER2_STALE_SPAN  = 1200;
+  localparam int COVER2_STALE_AFTER = 40;
+
+  // Windows opened by the result, more than a disarm after 64 would allow
+  localparam int COVER2_OPENED_MIN = 65;
+  localparam int COVER2_OPENED_MAX = 126;
+
+  // The DAC codes change at the end of the grant cycle G, so slot G + 1 + d
+  // is the first one sampled at the new codes, and it reaches fe_bus five
+  // cycles later. The strobe is driven two cycles of the testbench count
+  // ahead of G, one for the port and one for the opportunity.
+  localparam int COVER2_GRANT_TO_BUS = 5;
+  localparam int COVER2_STROBE_LEAD  = 2;
+
+  result_t                 cover2_result;
+  logic [SEQ_W-1:0]        cover2_next_seq;
+  logic [ELEMENTS-1:0]     cover2_grant;
+
+  if (ELEMENTS == 4) begin : g_cover2_stale_dpd4
+    assign cover2_result   = g_dpd4.u_dut.u_core.solver_result;
+    assign cover2_next_seq = g_dpd4.u_dut.u_core.fe_status.next_seq;
+    assign cover2_grant    = g_dpd4.u_dut.u_core.seq_ctrl_grant;
+  end else begin : g_cover2_stale_dpd1
+    assign cover2_result   = g_dpd1.u_dut.u_core.solver_result;
+    assign cover2_next_seq = g_dpd1.u_dut.u_core.fe_status.next_seq;
+    assign cover2_grant    = g_dpd1.u_dut.u_core.seq_ctrl_grant;
+  end
+
+  task automatic test_cover2_stale_aborts();
+    longint      n;
+    longint      stop;
+    int          delay;
+    int          seq = -1;
+    longint      first_at = -1;
+    longint      last_at = -1;
+    longint      strobe_at;
+    longint      grant_at = -1;
+    longint      blank_at = -1;
+    longint      reopen_at = -1;
+    longint      result_at = -1;
+    longint      stale_at = -1;
+    longint      update_at = -1;
+    int          load_seq = -1;
+    int          opened = -1;
+    int          aborts = 0;
+    int          stale_events = 0;
+    int          updates = 0;
+    int          mode_at_result = -1;
+    res_status_e status = RES_OK;
+    bit          closed = 1'b0;
+    bit          after_last = 1'b0;
+    int          code_before[2];
+    int unsigned stale_before;
+    int unsigned stale_after;
+
+    // Element 0 in ADAPT, its first update held back as a pending load
+    cover2_loop_cfg(3);
+    cfg.guard_off = '0;
+    cover2_place(real'(COVER2_START + 10) + 0.2, real'(COVER2_START - 6) + 0.3);
+    cover2_clear();
+    cover2_start();
+    n     = window_cycles();
+    delay = int'(cfg.tx_delay);
+    wait_mode(0, MODE_ADAPT, 60 * n);
+    loop_strobe_on = 1'b0;
+    stop = cycle + 20 * n;
+    while (nsd_loop_pkg::loop_load_pending[0] !== 1'b1 && cycle < stop) @(posedge clk);
+    if (nsd_loop_pkg::loop_load_pending[0] !== 1'b1) begin
+      fail("no ADAPT load pending within 20 windows");
+      return;
+    end
+    reg_read(REG_CNT_STALE, stale_before);
+
+    // Window n opens, and the strobe is timed from its first pair
+    stop = cycle + 3 * n;
+    while (cycle < stop) begin
+      @(posedge clk);
+      if (cover2_fe_bus.pair === 1'b1 && cover2_fe_bus.first === 1'b1) begin
+        seq      = int'(cover2_fe_bus.tag.seq);
+        first_at = cycle;
+        break;
+      end
+    end
+    if (seq < 0) begin
+      fail("no window opened");
+      return;
+    end
+    strobe_at = first_at + n - 1 - COVER2_GRANT_TO_BUS - delay - COVER2_STROBE_LEAD;
+
+    // Strobe, blank, alternating adc_valid and every event up to the result
+    stop = first_at + n + COVER2_STALE_SPAN;
+    while (cycle < stop) begin
+      @(posedge clk);
+
+      if (cover2_grant[0] === 1'b1 && grant_at < 0) begin
+        grant_at = cycle;
+        load_seq = int'(cover2_next_seq);
+        code_before = '{nsd_loop_pkg::loop_code[0][0], nsd_loop_pkg::loop_code[0][1]};
+      end
+      if (int'(cover2_fe_bus.tag.seq) == seq && cover2_fe_bus.pair === 1'b1 &&
+          cover2_fe_bus.last === 1'b1) begin
+        last_at = cycle;
+        closed  = 1'b1;
+      end else if (closed && !after_last) begin
+        after_last = 1'b1;
+        if (cover2_fe_bus.service !== 1'b1 && cover2_fe_bus.pair !== 1'b1) blank_at = cycle;
+      end
+      if (blank_at >= 0 && reopen_at < 0 && cover2_fe_bus.first === 1'b1) reopen_at = cycle;
+      if (reopen_at >= 0 && result_at < 0 && cover2_fe_bus.abort === 1'b1) aborts++;
+
+      if (cover2_result.valid === 1'b1 && cover2_result.jacobian !== 1'b1 &&
+          int'(cover2_result.tag.seq) == seq) begin
+        result_at      = cycle;
+        status         = cover2_result.status;
+        opened         = int'(SEQ_W'(cover2_next_seq - SEQ_W'(load_seq)));
+        mode_at_result = nsd_loop_pkg::loop_mode[0];
+      end
+      if (result_at >= 0 && cycle <= result_at + COVER2_STALE_AFTER &&
+          int'(cover2_event.elem) == 0) begin
+        if (cover2_event.stale === 1'b1) begin
+          stale_events++;
+          stale_at = cycle;
+        end
+        if (cover2_event.update === 1'b1) begin
+          updates++;
+          update_at = cycle;
+        end
+      end
+
+      // The blank starts at the slot after the last pair, and adc_valid
+      // alternates from inside it so that the first slot after it is valid
+      if (cycle == strobe_at) #1 load_strobe = 1'b1;
+      else if (cycle == strobe_at + 1) #1 load_strobe = 1'b0;
+      if (blank_at >= 0 && (result_at < 0 || cycle < result_at + COVER2_STALE_AFTER))
+        #1 adc_valid = (cycle - blank_at) % 2 == 1;
+      else #1 adc_valid = 1'b1;
+      if (result_at >= 0 && cycle >= result_at + COVER2_STALE_AFTER) break;
+    end
+    adc_valid = 1'b1;
+    cycles(4);
+
+    $display("%s: window %0d opened at %0d, last pair on fe_bus at t = %0d, strobe t - %0d, grant at %0d (t - %0d), load_seq %0d",
+             test_name, seq, first_at, last_at, last_at - strobe_at, grant_at, last_at - grant_at,
+             load_seq);
+    $display("%s: blank from t + %0d, first window after it at t + %0d, result %s at %0d (t + %0d) with %0d windows opened since the load and %0d aborted",
+             test_name, blank_at - last_at, reopen_at - last_at, status.name(), result_at,
+             result_at - last_at, opened, aborts);
+    $display("%s: %0d stale events (last at t + %0d), %0d updates (last at t + %0d), code %0d %0d before, %0d %0d after, load pending %b",
+             test_name, stale_events, stale_at - last_at, updates, update_at - last_at,
+             code_before[0], code_before[1], nsd_loop_pkg::loop_code[0][0],
+             nsd_loop_pkg::loop_code[0][1], nsd_loop_pkg::loop_load_pending[0]);
+
+    // Placement of the case
+    expect_true(closed && cover2_verdicts[seq].seen && cover2_verdicts[seq].accept, $sformatf(
+                "window %0d did not close and pass the qualifier", seq));
+    expect_true(grant_at >= 0 && blank_at == last_at + 1, $sformatf(
+                "the load blank does not start right after window %0d", seq));
+    expect_true(last_at == grant_at + delay + COVER2_GRANT_TO_BUS, $sformatf(
+                "last pair on fe_bus %0d cycles after the grant, expected d + %0d = %0d",
+                last_at - grant_at, COVER2_GRANT_TO_BUS, delay + COVER2_GRANT_TO_BUS));
+    expect_true(load_seq == ((seq + 1) & 8'hFF), $sformatf(
+                "load_seq %0d, expected window %0d + 1", load_seq, seq));
+    expect_true(result_at >= 0 && status == RES_OK && mode_at_result == int'(MODE_ADAPT),
+                $sformatf("window %0d has no RES_OK result in ADAPT", seq));
+    expect_true(reopen_at == blank_at + int'(cfg.settle_cycles), $sformatf(
+                "first window after the blank at t + %0d, expected t + %0d", reopen_at - last_at,
+                1 + int'(cfg.settle_cycles)));
+    expect_true(opened >= COVER2_OPENED_MIN && opened <= COVER2_OPENED_MAX, $sformatf(
+                "%0d windows opened before the result, the case needs %0d to %0d", opened,
+                COVER2_OPENED_MIN, COVER2_OPENED_MAX));
+
+    // The result is refused and moves nothing
+    expect_true(stale_events == 1, $sformatf("%0d stale events for the result of window %0d",
+                                             stale_events, seq));
+    expect_true(updates == 0, $sformatf("the result of window %0d was applied as an update", seq));
+    expect_true(nsd_loop_pkg::loop_code[0][0] == code_before[0] &&
+                nsd_loop_pkg::loop_code[0][1] == code_before[1] &&
+                nsd_loop_pkg::loop_load_pending[0] !== 1'b1,
+                "the committed code moved after the stale result");
+    reg_read(REG_CNT_STALE, stale_after);
+    expect_true(stale_after > stale_before && stale_after == cover2_stale, $sformatf(
+                "CNT_STALE went from %0d to %0d, %0d stale events in all", stale_before,
+                stale_after, cover2_stale));
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests by name
   // ---------------------------------------------------------------------------
   task automatic run_cover2_test(input string name, output bit known);
@@ -1415,6 +1610,7 @@
       "cover_phi_gap":       test_cover2_phi_gap(3);
       "cover_gap_run_long":  test_cover2_gap_run_long();
       "cover_status":        test_cover2_status();
+      "stale_after_aborts":  test_cover2_stale_aborts();
       default:               known = 1'b0;
     endcase
   endtask
