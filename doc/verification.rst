@@ -1811,6 +1811,15 @@ the cycle counts of the simulator run.
        entries and reseeds of the loop model, the cycles with dac_load and
        the stale events. No dwell takes more than one result
      - 49,118 and 43,801
+   * - stale_after_aborts_{dpd1,dpd4}
+     - ADAPT with boundary loads and guard_off = 0. A pending load is
+       granted so that the settle blank starts on the slot after a window's
+       last pair, and adc_valid then alternates, so that a window opens and
+       aborts every two slots after the blank. 68 windows have opened since
+       the load when the window's RES_OK result arrives 198 cycles after its
+       last pair on fe_bus. The result raises one stale event and no update,
+       the committed code stays, and CNT_STALE equals the stale events
+     - 30,561 and 31,833
 
 wd_wrong_sign_max_delta8_dpd1 holds a wrong-sign I column with the code
 next to the centre at a bound. With the centre delta codes inside a bound
