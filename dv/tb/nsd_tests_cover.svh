@@ -667,7 +667,7 @@
     if (skew_blank_start) begin
       skew_base_seq  = skew_next_seq;
       skew_seq_check = 1'b1;
-    end else if (SEQ_W'(skew_next_seq - skew_base_seq) >= 64) begin
+    end else if (SEQ_W'(skew_next_seq - skew_base_seq) >= 127) begin
       skew_seq_check = 1'b0;
     end
   end
