@@ -341,8 +341,8 @@ excluded.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists in the last per-landing run (460 tests, 395 passing,
-65 listed failures). Tests marked nightly run in make nightly and are not
+outcome of the lists in the last per-landing run (468 tests, 408 passing,
+60 listed failures). Tests marked nightly run in make nightly and are not
 counted here.
 
 .. list-table:: Table 6. Test results under the simulator
@@ -366,8 +366,8 @@ counted here.
      - 19
      - none
    * - regs.list
-     - 14
-     - 14
+     - 16
+     - 16
      - none
    * - defence.list
      - 9
@@ -388,17 +388,16 @@ counted here.
      - 2
      - none
    * - obs2.list
-     - 44
-     - 36
-     - accuracy at -30 dBFS and with the occupancy limits open, and
-       phi_bursts_dpd1, phi_bursts_dpd4 (bursts alternating by 6 dB)
+     - 48
+     - 42
+     - accuracy at -30 dBFS and with the occupancy limits open
    * - operating.list
      - 123
-     - 104
+     - 108
      - seven four-element convergence seeds near a half code, one
        Nisida-DPD-1 convergence seed of the sweep, accuracy at 0.05 of
-       full scale and at 0.10 with N = 4,096, the four-element TRACK band,
-       two -15 dBFS stability runs at N = 1,024, drift
+       full scale, the four-element TRACK band, one -15 dBFS stability run
+       at N = 1,024, four-element drift
    * - operating_nightly.list
      - 85 nightly
      - not counted
@@ -425,12 +424,12 @@ counted here.
      - track_all_4k_dpd4
    * - audit.list
      - 20, and 3 nightly
-     - 18
-     - phi_drop_first_006_dpd1, phi_drop_first_008_dpd1 (accuracy at
-       0.10 and 0.08 of full scale)
+     - 17
+     - phi_drop_first_dpd1, phi_drop_first_006_dpd1,
+       phi_drop_first_008_dpd1 (accuracy at 0.10 and 0.08 of full scale)
    * - cover2.list
-     - 43
-     - 43
+     - 45
+     - 45
      - none
 
 The figures measured by these tests, with their targets, are in the README.
@@ -2272,15 +2271,12 @@ that have run under both (the coverage list, the register map, defence and
 rejection target runs, two operating tests and one test of the reduced
 build), every one ended the same way.
 
-The parts were measured one at a time on this release while the machine
-carried other work (a load of about 30 on 8 cores), so their wall-clock
-times are several times what an idle machine gives and Table 26 states
-processor time where the tools report it. The whole run of the present
-sources, .ci/run on a clean clone with an empty HOME, took 1,890 s of
-wall-clock time on the machine's eight cores, beside an equivalence check of
-the layout for its first 20 minutes. make test-sim took 178.6 processor
-minutes for 460 tests, the six Verilator coverage models 16.7 and the
-coverage runs 16.9.
+The whole run of the present sources, .ci/run on a clean clone with an
+empty HOME, took 1,107 s of wall-clock time on the machine's eight cores.
+make test-sim took 105.4 processor minutes for 468 tests, the six Verilator
+coverage models 12.1 and the coverage runs 12.0, and the proof tasks 8.0.
+Table 26 gives processor times of the parts from earlier measurements,
+made one at a time while the machine carried other work.
 
 On two cores, ``time .ci/run`` on a clean clone of commit 94ce333, with an
 empty HOME and pinned to two cores that no other work used (taskset -c 6,7,

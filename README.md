@@ -153,9 +153,9 @@ requirements.
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
 | Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds; at 0.10 of full scale 0.117 and 0.118 at N = 4,096 and 0.022 and 0.032 at N = 65,536; in one-window bursts alternating between -12 and -18 dBFS at N = 4,096, 0.013 and 0.050 (Nisida-DPD-1) and 0.015 and 0.080 (Nisida-DPD-4); missed for Nisida-DPD-1 in bursts after a level change at N = 4,096 (0.132 for first windows at 0.10 after 0.35, 0.17 for windows at 0.10 between bursts at 0.06) and for both builds at 0.08 after 0.10 (0.19 and 0.15), at 0.05 (0.77 and 0.78 at N = 4,096, 0.15 and 0.25 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps on the release 1.1 RTL) and at -30 dBFS (1.20 and 1.25 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
-| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK and one -15 dBFS Nisida-DPD-4 seed where one axis changes twice within 34 windows (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
-| Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the two runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
-| TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.02 codes (I) and 0.70 (Q) from the moving optimum (Nisida-DPD-1) and 1.14 codes (Nisida-DPD-4), mean lag 21.5 ms in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
+| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
+| Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
+| TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.00 code (I) and 0.70 (Q) from the moving optimum (Nisida-DPD-1) and 1.21 codes (Nisida-DPD-4), mean lag 20.5 ms in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
 | Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, with the Q optimum at the centre or a correct Q column 15 codes from it, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds, and N = 65,536 in the nightly runs that were made); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384 (Nisida-DPD-4 in a nightly run on the RTL before the final controller change); an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
 | Fault sizes, N = 1,024, -12 dBFS, 40 seeds against fault-free twins | smallest size that moves r3 by half of one window's noise (2.5 LSB-equivalent per axis): 3 dB over the last pair, 0.5 dB over the last 20, 0.2 dB over 100 or 1,000, 0.1 dB from mid-window, 1 clipped pair with raised x, 128-pair gaps and idle runs, 256-pair tones, 4 dB over 16 pairs, 2 dB over 64, 1 count of lasting DC offset; rail-offset clipping never reaches it | the size each test must refuse | `dv/model/fault_effect.c`, data in `dv/tests/cases/fault_sizes.tsv` |
 | Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 and 65,536 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (Nisida-DPD-1) | at most 1 in 200 | `make test-sim` (reject4_clean_*), `make nightly` (reject4_clean_64k_*) |
@@ -170,9 +170,9 @@ requirements.
 | Hold after TX-off | bound tx_en delay + 832 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, which lets an aborted window's verdict pass the one closed window waiting; the contract bounded at 40 cycles from reset at N = 16 and at 48 cycles with 32-pair windows, where such a pass occurs) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage, Verilator, 145 tests of the coverage list | 970 of 987 lines (98.3 %) and 1,710 of 1,748 branches (97.8 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
-| Both simulators | the 145 tests of the coverage list end the same way under the simulator and Verilator; 138 tests had done so in earlier partial runs of `make test` | every test ends the same way | `make compare-cover`, `make test` |
-| Per-landing run time | 1,890 s on eight cores, for its first 20 minutes beside an equivalence check on the same machine (test-sim 1,849 s and 178.6 processor minutes for 460 tests, the six Verilator coverage models 16.7 and their 145 runs 16.9 processor minutes); not measured on two cores, where the processor time gives about 120 minutes, so both aims are missed (known issues) | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Line and branch coverage, Verilator, 146 tests of the coverage list | 982 of 999 lines (98.3 %) and 1,706 of 1,743 branches (97.9 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
+| Both simulators | the 146 tests of the coverage list end the same way under the simulator and Verilator | every test ends the same way | `make compare-cover`, `make test` |
+| Per-landing run time | 1,107 s on eight cores (test-sim 1,029 s and 105.4 processor minutes for 468 tests, the six Verilator coverage models 12.1 and their 146 runs 12.0 processor minutes, the proofs 8.0); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The synthesis and layout figures of release 1.2 (rtl tree 8550451, as
@@ -279,9 +279,9 @@ without failing it unless they end on another failure):
   in a row that a last-good save needs did not come in 347 updates with the
   code 0.34 code from the optimum on both axes, so no save precedes the
   rollback step of the test.
-- `track_drift_1k_dpd1`, `_dpd4`: with the optimum drifting at 20 codes per
-  second the code stays up to 1.02 codes (I) and 0.70 (Q) from it in
-  Nisida-DPD-1 and up to 1.14 in Nisida-DPD-4, against 1 LSB. The distance
+- `track_drift_1k_dpd4`: with the optimum drifting at 20 codes per second
+  the code stays up to 1.21 codes from it in Nisida-DPD-4, against 1 LSB.
+  Nisida-DPD-1 stays within 1.00 code (I) and 0.70 (Q), at the limit. The distance
   is mainly the hold band (0.5 + h)/g plus the noise of f; a shorter filter
   or accumulator lag would save at most about 0.15 code and raise the
   accumulator noise at -15 dBFS, so it was not changed.
@@ -470,9 +470,8 @@ Weaknesses found by tests, proofs or reasoning:
   1.1, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
   positive. The SPI minimum bounds leave 0.141 ns; the worst hold paths
   were not identified. Missed after two attempts.
-- The per-landing run took 31.5 minutes on eight cores (`.ci/run`), part
-  of it beside other work, against the aim of 30, and by its processor time
-  about 120 minutes on two cores, against 100. It was not timed on two cores.
+- The per-landing run (`.ci/run`) has not been timed on two cores. On
+  eight cores it took 18.5 minutes.
 - The SPI input bound leaves 0.042 ns (Nisida-DPD-1) and 0.041 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
