@@ -24,12 +24,12 @@ them are solved at their own scale. One-window bursts that alternate between
 accepted. An aborted window's verdict can therefore come before that of the
 closed window before it, the hold bound grows by 64 cycles, and the stale
 test of the controller and the skew search stays armed for 127 windows
-after a load. The starvation interrupt is set only by a window outcome. The register map
-version stays 0x0101. Timing is met at both corners at 80 MHz, every net is
-routed, the router reports no DRC violation, both routed netlists are
-proved equal to the RTL, and the gate-level runs pass. The targets that are
-still missed, with their best figures, are listed under the known issues
-below.
+after a load. The starvation interrupt is set only by a window outcome.
+The register map version stays 0x0101. Timing is met at both corners at
+80 MHz, every net is routed, the router reports no DRC violation, both
+routed netlists are proved equal to the RTL, and the gate-level runs pass.
+The targets that are still missed, with their best figures, are listed
+under the known issues below.
 
 ## Block diagram
 
