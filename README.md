@@ -151,12 +151,12 @@ requirements.
 | Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on the nine fixed runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped; with optima 0.15 code from a code, rotated axes and TX in bursts, 3 to 8 updates on 23 of 24 seeds and 11 on one (optimum 83.85, 79.85), so the worst is 11 (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1), `make nightly` (operating_converge_16k_sweep_*_dpd1) |
 | Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven fixed runs, where one element needs 11 to 19 updates or does not reach the floor within 24; with optima 0.15 code from a code, rotated axes and TX in bursts, 4 to 10 updates on 21 of 24 seeds and 11, 11 and 13 on three, so the worst is no floor within 24 updates (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4), `make nightly` (operating_converge_16k_sweep_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds; at 0.10 of full scale 0.117 and 0.118 at N = 4,096 and 0.022 and 0.032 at N = 65,536; in one-window bursts alternating between -12 and -18 dBFS at N = 4,096, 0.013 and 0.050 (Nisida-DPD-1) and 0.015 and 0.080 (Nisida-DPD-4); missed for Nisida-DPD-1 in bursts after a level change at N = 4,096 (0.132 for first windows at 0.10 after 0.35, 0.17 for windows at 0.10 between bursts at 0.06) and for both builds at 0.08 after 0.10 (0.19 and 0.15), at 0.05 (0.77 and 0.78 at N = 4,096, 0.15 and 0.25 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps on the release 1.1 RTL) and at -30 dBFS (1.20 and 1.25 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
+| Accuracy of r3 against double-precision least squares, reset values | 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 of full scale rms, N = 4,096 and 65,536, both builds; at 0.10 of full scale 0.117 and 0.118 at N = 4,096 and 0.022 and 0.032 at N = 65,536; in one-window bursts alternating between -12 and -18 dBFS at N = 4,096, 0.013 and 0.050 (Nisida-DPD-1) and 0.015 and 0.080 (Nisida-DPD-4); missed for Nisida-DPD-1 in bursts after a level change at N = 4,096 (0.132 for first windows at 0.10 after 0.35, 0.17 for windows at 0.10 between bursts at 0.06) and for both builds at 0.08 after 0.10 (0.19 and 0.15), at 0.05 (0.77 and 0.78 at N = 4,096, 0.15 and 0.25 at N = 65,536, and up to 0.37 for Nisida-DPD-1 at N = 65,536 over 16 seeds of level steps) and at -30 dBFS (1.20 and 1.25 at N = 65,536, no window accepted at N = 4,096), see the known issues | 1/8 | `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
-| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in the Nisida-DPD-4 nightly runs that were made (-12 dBFS on two seeds, -9 dBFS on one, -15 dBFS on three, the first of them on the RTL before the final controller change); the fourth -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
+| Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in Nisida-DPD-4 at the same levels on four seeds each (nightly), of which one -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
 | TRACK under drift, N = 1,024, optimum moving 20 codes per second | at most 1.00 code (I) and 0.70 (Q) from the moving optimum (Nisida-DPD-1) and 1.21 codes (Nisida-DPD-4), mean lag 20.5 ms in Nisida-DPD-4 (known issues) | within 1 LSB per axis | `make test-sim` (track_drift_1k_*) |
-| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, with the Q optimum at the centre or a correct Q column 15 codes from it, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds, and N = 65,536 in the nightly runs that were made); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384 (Nisida-DPD-4 in a nightly run on the RTL before the final controller change); an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
+| Watchdog and held-at-bound cases of the revisions, reset values | a wrong-sign I column, with the Q optimum at the centre or a correct Q column 15 codes from it, trips by the growth or bound test, re-identifies and never enters TRACK at the bound (N = 1,024 and 16,384, both builds, and N = 65,536 in the nightly runs); optima 1, 5 and 20 codes beyond a bound are held without a trip at -15 dBFS and N = 1,024 on eight seeds and at N = 16,384; ADAPT entry at the optimum after a rollback does not trip at N = 16,384 (Nisida-DPD-4 in a nightly run); an I column reversed in TRACK trips once, rolls back to the last good code saved before the walk and re-identifies (N = 1,024 and 16,384, both builds) | trip, re-identification, no TRACK at the bound; held without a trip | `make test-sim` (wd_wrong_sign_*, bound_beyond_*, rollback_optimum_16k_*, track_reversal_*), `make nightly` (N = 65,536) |
 | Fault sizes, N = 1,024, -12 dBFS, 40 seeds against fault-free twins | smallest size that moves r3 by half of one window's noise (2.5 LSB-equivalent per axis): 3 dB over the last pair, 0.5 dB over the last 20, 0.2 dB over 100 or 1,000, 0.1 dB from mid-window, 1 clipped pair with raised x, 128-pair gaps and idle runs, 256-pair tones, 4 dB over 16 pairs, 2 dB over 64, 1 count of lasting DC offset; rail-offset clipping never reaches it | the size each test must refuse | `dv/model/fault_effect.c`, data in `dv/tests/cases/fault_sizes.tsv` |
 | Short-fault tests, clean windows | none of 2,000 windows per level at N = 1,024 and none of 400 at N = 16,384 and 65,536 refused by the gap-run, DC, crest or block-level test at -15, -12 and -9 dBFS (Nisida-DPD-1) | at most 1 in 200 | `make test-sim` (reject4_clean_*), `make nightly` (reject4_clean_64k_*) |
 | Short-fault sizes, directed, N = 1,024, four faulty windows each | at the rule's size: gaps, idle runs and tones refused by their own cause in 4 of 4 windows; raised x (2 dB over 64 pairs, 4 dB over 16) and offsets (8 counts over 64 pairs, 4 over 256, 1 lasting) in 0 of 4; a 1 dB 10-pair dip marked in 3 of 4. At the sizes refused at reset: every faulty window refused, by its named cause in 4 of 4 for gaps, idle runs, tones, 6 dB over 64 pairs and 2 dB dips, 2 to 3 of 4 for 11 dB over 16 pairs and 50-count segment offsets, 1 of 4 for 18-count lasting offsets (known issues) | each kind refused at the rule's size by its cause | `make test-sim` (reject4_rule_*, reject4_reset_*) |
@@ -314,8 +314,8 @@ without failing it unless they end on another failure):
   scale at p = 6 or 7 at 0.05 of full scale, where rounding costs about 0.3
   to 0.4 LSB-equivalent at N = 4,096. At N = 65,536, with the level stepped
   from 0.25 to 0.10 and 0.05 of full scale and the power and occupancy
-  limits off, windows at 0.05 differed by up to 0.37 (p = 6) on 16 seeds on
-  the release 1.1 RTL, and 14 of the 16 runs exceeded 1/8. A window at 0.08
+  limits off, windows at 0.05 differ by up to 0.37 on 16 seeds, and 13 of
+  the 16 runs exceed 1/8. A window at 0.08
   or 0.10 whose scale block reads its level high by one step is solved with
   twice the rounding error of its own scale, which gives the misses of the
   burst runs. `phi_drop_first_dpd1` passed while the first window after a
@@ -350,9 +350,15 @@ without failing it unless they end on another failure):
   another code than their twins (figures under the measured results). The
   final error is within 1 LSB in all four runs. This target is missed after
   two attempts.
-- Faults one size below their caught size (`reject2_*` listed) change the
-  window's code against the fault-free twin by one to eight codes, against
-  about 2.5 LSB of r3 noise in one 1,024-pair window.
+- `reject2_idle_64k_dpd1` (nightly): the run with an idle fault one size
+  below the caught size and its fault-free twin differ before the faulty
+  window (41 results against 42), so the test cannot judge the fault. It
+  was first seen failing on the release 1.2 RTL, and the cause has not been
+  analysed.
+- Faults one size below their caught size (`reject2_*` listed, and
+  `reject2_dc_jump_64k_dpd4` at N = 65,536) change the window's code
+  against the fault-free twin by one to eight codes, against about 2.5 LSB
+  of r3 noise in one 1,024-pair window.
 - Receiver steps at the last pair of a window are accepted in the earlier
   rejection runs (`defence_reject_2k_*`, `defence_gain_step_16k_dpd1`,
   `target_reject_2k_*`). A one-pair step moves r3 by less than the spread of
@@ -461,10 +467,8 @@ Weaknesses found by tests, proofs or reasoning:
 - The accuracy tests filter the reference script's own failure detail out of
   the log, so a reference failure other than an r3 error (a reused sequence
   number, too few pairs) ends on the same pinned TEST FAILED line as the
-  listed miss. A crash of the script is caught. The pins of the two nightly
-  known failures (`rollback_optimum_64k_dpd1`,
-  `operating_stable_16k_m15_s3_dpd4`) were written from their reasons and not
-  confirmed by a run.
+  listed miss. A crash of the script is caught. The pins of the nightly
+  known failures were confirmed by the nightly run on release 1.2.
 - Fast-corner hold margin after layout: 0.141 ns (Nisida-DPD-1) and
   0.128 ns (Nisida-DPD-4) on release 1.2, 0.139 and 0.125 ns on release
   1.1, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
@@ -482,14 +486,11 @@ Not built or not run:
 - `make test` (every per-landing list under both simulators) has not been
   run in full on the present sources; the per-landing run compares the two
   simulators on the coverage list only.
-- No nightly test has been run on the release 1.2 RTL. The nightly figures
-  come from the release 1.1 RTL (the convergence sweep
-  `operating_converge_16k_sweep_*` and the accuracy level steps
-  `operating_accuracy_64k_steps_*`) or from earlier RTL, and some nightly
-  tests were not run on either
-  (`operating_stable_16k_{m12_s3,m12_s4,m9_s2,m9_s3,m9_s4}_dpd4`,
-  `wd_wrong_sign_64k_dpd4`, `rollback_optimum_64k_dpd4`,
-  `track_drift_16k_*`).
+- The nightly tests ran on the release 1.2 RTL under the simulator only
+  (115 tests: 95 passing, 17 listed failures, and
+  `operating_accuracy_64k_steps_s11_dpd1`, `reject2_dc_jump_64k_dpd4` and
+  `reject2_idle_64k_dpd1`, which failed there for the first time and are
+  listed now). The Verilator half of `make nightly` was not run.
 - The PDK's DRC and LVS decks have not been run on the layouts; the router's
   own DRC is clean.
 - `make mutant-proofs` has not been run again on the RTL on main. On release
