@@ -30,7 +30,7 @@ VSIM      := $(CURDIR)/dv/tests/vsim.sh
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator compare-cover nightly phi-rates coverage formal mutants \
+.PHONY: all ci lint lint-verilator lint-slang docs elab test test-sim test-verilator compare-cover nightly phi-rates accuracy-tail coverage formal mutants \
         mutant-proofs synth pnr netlist-check netlist-equiv netlist-sim clean
 
 all: ci
@@ -142,6 +142,23 @@ nightly: | $(BUILD)
 # -----------------------------------------------------------------------------
 phi-rates:
 	$(PYTHON) dv/model/phi_scale_rates.py --log2n 4,5,6,7,10,12,16 --windows 4000
+
+# -----------------------------------------------------------------------------
+# Worst r3 error by level at N = 4,096, over a seed sweep
+# -----------------------------------------------------------------------------
+# The steady-level and level-drop tests of audit.list run on ACCURACY_SEEDS
+# seeds each, from each test's own in steps of ACCURACY_SEED_STEP, outside
+# the per-landing run. A run that fails its own bound still counts, and one
+# that ends without its measurement fails the target.
+ACCURACY_SEEDS     ?= 128
+ACCURACY_SEED_STEP ?= 10000
+ACCURACY_TESTS := ^(accuracy_levels|accuracy_coarse_010|phi_drop_first|phi_drop_first_005|phi_drop_first_008)_dpd[14]$$
+
+accuracy-tail: | $(BUILD)
+	rm -rf $(BUILD)/accuracy
+	-$(PYTHON) dv/run_tests.py --seeds $(ACCURACY_SEEDS) --seed-step $(ACCURACY_SEED_STEP) --jobs $(JOBS) --list dv/tests/audit.list \
+	  --only '$(ACCURACY_TESTS)' --known $(KNOWN) --sim "$(SIM_ALL)" --out $(BUILD)/accuracy
+	$(PYTHON) dv/model/accuracy_tail.py $(BUILD)/accuracy --out $(BUILD)/accuracy/accuracy_tail.txt
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage

@@ -423,8 +423,8 @@ counted here.
      - 10
      - track_all_4k_dpd4
    * - audit.list
-     - 20, and 3 nightly
-     - 17
+     - 24, and 3 nightly
+     - 21
      - phi_drop_first_dpd1, phi_drop_first_006_dpd1,
        phi_drop_first_008_dpd1 (accuracy at 0.10 and 0.08 of full scale)
    * - cover2.list
@@ -435,6 +435,19 @@ counted here.
 The figures measured by these tests, with their targets, are in the README.
 The failing tests stay in the lists, and their reasons are given in the
 README's known issues.
+
+The accuracy at weak input is a tail figure, set by the few windows solved
+one step below the scale of their level, so make accuracy-tail measures it
+over a seed sweep outside the per-landing run. It runs accuracy_levels,
+accuracy_coarse_010, phi_drop_first, phi_drop_first_005 and
+phi_drop_first_008 of both builds on ACCURACY_SEEDS seeds each (128 by
+default), from each test's own seed on, so the sweep holds the per-landing
+runs of these tests. dv/model/accuracy_tail.py then reads every solved
+window from the logs and prints, by build and level, the runs, the windows,
+those solved one step below and one step above the scale of the nominal
+level, the share beyond 1/8 LSB-equivalent, and the worst distance at and
+below that scale. A run whose log lacks its measurement or disagrees with
+its own count fails the target. A run that fails its own bound still counts.
 
 The Verilator run of make test and its coverage are reported in section 4
 and in the README, with the tests that were run.
@@ -1094,10 +1107,11 @@ counts are those of one run under the simulator.
        full scale rms to one at 0.10 after 600 cycles of TX-off, at
        N = 4,096. Every first quiet window carries the scale of its own first
        64 pairs, is accepted, and is solved within 0.12 (dpd1) or 0.35 (dpd4)
-       LSB-equivalent of the double-precision fit, the error of a window at
-       its own scale at that level, and every loud window within 1/8. At
-       least one first quiet window must be solved. Nisida-DPD-1 fails the
-       bound of its first quiet windows and is a known failure.
+       LSB-equivalent of the double-precision fit, and every loud window
+       within 1/8. At least one first quiet window must be solved. Every
+       solved window of the bursts is printed as in accuracy_levels.
+       Nisida-DPD-1 fails the bound of its first quiet windows and is a known
+       failure.
      - 240,000 to 241,500
    * - phi_drop_first_005_dpd1, phi_drop_first_005_dpd4
      - Listed in dv/tests/audit.list. As phi_drop_first, with 16 drops from
@@ -1122,6 +1136,26 @@ counts are those of one run under the simulator.
        or 0.35 (dpd4) LSB-equivalent, the bound of the loud level.
        Nisida-DPD-1 fails this bound and is a known failure.
      - 240,000 to 241,500
+   * - accuracy_levels_dpd1, accuracy_levels_dpd4
+     - Listed in dv/tests/audit.list. 24 windows at each of 0.25, 0.35,
+       0.10, 0.08 and 0.05 of full scale rms with TX on, and 3,000 cycles of
+       TX-off between levels, at N = 4,096 and the reset configuration. Each
+       solved window is printed with its level, p, the scale of its nominal
+       level and its r3 distance from the double-precision fit, and must lie
+       within 1/8 LSB-equivalent at 0.25 and 0.35 and within the accuracy
+       figures of the README at 0.10, 0.08 and 0.05 (0.33, 0.49 and 1.74 for
+       dpd1, 0.33, 0.55 and 1.91 for dpd4). At most half of the windows of a
+       level may be refused or left unsolved, and the verdicts are the
+       observation checker's to judge.
+     - 530,000
+   * - accuracy_coarse_010_dpd1, accuracy_coarse_010_dpd4
+     - Listed in dv/tests/audit.list. As accuracy_levels, with 32 windows at
+       0.10 of full scale alone, on seeds on which windows are solved one
+       step below the scale of the level (p = 3 against 4). At least one such
+       window must be solved, and every window must lie within 0.33
+       LSB-equivalent. The worst is 0.244 (dpd1, four windows one step below)
+       and 0.259 (dpd4, five).
+     - 140,000
    * - phi_own_edge_dpd1, phi_own_edge_dpd4
      - Listed in dv/tests/audit.list. Bursts of two windows at N = 4,096 at
        0.10, 0.12 and 0.009 of full scale rms. At pair 100 of the second

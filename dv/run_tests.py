@@ -24,7 +24,11 @@ it. The list's own header gives its format.
 
 A test marked nightly is left to the nightly run (--nightly), which runs only
 such tests. --names takes a file that names the tests to run, one a line, and
-fails when a name is in none of the lists.
+fails when a name is in none of the lists. --seeds K runs every selected test
+on K seeds, its own and then steps of --seed-step above it (10,000 by
+default, so that tests with different seeds never share one), each in a
+folder and a results row named NAME_sSEED. The seed changes the stimulus and
+the start state, and nothing else.
 
 With --prebuild, every distinct build of the selected tests (file list, top,
 defines and parameters) is made first by the simulator command with
@@ -320,7 +324,7 @@ def test_base(test):
 def run_one(test, args, known, root=ROOT):
     """Runs one test and returns its name, its result (pass, known or fail),
     the reason and its wall-clock and processor seconds."""
-    work = Path(args.out).resolve() / test["name"]
+    work = Path(args.out).resolve() / test["label"]
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "sim.log"
     start = time.time()
@@ -332,7 +336,7 @@ def run_one(test, args, known, root=ROOT):
             rc, log, cpu = run_timed(stim_cmd, root, 600)
             if rc != 0:
                 log_path.write_text(log)
-                return test["name"], "fail", "stimulus generation failed", time.time() - start, cpu
+                return test["label"], "fail", "stimulus generation failed", time.time() - start, cpu
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
         cmd = (shlex.split(args.sim.replace("{seed}", str(test["seed"])))
                + ["-F", str(root / test["filelist"]), "--top", test["top"], "--seed", str(test["seed"])] + plusargs)
@@ -348,7 +352,7 @@ def run_one(test, args, known, root=ROOT):
         result, why = "fail", f"wall-clock time-out after {test['timeout'] * args.timeout_scale:.0f} s"
     except OSError as err:
         result, why = "fail", f"cannot run: {err}"
-    return test["name"], result, why, time.time() - start, cpu
+    return test["label"], result, why, time.time() - start, cpu
 
 
 # -----------------------------------------------------------------------------
@@ -421,6 +425,8 @@ def main():
     parser.add_argument("--python", default=os.environ.get("PYTHON", "python3"))
     parser.add_argument("--prebuild", action="store_true", help="build every model before the runs")
     parser.add_argument("--nightly", action="store_true", help="run only the tests marked nightly")
+    parser.add_argument("--seeds", type=int, default=0, help="run each test on this many seeds from its own")
+    parser.add_argument("--seed-step", type=int, default=10000, help="distance between the seeds of --seeds")
     parser.add_argument("--times", default=str(TIMES), help="table of recorded processor seconds")
     parser.add_argument("--save-times", metavar="TABLE", help="write this run's processor seconds into TABLE")
     parser.add_argument("--from-results", metavar="RESULTS",
@@ -456,6 +462,11 @@ def main():
     known = read_known(args.known)
     if not tests:
         sys.exit("no tests selected")
+    for test in tests:
+        test["label"] = test["name"]
+    if args.seeds > 0:
+        tests = [dict(t, seed=t["seed"] + k * args.seed_step, label=f"{t['name']}_s{t['seed'] + k * args.seed_step}")
+                 for t in tests for k in range(args.seeds)]
 
     if args.prebuild and prebuild(tests, args):
         sys.exit("a build failed")

@@ -159,10 +159,10 @@
   // Bursts of two loud windows alternate with bursts of one quiet window, with
   // 600 cycles of TX-off between them. The quiet window takes p from its own
   // first block, so it must be accepted and solved as well as any window at
-  // its level. The bound for such a window, and for loud windows below 0.25 of
-  // full scale, is the error that windows at that level and N = 4,096 show at
-  // their own scale, a known issue of both builds. Loud windows at 0.25 of full
-  // scale or above are held to the 1/8 LSB-equivalent target.
+  // its level. Loud windows at 0.25 of full scale or above are held to the 1/8
+  // LSB-equivalent target. The bounds below that level lie under the accuracy
+  // figures of accuracy_levels, so a window solved one step below the scale
+  // of its level can exceed them.
   localparam int  AUDIT_LOUD_WINDOWS = 2;
   localparam int  AUDIT_DROP_GAP     = 600;
   localparam int  AUDIT_DROPS        = 16;
@@ -170,7 +170,8 @@
   localparam real AUDIT_FS010_LSB    = ELEMENTS == 1 ? 0.12 : 0.35;
   localparam real AUDIT_FS005_LSB    = 0.69;
 
-  task automatic audit_burst(input real rms_fs, input int windows, output int seqs[$]);
+  task automatic audit_burst(input real rms_fs, input int windows, input int gap,
+                             output int seqs[$]);
     longint stop = cycle + longint'(windows + 2) * window_cycles() + 20_000;
 
     seqs.delete();
@@ -187,7 +188,7 @@
     if (seqs.size() < windows)
       fail($sformatf("a burst at %0.2f FS rms closed %0d of %0d windows", rms_fs, seqs.size(),
                      windows));
-    cycles(AUDIT_DROP_GAP);
+    cycles(gap);
   endtask
 
   // Writes the solved windows of the list and returns their count
@@ -204,6 +205,30 @@
     end
     $fclose(file);
     return count;
+  endfunction
+
+  // Distance of a solved window's r3 from the double-precision fit of its own
+  // pairs in LSB-equivalents, or -1.0 if the window has no r3 or no fit
+  function automatic real audit_distance(input int seq, input real fit_re[int],
+                                         input real fit_im[int]);
+    int  found = obs2_result_index(seq);
+    real error_re;
+    real error_im;
+
+    if (found < 0 || nsd_loop_pkg::loop_results[found].status != int'(RES_OK)) return -1.0;
+    if (!fit_re.exists(seq)) return -1.0;
+    error_re = real'(nsd_loop_pkg::loop_results[found].r3_re) * 2.0 ** -20 - fit_re[seq];
+    error_im = real'(nsd_loop_pkg::loop_results[found].r3_im) * 2.0 ** -20 - fit_im[seq];
+    return $sqrt(error_re ** 2 + error_im ** 2) / OPERATING_ACCURACY_A3;
+  endfunction
+
+  // One line per solved window, in the form that make accuracy-tail reads
+  function automatic void audit_measure_line(input int seq, input real rms_fs, input real distance);
+    obs2_window_t w = obs2_window(seq);
+
+    $display("%s: window %0d at %.2f of full scale, p %0d, level p %0d, r3 %.4f LSB-equivalent from the fit",
+             test_name, seq, rms_fs, w.tag.phi_shift,
+             obs2_nominal_phi(rms_fs, AUDIT_DROP_LOG2N), distance);
   endfunction
 
   task automatic audit_reference(input string results, input real tolerance, input string label);
@@ -230,6 +255,8 @@
     int  refused = 0;
     int  high_peak = 0;
     real worst = 0.0;
+    real level_of[int];
+    int  measured = 0;
 
     void'(nsd_plant_set("a3_lsb", OPERATING_ACCURACY_A3));
     cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
@@ -241,10 +268,12 @@
     cycles(AUDIT_DROP_GAP);
 
     for (int drop = 0; drop < AUDIT_DROPS && !test_failed; drop++) begin
-      audit_burst(loud_rms, AUDIT_LOUD_WINDOWS, seqs);
+      audit_burst(loud_rms, AUDIT_LOUD_WINDOWS, AUDIT_DROP_GAP, seqs);
       if (seqs.size() == AUDIT_LOUD_WINDOWS) loud.push_back(seqs[AUDIT_LOUD_WINDOWS - 1]);
-      audit_burst(quiet_rms, 1, seqs);
+      foreach (seqs[index]) level_of[seqs[index]] = loud_rms;
+      audit_burst(quiet_rms, 1, AUDIT_DROP_GAP, seqs);
       if (seqs.size() == 1) quiet.push_back(seqs[0]);
+      foreach (seqs[index]) level_of[seqs[index]] = quiet_rms;
     end
     cycles(2000);
     $fclose(nsd_loop_pkg::loop_pair_file);
@@ -252,6 +281,15 @@
     expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
                 "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
     obs2_fits("audit_pairs.txt", "audit_fits.txt", fit_re, fit_im);
+
+    // Every solved window of the bursts
+    foreach (level_of[seq]) begin
+      real distance = audit_distance(seq, fit_re, fit_im);
+      if (distance < 0.0) continue;
+      audit_measure_line(seq, level_of[seq], distance);
+      measured++;
+    end
+    $display("%s: %0d solved windows measured", test_name, measured);
 
     // Verdicts of the first quiet windows
     foreach (quiet[index]) begin
@@ -308,6 +346,112 @@
     else audit_reference("audit_loud.txt", loud_lsb, "loud");
     if (audit_write_results("audit_quiet.txt", quiet) != 0)
       audit_reference("audit_quiet.txt", quiet_lsb, "quiet");
+    loop_summary(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Windows at steady levels
+  // ---------------------------------------------------------------------------
+  // x holds each level while tx_en stays high for a burst of windows, and
+  // tx_en is low for 3,000 cycles between levels, at N = 4,096 and the reset
+  // configuration. The verdicts are the observation checker's to judge, and
+  // most windows must be solved. The r3 of every solved window must lie within
+  // the accuracy figure of its level of the double-precision fit of its own
+  // pairs. At 0.25 of full scale and above that is the 1/8 LSB-equivalent
+  // target. Below it the target is missed, and the figures are the worst
+  // errors that make accuracy-tail measured. A window whose scale block reads
+  // its level high takes p one step below the scale of its nominal level and
+  // carries about twice the rounding error, so these windows set the figures.
+  // A test can require some of them.
+  localparam int  AUDIT_LEVEL_GAP   = 3000;
+  localparam int  AUDIT_LEVEL_COUNT = 5;
+  localparam real AUDIT_LEVEL_RMS[AUDIT_LEVEL_COUNT] = '{0.25, 0.35, 0.10, 0.08, 0.05};
+  localparam real AUDIT_TAIL_010_LSB = 0.33;
+  localparam real AUDIT_TAIL_008_LSB = ELEMENTS == 1 ? 0.49 : 0.55;
+  localparam real AUDIT_TAIL_005_LSB = ELEMENTS == 1 ? 1.74 : 1.91;
+
+  function automatic real audit_level_lsb(input real rms_fs);
+    if (rms_fs >= 0.25) return OPERATING_ACCURACY_LSB;
+    if (rms_fs >= 0.10) return AUDIT_TAIL_010_LSB;
+    if (rms_fs >= 0.08) return AUDIT_TAIL_008_LSB;
+    return AUDIT_TAIL_005_LSB;
+  endfunction
+
+  task automatic test_audit_levels(input int first, input int count, input int windows,
+                                   input int coarse_min);
+    int  seqs[$];
+    int  level_seqs[AUDIT_LEVEL_COUNT][$];
+    real fit_re[int];
+    real fit_im[int];
+    int  coarse = 0;
+    int  measured = 0;
+
+    void'(nsd_plant_set("a3_lsb", OPERATING_ACCURACY_A3));
+    cfg.win_log2 = LOG2N_W'(AUDIT_DROP_LOG2N);
+    obs2_clear();
+    nsd_loop_pkg::loop_pair_file = $fopen("audit_pairs.txt", "w");
+    obs2_start();
+    set_tx(1'b0);
+    cycles(AUDIT_LEVEL_GAP);
+
+    for (int level = first; level < first + count && !test_failed; level++) begin
+      audit_burst(AUDIT_LEVEL_RMS[level], windows, AUDIT_LEVEL_GAP, seqs);
+      level_seqs[level] = seqs;
+    end
+    cycles(2000);
+    $fclose(nsd_loop_pkg::loop_pair_file);
+    nsd_loop_pkg::loop_pair_file = 0;
+    expect_true(obs_verdicts < OPERATING_SEQ_LIMIT, $sformatf(
+                "%0d windows opened, so sequence numbers repeat in the pair file", obs_verdicts));
+    obs2_fits("audit_pairs.txt", "audit_fits.txt", fit_re, fit_im);
+
+    for (int level = first; level < first + count; level++) begin
+      real rms_fs = AUDIT_LEVEL_RMS[level];
+      real bound = audit_level_lsb(rms_fs);
+      int  level_p = obs2_nominal_phi(rms_fs, AUDIT_DROP_LOG2N);
+      int  level_coarse = 0;
+      int  level_refused = 0;
+      int  level_unsolved = 0;
+      real worst = 0.0;
+
+      foreach (level_seqs[level][index]) begin
+        int           seq = level_seqs[level][index];
+        obs2_window_t w = obs2_window(seq);
+        real          distance = audit_distance(seq, fit_re, fit_im);
+
+        if (!(w.seen && w.closed && w.accept)) begin
+          obs2_report(test_name, seq);
+          level_refused++;
+          continue;
+        end
+        if (distance < 0.0) begin
+          int found = obs2_result_index(seq);
+          $display("%s: window %0d at %.2f of full scale accepted, %s", test_name, seq, rms_fs,
+                   found < 0 ? "no window result" :
+                   $sformatf("result status %0d", nsd_loop_pkg::loop_results[found].status));
+          level_unsolved++;
+          continue;
+        end
+        audit_measure_line(seq, rms_fs, distance);
+        measured++;
+        if (int'(w.tag.phi_shift) == level_p - 1) level_coarse++;
+        if (distance > worst) worst = distance;
+        if (distance > bound)
+          fail($sformatf("window %0d at %.2f of full scale, p %0d: r3 %.4f LSB-equivalent from the fit, beyond %.3f",
+                         seq, rms_fs, w.tag.phi_shift, distance, bound));
+      end
+      coarse += level_coarse;
+      $display("%s: %0d windows at %.2f of full scale (level p %0d), %0d refused, %0d accepted and not solved, %0d solved one step below the level's scale, worst r3 %.4f LSB-equivalent from the fit, bound %.3f",
+               test_name, level_seqs[level].size(), rms_fs, level_p, level_refused,
+               level_unsolved, level_coarse, worst, bound);
+      expect_true(2 * (level_refused + level_unsolved) <= windows, $sformatf(
+                  "%0d refused and %0d unsolved of %0d windows at %.2f of full scale",
+                  level_refused, level_unsolved, windows, rms_fs));
+    end
+    $display("%s: %0d solved windows measured", test_name, measured);
+    expect_true(coarse >= coarse_min, $sformatf(
+                "%0d windows solved one step below the scale of their level, %0d wanted", coarse,
+                coarse_min));
     loop_summary(test_name);
   endtask
 
@@ -896,6 +1040,8 @@
                                                   AUDIT_FS005_LSB);
       "phi_drop_first_008":   test_audit_phi_drop(0.10, 0.08, AUDIT_FS010_LSB,
                                                   AUDIT_FS010_LSB);
+      "accuracy_levels":      test_audit_levels(0, AUDIT_LEVEL_COUNT, 24, 0);
+      "accuracy_coarse_010":  test_audit_levels(2, 1, 32, 1);
       "phi_own_edge":         test_audit_phi_edge();
       "ref_clear_poor_fit":   test_audit_ref_clear();
       "ident_avg_write":      test_audit_ident_avg();
