@@ -158,7 +158,7 @@ accuracy-tail: | $(BUILD)
 	rm -rf $(BUILD)/accuracy
 	-$(PYTHON) dv/run_tests.py --seeds $(ACCURACY_SEEDS) --seed-step $(ACCURACY_SEED_STEP) --jobs $(JOBS) --list dv/tests/audit.list \
 	  --only '$(ACCURACY_TESTS)' --known $(KNOWN) --sim "$(SIM_ALL)" --out $(BUILD)/accuracy
-	$(PYTHON) dv/model/accuracy_tail.py $(BUILD)/accuracy --out $(BUILD)/accuracy/accuracy_tail.txt
+	$(PYTHON) dv/model/accuracy_tail.py $(BUILD)/accuracy --seeds $(ACCURACY_SEEDS) --out $(BUILD)/accuracy/accuracy_tail.txt
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage

@@ -464,6 +464,8 @@ def main():
         sys.exit("no tests selected")
     for test in tests:
         test["label"] = test["name"]
+    if args.seeds > 0 and args.seed_step < 1:
+        sys.exit("--seed-step must be 1 or more")
     if args.seeds > 0:
         tests = [dict(t, seed=t["seed"] + k * args.seed_step, label=f"{t['name']}_s{t['seed'] + k * args.seed_step}")
                  for t in tests for k in range(args.seeds)]

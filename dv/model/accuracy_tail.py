@@ -15,7 +15,12 @@ TARGET = 0.125
 WINDOW_LINE = re.compile(r"^(\S+): window (\d+) at ([0-9.]+) of full scale, p (\d+), level p (\d+), "
                          r"r3 ([0-9.]+) LSB-equivalent from the fit$")
 COUNT_LINE = re.compile(r"^(\S+): (\d+) solved windows measured$")
+END_LINE = re.compile(r"^TEST (PASSED|FAILED) ")
 LABEL = re.compile(r"^(\S+)_(dpd\d)_s(\d+)$")
+
+# Failures after which a run holds fewer windows than its test asks for
+SHORT_RUN = re.compile(r"(closed \d+ of \d+ windows|no double-precision fit|sequence numbers repeat|"
+                       r"of \d+ drops ran)")
 
 
 # -----------------------------------------------------------------------------
@@ -23,9 +28,11 @@ LABEL = re.compile(r"^(\S+)_(dpd\d)_s(\d+)$")
 # -----------------------------------------------------------------------------
 def read_run(log):
     """Windows of one run as (level, p, level p, error), or None when the run
-    did not reach its count line or its lines disagree with it."""
+    did not end, stopped short, measured nothing or disagrees with its own
+    count."""
     windows = []
     counts = []
+    ends = 0
     for line in log.read_text(errors="replace").splitlines():
         match = WINDOW_LINE.match(line)
         if match:
@@ -34,7 +41,11 @@ def read_run(log):
         match = COUNT_LINE.match(line)
         if match:
             counts.append(int(match[2]))
-    if len(counts) != 1 or counts[0] != len(windows):
+        if END_LINE.match(line):
+            ends += 1
+        if SHORT_RUN.search(line):
+            return None
+    if ends != 1 or len(counts) != 1 or counts[0] != len(windows) or not windows:
         return None
     return windows
 
@@ -78,6 +89,7 @@ def main():
     parser = argparse.ArgumentParser(description="worst r3 error by level over a seed sweep")
     parser.add_argument("runs", help="output folder of the sweep, with results.tsv")
     parser.add_argument("--out", help="file for the table, besides standard output")
+    parser.add_argument("--seeds", type=int, required=True, help="runs expected of every test and build")
     args = parser.parse_args()
 
     folder = Path(args.runs)
@@ -89,12 +101,16 @@ def main():
     by_test = defaultdict(Tally)
     incomplete = []
     outcomes = defaultdict(int)
+    runs_of = defaultdict(set)
     for row in results.read_text().splitlines():
         label, outcome = row.split("\t")[:2]
         match = LABEL.match(label)
         if not match:
             sys.exit(f"{results}: run {label} is not named TEST_BUILD_sSEED")
         test, build = match[1], match[2]
+        if label in runs_of[(test, build)]:
+            sys.exit(f"{results}: run {label} appears twice")
+        runs_of[(test, build)].add(label)
         outcomes[outcome] += 1
         log = folder / label / "sim.log"
         windows = read_run(log) if log.is_file() else None
@@ -118,11 +134,15 @@ def main():
         lines.append(tally.row(f"{build} {level} {test}"))
     if incomplete:
         lines += ["", f"{len(incomplete)} runs without a complete measurement: {' '.join(sorted(incomplete))}"]
+    short = [f"{test}_{build} ({len(runs)})" for (test, build), runs in sorted(runs_of.items())
+             if len(runs) != args.seeds]
+    if short:
+        lines += ["", f"tests without {args.seeds} runs: {' '.join(short)}"]
     text = "\n".join(lines) + "\n"
     print(text, end="")
     if args.out:
         Path(args.out).write_text(text)
-    if incomplete or not by_level:
+    if incomplete or short or not by_level:
         sys.exit(1)
 
 
