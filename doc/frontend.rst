@@ -766,8 +766,8 @@ The scale keeps two octaves of headroom below the full scale of phi, so
 that a clean window rarely saturates. At weak levels the rounding of the
 16-bit phi then limits the accuracy of r3. At -30 dBFS (0.0316 of full scale
 rms, p = 9) the worst window differs from the double-precision fit of its
-pairs by 2.1 and 3.3 LSB-equivalent of the smallest a3 (one and four
-elements) at N = 4,096, and by 1.2 and 1.1 at N = 65,536 (make test-sim,
+pairs by 1.6 and 3.0 LSB-equivalent of the smallest a3 (one and four
+elements) at N = 4,096, and by 1.20 and 1.25 at N = 65,536 (make test-sim,
 tests accuracy_4k_occ_off and operating_accuracy_64k_fs0032), against 1/8 in
 the requirements. The
 solver's own distance from the double-precision solve of the same sums is

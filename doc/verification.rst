@@ -445,9 +445,11 @@ default), from each test's own seed on, so the sweep holds the per-landing
 runs of these tests. dv/model/accuracy_tail.py then reads every solved
 window from the logs and prints, by build and level, the runs, the windows,
 those solved one step below and one step above the scale of the nominal
-level, the share beyond 1/8 LSB-equivalent, and the worst distance at and
-below that scale. A run whose log lacks its measurement or disagrees with
-its own count fails the target. A run that fails its own bound still counts.
+level, the share beyond 1/8 LSB-equivalent, and the worst distance of the
+windows one step below that scale and of the others. A run that did not
+end, stopped short of its windows, measured none or disagrees with its own
+count fails the target, and so does a test without ACCURACY_SEEDS runs. A
+run that fails its own bound still counts.
 
 The Verilator run of make test and its coverage are reported in section 4
 and in the README, with the tests that were run.
@@ -1153,8 +1155,8 @@ counts are those of one run under the simulator.
        0.10 of full scale alone, on seeds on which windows are solved one
        step below the scale of the level (p = 3 against 4). At least one such
        window must be solved, and every window must lie within 0.33
-       LSB-equivalent. The worst is 0.244 (dpd1, four windows one step below)
-       and 0.259 (dpd4, five).
+       LSB-equivalent. In make test-sim the worst is 0.244 (dpd1, four
+       windows one step below) and 0.259 (dpd4, five).
      - 140,000
    * - phi_own_edge_dpd1, phi_own_edge_dpd4
      - Listed in dv/tests/audit.list. Bursts of two windows at N = 4,096 at

@@ -160,9 +160,9 @@
   // 600 cycles of TX-off between them. The quiet window takes p from its own
   // first block, so it must be accepted and solved as well as any window at
   // its level. Loud windows at 0.25 of full scale or above are held to the 1/8
-  // LSB-equivalent target. The bounds below that level lie under the accuracy
-  // figures of accuracy_levels, so a window solved one step below the scale
-  // of its level can exceed them.
+  // LSB-equivalent target. Below that level the Nisida-DPD-1 bound of 0.12
+  // lies under the accuracy figures of accuracy_levels, so a window solved one
+  // step below the scale of its level can exceed it.
   localparam int  AUDIT_LOUD_WINDOWS = 2;
   localparam int  AUDIT_DROP_GAP     = 600;
   localparam int  AUDIT_DROPS        = 16;

@@ -151,7 +151,7 @@ requirements.
 | Convergence, Nisida-DPD-1, reset values, N = 16,384, -12 dBFS | 3 to 7 accepted updates to the half-LSB floor on the nine fixed runs, with optima 44 to 50 codes away, and with the DAC axes rotated by 88 and -92 degrees and swapped; with optima 0.15 code from a code, rotated axes and TX in bursts, 3 to 8 updates on 23 of 24 seeds and 11 on one (optimum 83.85, 79.85), so the worst is 11 (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd1), `make nightly` (operating_converge_16k_sweep_*_dpd1) |
 | Convergence, Nisida-DPD-4, reset values, worst element | 6 updates for the worst element with optima 44 to 50 codes away (far_s2) and with the axes rotated by -92 degrees (rm92), and in elem_converge_16k_dpd4; missed on seven fixed runs, where one element needs 11 to 19 updates or does not reach the floor within 24; with optima 0.15 code from a code, rotated axes and TX in bursts, 4 to 10 updates on 21 of 24 seeds and 11, 11 and 13 on three, so the worst is no floor within 24 updates (known issues) | at most 10 | `make test-sim` (operating_converge_16k_*_dpd4), `make nightly` (operating_converge_16k_sweep_*_dpd4) |
 | Convergence, Nisida-DPD-1, earlier loop tests at -9 dBFS | 5 and 6 updates on two seeds, 3, 5 and 4 with the axes rotated and swapped | at most 10 | `make test-sim` (loop_converge_16k, loop_converge_16k_s2, loop_rotated_88, loop_rotated_m92, loop_swapped) |
-| Accuracy of r3 against double-precision least squares, reset values | N = 4,096, both builds, worst of two runs of ten tests on 128 seeds each (table below): within the target at 0.25 and 0.35 of full scale rms (up to 0.025 LSB-equivalent); missed at 0.10 (up to 0.33), 0.08 (0.49 and 0.55) and 0.05 (1.74 and 1.91). N = 65,536 on the fixed seeds: 0.0010 to 0.0176 at 0.25 and 0.35, 0.022 and 0.032 at 0.10; missed at 0.05 (0.15 and 0.25, and up to 0.37 for Nisida-DPD-1 over 16 seeds of level steps) and at -30 dBFS (1.20 and 1.25; at N = 4,096 no window is accepted). One-window bursts alternating between -12 and -18 dBFS at N = 4,096: 0.013 and 0.050 (Nisida-DPD-1), 0.015 and 0.080 (Nisida-DPD-4). See the known issues | 1/8 | `make accuracy-tail` (N = 4,096), `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, accuracy_levels_*, accuracy_coarse_010_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
+| Accuracy of r3 against double-precision least squares, reset values | At N = 4,096 the target is met at 0.25 and 0.35 of full scale rms and missed at 0.10, 0.08 and 0.05 in both builds, by the figures of the table below. At N = 65,536 the fixed seeds give 0.0010 to 0.0176 LSB-equivalent at 0.25 and 0.35 and 0.022 and 0.032 at 0.10, and miss at 0.05 (0.15 and 0.25, and up to 0.37 for Nisida-DPD-1 over 16 seeds of level steps) and at -30 dBFS (1.20 and 1.25, and at N = 4,096 with the occupancy limits open 1.6 and 3.0). One-window bursts alternating between -12 and -18 dBFS at N = 4,096 give 0.013 and 0.050 (Nisida-DPD-1) and 0.015 and 0.080 (Nisida-DPD-4). See the known issues | 1/8 | `make accuracy-tail` (N = 4,096), `make test-sim` (operating_accuracy_*, accuracy_4k_occ_off_*, phi_bursts_*, accuracy_levels_*, accuracy_coarse_010_*, phi_drop_first_*), `make nightly` (operating_accuracy_64k_steps_*_dpd1) |
 | Accuracy at -12 dBFS, loop tests | Nisida-DPD-1 0.016 LSB-equivalent at N = 4,096 and 0.006 at 16,384, Nisida-DPD-4 worst element 0.019 and 0.008 | 1/8 | `make test-sim` (loop_accuracy_4k, loop_accuracy_16k, elem_target_accuracy_4k, elem_target_accuracy_16k) |
 | Stability after convergence, 200 accepted windows per element, reset values | N = 16,384: no code change in 200 windows at -15, -12 and -9 dBFS on four seeds each (Nisida-DPD-1), and in Nisida-DPD-4 at the same levels on four seeds each (nightly), of which one -15 dBFS seed trips once (known issues); N = 1,024: at most 1 change per axis in 200 windows at -15, -12 and -9 dBFS on four seeds each in both builds, except one -15 dBFS Nisida-DPD-1 seed whose growth test trips in TRACK (known issues) | at most 1 change per 64 accepted windows per axis | `make test-sim` (operating_stable_*), `make nightly` (operating_stable_16k_*_dpd4) |
 | Clean data, no park, rollback or re-identification | none in the stability runs at N = 16,384 (Nisida-DPD-1) and at N = 1,024 (both builds), except the runs named above, each with one growth trip | none | `make test-sim` (operating_stable_*) |
@@ -176,22 +176,24 @@ requirements.
 | Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The accuracy at N = 4,096 was measured by `make accuracy-tail` on the release
-1.2 RTL in two runs of 1,280 simulations each: accuracy_levels,
+1.2 RTL in two runs of 1,280 simulations each. Each ran accuracy_levels,
 accuracy_coarse_010, phi_drop_first, phi_drop_first_005 and
-phi_drop_first_008 of both builds on 128 seeds each, in steps of 10,000 from
-each test's own seed (the default) and in steps of 1 (ACCURACY_SEED_STEP=1).
-Every solved window is compared with the double-precision fit of its own
-pairs. The table gives the worst of the two runs, the first figure for
-Nisida-DPD-1 and the second for Nisida-DPD-4. "One step below" counts the
-windows solved at one phi scale step below the scale of their nominal level.
+phi_drop_first_008 of both builds on 128 seeds, in steps of 10,000 from each
+test's own seed (the default) or in steps of 1 (ACCURACY_SEED_STEP=1), and
+compared every solved window with the double-precision fit of its own pairs.
+The table gives the window counts and shares of the default run, in which no
+two simulations share a seed, and the worst distances of both runs, in
+LSB-equivalents, the first for Nisida-DPD-1 and the second for
+Nisida-DPD-4. "One step below" counts the windows solved one phi scale step
+below the scale of their nominal level.
 
-| Level, full scale rms | Windows per build and run, about | One step below | Beyond 1/8 | Worst of the other windows | Worst one step below | Worst |
+| Level, full scale rms | Windows | One step below | Beyond 1/8 | Worst of the other windows | Worst one step below | Worst |
 |------|------|------|------|------|------|------|
-| 0.35 | 7,160 | none | none | 0.0067 / 0.0058 | none | 0.0067 / 0.0058 |
-| 0.25 | 3,071 | none | none | 0.025 / 0.024 | none | 0.025 / 0.024 |
-| 0.10 | 17,400 | 9 to 10 % | 2.9 to 3.1 % | 0.20 / 0.18 | 0.33 / 0.33 | 0.33 / 0.33 |
-| 0.08 | 5,119 | 12 to 14 % | 20 to 22 % | 0.29 / 0.32 | 0.49 / 0.55 | 0.49 / 0.55 |
-| 0.05 | 5,118 | 9 to 10 % | 83 to 84 % | 0.94 / 0.93 | 1.74 / 1.91 | 1.74 / 1.91 |
+| 0.35 | 7,158 / 7,165 | none | none | 0.0067 / 0.0058 | none | 0.0067 / 0.0058 |
+| 0.25 | 3,071 / 3,071 | none | none | 0.025 / 0.024 | none | 0.025 / 0.024 |
+| 0.10 | 17,400 / 17,402 | 9.2 / 9.5 % | 2.9 / 3.1 % | 0.21 / 0.19 | 0.33 / 0.33 | 0.33 / 0.33 |
+| 0.08 | 5,119 / 5,119 | 13.9 / 12.3 % | 21.8 / 21.2 % | 0.29 / 0.32 | 0.49 / 0.55 | 0.49 / 0.55 |
+| 0.05 | 5,118 / 5,117 | 9.6 / 8.7 % | 84.4 / 83.3 % | 0.95 / 0.93 | 1.74 / 1.91 | 1.74 / 1.91 |
 
 The synthesis and layout figures of release 1.2 (rtl tree 8550451, as
 `git rev-parse --short HEAD:rtl` gives it) were measured by `make synth`,
@@ -326,27 +328,27 @@ without failing it unless they end on another failure):
   `phi_drop_first_006_dpd1`, `phi_drop_first_008_dpd1`): at N = 4,096, r3
   lies up to 0.33 LSB-equivalent from the double-precision fit at 0.10 of
   full scale, 0.49 (Nisida-DPD-1) and 0.55 (Nisida-DPD-4) at 0.08 and 1.74
-  and 1.91 at 0.05, against 1/8, with 3 %, 21 % and 84 % of the windows
-  beyond it (table under the measured results, 2 x 1,280 runs). At
-  N = 65,536 the error at 0.05 is 0.15 and 0.25 on the fixed seeds and up
-  to 0.37 over 16 seeds of level steps, at -30 dBFS 1.20 and 1.25, and with
-  the occupancy limits open 1.6 and 3.0. The error comes from the rounding
-  of phi, which is 16 bits with two octaves of headroom. The worst windows
-  are those whose 64-pair scale block reads the level high, 9 to 14 % of
-  the windows at these levels. The qualifier accepts them one step below
-  the scale of their level and refuses them only two steps below, so they
-  carry about twice the rounding error of the others. Meeting 1/8 at these
-  levels needs a wider phi, because more scale steps at 16 bits saturate
-  phi in clean windows.
-  `phi_drop_first_dpd1`, `phi_drop_first_006_dpd1` and
-  `phi_drop_first_008_dpd1` hold windows at 0.10 and 0.08 to 0.12 and fail
-  on their own seeds (0.132 for the first window at 0.10 after a drop from
-  0.35, a window that over the two runs reaches 0.25 in Nisida-DPD-1 and
-  0.29 in Nisida-DPD-4). `accuracy_levels_*` and `accuracy_coarse_010_*`
-  hold the windows to the figures of the table, and `accuracy_coarse_010_*`
-  requires a window solved one step below its level's scale. At -30 dBFS
-  and N = 4,096 the reset occupancy limit refuses every window. This target
-  is missed after two attempts.
+  and 1.91 at 0.05, against 1/8. The shares of windows beyond 1/8 are in
+  the accuracy table under the measured results. At N = 65,536 the error at
+  0.05 is 0.15 and 0.25 on the fixed seeds, and up to 0.37 for Nisida-DPD-1
+  over 16 seeds of level steps. At -30 dBFS it is 1.20 and 1.25 at N = 65,536 and, with the
+  occupancy limits open, 1.6 and 3.0 at N = 4,096. The error comes from the
+  rounding of phi, which is 16 bits with two octaves of headroom. The worst
+  windows are those whose 64-pair scale block reads the level high, 8.7
+  to 13.9 % of the windows at these levels. The qualifier accepts them one step
+  below the scale of their level and refuses them only two steps below, so
+  they carry about twice the rounding error of the others. Meeting 1/8 at
+  these levels needs a wider phi, because more scale steps at 16 bits
+  saturate phi in clean windows. `phi_drop_first_dpd1`,
+  `phi_drop_first_006_dpd1` and `phi_drop_first_008_dpd1` hold windows at
+  0.10 and 0.08 to 0.12 and fail on their own seeds, the first at 0.132
+  for the first window at 0.10 after a drop from 0.35, a case that reaches
+  0.26 in Nisida-DPD-1 and 0.30 in Nisida-DPD-4 over the two runs.
+  `accuracy_levels_*` and `accuracy_coarse_010_*` hold the windows to the
+  worst figures of the table, and `accuracy_coarse_010_*` requires a window
+  solved one step below its level's scale. At -30 dBFS and N = 4,096 the
+  reset occupancy limit refuses every window. This target is missed after
+  two attempts.
 - Short-fault sizes by the rule (`reject4_rule_raise64`, `_raise16`,
   `_dc_step`, `_dc_lasting`, `_dip10`, each `_1k_dpd1` and `_dpd4`): at the
   size at which a fault moves r3 by half of one window's noise, the block
