@@ -324,7 +324,8 @@ def test_base(test):
 def run_one(test, args, known, root=ROOT):
     """Runs one test and returns its name, its result (pass, known or fail),
     the reason and its wall-clock and processor seconds."""
-    work = Path(args.out).resolve() / test["label"]
+    label = test.get("label", test["name"])
+    work = Path(args.out).resolve() / label
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "sim.log"
     start = time.time()
@@ -336,7 +337,7 @@ def run_one(test, args, known, root=ROOT):
             rc, log, cpu = run_timed(stim_cmd, root, 600)
             if rc != 0:
                 log_path.write_text(log)
-                return test["label"], "fail", "stimulus generation failed", time.time() - start, cpu
+                return label, "fail", "stimulus generation failed", time.time() - start, cpu
         plusargs = [f"+seed={test['seed']}", f"+outdir={work}"] + test["args"]
         cmd = (shlex.split(args.sim.replace("{seed}", str(test["seed"])))
                + ["-F", str(root / test["filelist"]), "--top", test["top"], "--seed", str(test["seed"])] + plusargs)
@@ -352,7 +353,7 @@ def run_one(test, args, known, root=ROOT):
         result, why = "fail", f"wall-clock time-out after {test['timeout'] * args.timeout_scale:.0f} s"
     except OSError as err:
         result, why = "fail", f"cannot run: {err}"
-    return test["label"], result, why, time.time() - start, cpu
+    return label, result, why, time.time() - start, cpu
 
 
 # -----------------------------------------------------------------------------
