@@ -341,7 +341,7 @@ excluded.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists in the last per-landing run (468 tests, 408 passing,
+outcome of the lists in the last per-landing run (472 tests, 412 passing,
 60 listed failures). Tests marked nightly run in make nightly and are not
 counted here.
 
@@ -2308,9 +2308,9 @@ rejection target runs, two operating tests and one test of the reduced
 build), every one ended the same way.
 
 The whole run of the present sources, .ci/run on a clean clone with an
-empty HOME, took 1,107 s of wall-clock time on the machine's eight cores.
-make test-sim took 105.4 processor minutes for 468 tests, the six Verilator
-coverage models 12.1 and the coverage runs 12.0, and the proof tasks 8.0.
+empty HOME, took 1,094 s of wall-clock time on the machine's eight cores.
+make test-sim took 105.9 processor minutes for 472 tests, the six Verilator
+coverage models 12.5 and the coverage runs 11.0, and the proof tasks 7.6.
 Table 26 gives processor times of the parts from earlier measurements,
 made one at a time while the machine carried other work.
 

@@ -172,7 +172,7 @@ requirements.
 | Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage, Verilator, 146 tests of the coverage list | 982 of 999 lines (98.3 %) and 1,706 of 1,743 branches (97.9 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 146 tests of the coverage list end the same way under the simulator and Verilator | every test ends the same way | `make compare-cover`, `make test` |
-| Per-landing run time | 1,107 s on eight cores (test-sim 1,029 s and 105.4 processor minutes for 468 tests, the six Verilator coverage models 12.1 and their 146 runs 12.0 processor minutes, the proofs 8.0); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Per-landing run time | 1,094 s on eight cores (test-sim 1,029 s and 105.9 processor minutes for 472 tests, the six Verilator coverage models 12.5 and their 146 runs 11.0 processor minutes, the proofs 7.6); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The accuracy at N = 4,096 was measured by `make accuracy-tail` on the release
@@ -500,7 +500,7 @@ Weaknesses found by tests, proofs or reasoning:
   positive. The SPI minimum bounds leave 0.141 ns; the worst hold paths
   were not identified. Missed after two attempts.
 - The per-landing run (`.ci/run`) has not been timed on two cores. On
-  eight cores it took 18.5 minutes.
+  eight cores it took 18.2 minutes.
 - The SPI input bound leaves 0.042 ns (Nisida-DPD-1) and 0.041 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
