@@ -463,8 +463,6 @@ def main():
     known = read_known(args.known)
     if not tests:
         sys.exit("no tests selected")
-    for test in tests:
-        test["label"] = test["name"]
     if args.seeds > 0 and args.seed_step < 1:
         sys.exit("--seed-step must be 1 or more")
     if args.seeds > 0:

@@ -306,17 +306,14 @@
       verdict = w.accept ? "accepted" : $sformatf("refused with %s", cause_name(int'(w.cause)));
 
       if (w.accept && found >= 0 && nsd_loop_pkg::loop_results[found].status == int'(RES_OK)) begin
-        solved_quiet++;
-        if (fit_re.exists(quiet[index])) begin
-          int  r3_re = nsd_loop_pkg::loop_results[found].r3_re;
-          int  r3_im = nsd_loop_pkg::loop_results[found].r3_im;
-          real error_re = real'(r3_re) * 2.0 ** -20 - fit_re[quiet[index]];
-          real error_im = real'(r3_im) * 2.0 ** -20 - fit_im[quiet[index]];
-          real error = $sqrt(error_re ** 2 + error_im ** 2) / OPERATING_ACCURACY_A3;
+        real error = audit_distance(quiet[index], fit_re, fit_im);
 
+        solved_quiet++;
+        if (error >= 0.0) begin
           if (error > worst) worst = error;
-          distance = $sformatf("r3 %0d %0d, %0.4f LSB-equivalent from the fit", r3_re, r3_im,
-                               error);
+          distance = $sformatf("r3 %0d %0d, %0.4f LSB-equivalent from the fit",
+                               nsd_loop_pkg::loop_results[found].r3_re,
+                               nsd_loop_pkg::loop_results[found].r3_im, error);
         end else begin
           distance = "no double-precision fit";
           fail($sformatf("first quiet window %0d has no double-precision fit", quiet[index]));
