@@ -1290,6 +1290,159 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Gap floor equal to a block's mean
+  // ---------------------------------------------------------------------------
+  // A block is skipped when its x sum lies below GAP_FLOOR times B, and a mean
+  // equal to the floor is not below it. A quarter-rate tone of 100 counts from
+  // pair 288 to pair 415 holds the whole of block 5 (pairs 320 to 383), so
+  // every pair of that block has |x|^2 = 10,000 and its sum is exactly 64
+  // times a floor of 10,000, while the blocks around it, half tone and half
+  // signal, lie above it. The DC estimates are frozen and the plant's
+  // reference offsets set to them, and the reference noise is off, so the
+  // corrected pairs hold the tone exactly. With the floor at 10,000 the window
+  // is accepted. With 10,001 block 5 is skipped and the window fails GAP, and
+  // its 128 tone pairs below the floor fail GAP_RUN. Both outcomes are read at
+  // the ports, from the verdict registers under TLM_HOLD. The engine is
+  // disabled, so no load blank cuts a window.
+  localparam int OBS2_EDGE_AMPLITUDE = 100;
+  localparam int OBS2_EDGE_FLOOR     = OBS2_EDGE_AMPLITUDE * OBS2_EDGE_AMPLITUDE;
+  localparam int OBS2_EDGE_BLOCK     = 5;
+  localparam int OBS2_EDGE_START     = OBS2_EDGE_BLOCK * OBS2_BLOCK - OBS2_BLOCK / 2;
+  localparam int OBS2_EDGE_PAIRS     = 2 * OBS2_BLOCK;
+  localparam int OBS2_EDGE_BLOCKS    = 16;
+
+  // Unclipped x sum of every block, and the pairs of block 5 whose |x|^2 is
+  // not the tone's, taken from fe_bus for each window
+  bit     obs2_edge_on;
+  longint obs2_edge_sum  [256][OBS2_EDGE_BLOCKS];
+  int     obs2_edge_off  [256];
+  int     obs2_edge_index[256];
+
+  always @(posedge clk) begin
+    if (obs2_edge_on && core_rst_n_sync === 1'b1 && obs2_fe_bus.pair === 1'b1) begin
+      automatic int seq = int'(obs2_fe_bus.tag.seq);
+      automatic int block;
+      if (obs2_fe_bus.first === 1'b1) begin
+        obs2_edge_index[seq] = 0;
+        obs2_edge_off[seq]   = 0;
+        foreach (obs2_edge_sum[seq][k]) obs2_edge_sum[seq][k] = 0;
+      end
+      block = obs2_edge_index[seq] / OBS2_BLOCK;
+      if (block < OBS2_EDGE_BLOCKS && obs2_fe_bus.clip !== 1'b1)
+        obs2_edge_sum[seq][block] += longint'(obs2_fe_bus.x_pow);
+      if (block == OBS2_EDGE_BLOCK &&
+          (obs2_fe_bus.clip === 1'b1 || int'(obs2_fe_bus.x_pow) != OBS2_EDGE_FLOOR))
+        obs2_edge_off[seq]++;
+      obs2_edge_index[seq]++;
+    end
+  end
+
+  // Verdict registers of the last verdict, read together under TLM_HOLD
+  task automatic obs2_read_verdict(output int unsigned verdict, output int unsigned verdict_seq,
+                                   output int unsigned mask);
+    int unsigned low;
+    int unsigned high;
+    cfg.tlm_hold = 1'b1;
+    reg_write(REG_CTRL, ctrl_word());
+    reg_read(REG_VERDICT, verdict);
+    reg_read(REG_VERDICT_SEQ, verdict_seq);
+    reg_read(REG_CAUSE_MASK, low);
+    reg_read(REG_CAUSE_MASK_HI, high);
+    cfg.tlm_hold = 1'b0;
+    reg_write(REG_CTRL, ctrl_word());
+    mask = low | (high << CAUSE_MASK_LOW_W);
+  endtask
+
+  // One window with the tone over block 5 at the floor now set. The window's
+  // own block sums must hold the case: block 5 exactly at the floor in every
+  // pair, and every other block at or above it.
+  task automatic obs2_edge_window(input string what, input int floor, output int seq,
+                                  output int unsigned verdict, output int unsigned mask);
+    framer_t     state;
+    longint      plant_at;
+    longint      n = window_cycles();
+    longint      lowest = -1;
+    int unsigned verdict_seq;
+
+    obs2_wait_pair(OBS2_EDGE_START, state, plant_at);
+    seq = state.seq;
+    void'(nsd_plant_fault("const_env", 0, plant_at, OBS2_EDGE_PAIRS,
+                          real'(OBS2_EDGE_AMPLITUDE) / 512.0));
+    obs2_wait_verdict(seq, 2 * n + 20_000);
+    obs2_read_verdict(verdict, verdict_seq, mask);
+    obs2_report(what, seq);
+
+    for (int block = 0; block < OBS2_EDGE_BLOCKS; block++) begin
+      if (block == OBS2_EDGE_BLOCK) continue;
+      if (lowest < 0 || obs2_edge_sum[seq][block] < lowest) lowest = obs2_edge_sum[seq][block];
+    end
+    $display("%s: window %0d, GAP_FLOOR %0d, block %0d x sum %0d (%0d pairs off the tone), lowest other block %0d, floor times 64 is %0d",
+             what, seq, floor, OBS2_EDGE_BLOCK, obs2_edge_sum[seq][OBS2_EDGE_BLOCK],
+             obs2_edge_off[seq], lowest, longint'(floor) * OBS2_BLOCK);
+    $display("%s: VERDICT 0x%04h, VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%05h at the ports", what,
+             verdict, verdict_seq, mask);
+    expect_true(obs2_edge_index[seq] == int'(n) && obs2_edge_off[seq] == 0 &&
+                obs2_edge_sum[seq][OBS2_EDGE_BLOCK] == longint'(OBS2_EDGE_FLOOR) * OBS2_BLOCK,
+                $sformatf("%s: window %0d has %0d pairs and block %0d sums to %0d with %0d pairs off the tone, expected %0d pairs and %0d",
+                          what, seq, obs2_edge_index[seq], OBS2_EDGE_BLOCK,
+                          obs2_edge_sum[seq][OBS2_EDGE_BLOCK], obs2_edge_off[seq], n,
+                          longint'(OBS2_EDGE_FLOOR) * OBS2_BLOCK));
+    expect_true(lowest >= longint'(floor) * OBS2_BLOCK, $sformatf(
+                "%s: window %0d has a block other than %0d at %0d, below the floor's %0d",
+                what, seq, OBS2_EDGE_BLOCK, lowest, longint'(floor) * OBS2_BLOCK));
+    expect_true((verdict_seq & 'hFF) == seq, $sformatf(
+                "%s: VERDICT_SEQ reads window %0d under hold, expected %0d", what,
+                verdict_seq & 'hFF, seq));
+  endtask
+
+  task automatic test_obs2_gap_floor_edge();
+    longint      n = window_cycles();
+    int unsigned estimate;
+    int unsigned verdict;
+    int unsigned mask;
+    int          seq;
+    int          cause;
+
+    cfg.dc_en     = 1'b0;
+    cfg.gap_floor = POW_W'(OBS2_EDGE_FLOOR);
+    void'(nsd_plant_set("tone_step", 0.25));
+    void'(nsd_plant_set("ref_snr_db", 300.0));
+    obs2_clear();
+    obs2_edge_on = 1'b1;
+    write_config();
+    reg_read(REG_DC_EST_REF_I, estimate);
+    void'(nsd_plant_set("dc_ref_i", real'($signed(10'(estimate)))));
+    reg_read(REG_DC_EST_REF_Q, estimate);
+    void'(nsd_plant_set("dc_ref_q", real'($signed(10'(estimate)))));
+    set_tx(1'b1);
+    wait_verdicts(2, 4 * n + 20_000);
+
+    // Block mean equal to the floor: accepted, no cause
+    obs2_edge_window("floor at the block mean", OBS2_EDGE_FLOOR, seq, verdict, mask);
+    cause = int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+    expect_true(verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_NONE && mask == 0, $sformatf(
+                "window %0d with block %0d's mean equal to GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected an accept",
+                seq, OBS2_EDGE_BLOCK, verdict[VERDICT_ACCEPT_BIT] ? "accept" : "reject",
+                cause_name(cause), mask));
+    expect_true(obs2_window(seq).accept && obs2_window(seq).mask == '0, $sformatf(
+                "window %0d with block %0d's mean equal to GAP_FLOOR has mask 0x%05h at its verdict",
+                seq, OBS2_EDGE_BLOCK, obs2_window(seq).mask));
+
+    // One above the block mean: block 5 skipped, GAP first
+    cfg.gap_floor = POW_W'(OBS2_EDGE_FLOOR + 1);
+    reg_write(REG_GAP_FLOOR, cfg.gap_floor);
+    do @(posedge clk); while (!(obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1));
+    obs2_edge_window("floor above the block mean", OBS2_EDGE_FLOOR + 1, seq, verdict, mask);
+    cause = int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+    expect_true(!verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_GAP && mask[CAUSE_GAP] &&
+                mask[CAUSE_GAP_RUN], $sformatf(
+                "window %0d with block %0d's mean one below GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected GAP first with GAP and GAP_RUN",
+                seq, OBS2_EDGE_BLOCK, verdict[VERDICT_ACCEPT_BIT] ? "accept" : "reject",
+                cause_name(cause), mask));
+    obs2_edge_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task automatic run_obs2_test(input string name, output bit known);
@@ -1327,6 +1480,7 @@
       "look_load_blank":  test_obs2_cut(OBS2_LOAD_BLANK);
       "look_freeze":      test_obs2_cut(OBS2_FREEZE);
       "verdict_collide":  test_obs2_collide();
+      "gap_floor_edge":   test_obs2_gap_floor_edge();
       default:            known = 1'b0;
     endcase
   endtask
