@@ -465,8 +465,8 @@ make mutants runs every live row of dv/mutants/mutants.tsv, each a
 deliberate one-line fault applied to its own copy of the sources, against the
 test named in its row, with the same simulator options as make test. A row
 is killed only by a failed check, an assertion or the cycle watchdog of that
-test. The table holds 37 rows over all eight units. Thirty are live (16 in
-control logic and 14 in the datapath), five are proved equivalent by make
+test. The table holds 38 rows over all eight units. Thirty-one are live (16
+in control logic and 15 in the datapath), five are proved equivalent by make
 mutant-proofs and two are waived as equivalent, each with its reason. Rows M08
 and M34 left the table when their lines were gone, and M38 and M39 were drawn
 in their places. Table 7 gives the outcome of make mutants on this release.
@@ -1054,6 +1054,7 @@ each run and are not recorded here.
 
 Table 15 lists the tests of dv/tests/obs2.list. They run at the register
 reset values, apart from the short-fault tests, which set their own limit,
+the gap floor test, which sets its own floor and freezes the DC estimates,
 and the phi scale tests, which set occ_min to 0 because the reset occupancy
 limit refuses windows below about 0.05 of full scale at N = 1,024. The cycle
 counts are those of one run under the simulator.
@@ -1192,6 +1193,18 @@ counts are those of one run under the simulator.
      - level_tol = 64 and x lowered to 0.3 of its level over 128 pairs. The
        window is refused by BLOCK_LEVEL alone, as above.
      - 23,000 to 24,500
+   * - gap_floor_edge_dpd1, gap_floor_edge_dpd4
+     - A block whose mean equals the gap floor, with the engine disabled,
+       dc_en = 0 and the plant's reference offsets set to the frozen DC
+       estimates, and the reference noise off. A quarter-rate tone of 100
+       counts from pair 288 to pair 415 puts \|x\|^2 = 10,000 in every pair of
+       block 5 (pairs 320 to 383), which the test checks on fe_bus with every
+       other block at or above the floor. With gap_floor = 10,000 the window
+       is accepted with an empty mask; with 10,001 it fails GAP first, with
+       GAP_RUN in its mask. Both verdicts are read at the ports (VERDICT,
+       VERDICT_SEQ and both CAUSE_MASK words under TLM_HOLD). Mutant row M40
+       runs the Nisida-DPD-4 test.
+     - 24,900 (dpd1), 26,200 (dpd4)
    * - short_fault_priority_dpd1, short_fault_priority_dpd4
      - Listed in dv/tests/audit.list. At the reset short-fault limits, with the segment gain test widened,
        three windows carry two short faults each (a 24-pair gap and a

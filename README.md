@@ -169,7 +169,7 @@ requirements.
 | Verdict delay of a closed window | 71 cycles after its last pair, set by the correlation engine's close and the look-ahead, and 72 when an aborted window's verdict takes that cycle | within the window turnaround | `make test-sim` (look_burst_end, look_load_blank, look_freeze, verdict_collide) |
 | Hold after TX-off | bound tx_en delay + 832 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, which lets an aborted window's verdict pass the one closed window waiting; the contract bounded at 40 cycles from reset at N = 16 and at 48 cycles with 32-pair windows, where such a pass occurs) | proved, depth stated where bounded | `make formal` |
-| Mutants (deliberate test bugs) | 37 rows, 30 live (16 in control logic): all 30 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
+| Mutants (deliberate test bugs) | 38 rows, 31 live (16 in control logic): all 31 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage, Verilator, 146 tests of the coverage list | 982 of 999 lines (98.3 %) and 1,706 of 1,743 branches (97.9 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
 | Both simulators | the 146 tests of the coverage list end the same way under the simulator and Verilator | every test ends the same way | `make compare-cover`, `make test` |
 | Per-landing run time | 1,094 s on eight cores (test-sim 1,029 s and 105.9 processor minutes for 472 tests, the six Verilator coverage models 12.5 and their 146 runs 11.0 processor minutes, the proofs 7.6); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
@@ -411,6 +411,13 @@ Weaknesses found by tests, proofs or reasoning:
 - A receiver dip inside a window's first block is judged by the block
   comparisons alone, because the spans of the block gain test start after
   the first block.
+- Of the qualifier's comparisons with the gap floor, only the block's and
+  the single pair's are held at equality by a test (`gap_floor_edge_dpd1`,
+  `_dpd4`). No test puts a segment's sum, a span's sum or the look-ahead
+  block's sum exactly on its floor. The one-line fault that turns "below the
+  floor" into "at or below" in each of those three comparisons passes
+  `gap_floor_edge` on copies of the sources; the other tests were not run
+  against them.
 - The DC limit can refuse clean windows above -9 dBFS, up to the level at
   which the clip limit takes over (largest clean need 475 against the limit
   of 512 at -9 dBFS and N = 1,024).
