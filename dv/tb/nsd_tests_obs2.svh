@@ -1292,27 +1292,21 @@
   // ---------------------------------------------------------------------------
   // Gap floor equal to a block's mean
   // ---------------------------------------------------------------------------
-  // A block is skipped when its x sum lies below GAP_FLOOR times B, and a mean
-  // equal to the floor is not below it. A quarter-rate tone of 100 counts from
-  // pair 288 to pair 415 holds the whole of block 5 (pairs 320 to 383), so
-  // every pair of that block has |x|^2 = 10,000 and its sum is exactly 64
-  // times a floor of 10,000, while the blocks around it, half tone and half
-  // signal, lie above it. The DC estimates are frozen and the plant's
-  // reference offsets set to them, and the reference noise is off, so the
-  // corrected pairs hold the tone exactly. With the floor at 10,000 the window
-  // is accepted. With 10,001 block 5 is skipped and the window fails GAP, and
-  // its 128 tone pairs below the floor fail GAP_RUN. Both outcomes are read at
-  // the ports, from the verdict registers under TLM_HOLD. The engine is
-  // disabled, so no load blank cuts a window.
-  localparam int OBS2_EDGE_AMPLITUDE = 100;
+  // A quarter-rate tone over pairs 288 to 415 puts the same |x|^2 in every
+  // pair of block 5. The DC estimates are frozen and the plant's reference
+  // offsets set to them, with the reference noise off, so the corrected pairs
+  // hold the tone exactly. The engine is disabled, so no load blank cuts a
+  // window, and the block level test is off, because the tone block lies
+  // 6 dB below the signal.
+  localparam int OBS2_EDGE_AMPLITUDE = 64;
   localparam int OBS2_EDGE_FLOOR     = OBS2_EDGE_AMPLITUDE * OBS2_EDGE_AMPLITUDE;
   localparam int OBS2_EDGE_BLOCK     = 5;
   localparam int OBS2_EDGE_START     = OBS2_EDGE_BLOCK * OBS2_BLOCK - OBS2_BLOCK / 2;
   localparam int OBS2_EDGE_PAIRS     = 2 * OBS2_BLOCK;
-  localparam int OBS2_EDGE_BLOCKS    = 16;
+  localparam int OBS2_EDGE_BLOCKS    = (1 << RESET_WIN_LOG2) / OBS2_BLOCK;
+  localparam int OBS2_SEGMENT        = (1 << RESET_WIN_LOG2) / 8;
 
-  // Unclipped x sum of every block, and the pairs of block 5 whose |x|^2 is
-  // not the tone's, taken from fe_bus for each window
+  // Unclipped x sum of every block, and the pairs of block 5 off the tone
   bit     obs2_edge_on;
   longint obs2_edge_sum  [256][OBS2_EDGE_BLOCKS];
   int     obs2_edge_off  [256];
@@ -1325,7 +1319,7 @@
       if (obs2_fe_bus.first === 1'b1) begin
         obs2_edge_index[seq] = 0;
         obs2_edge_off[seq]   = 0;
-        foreach (obs2_edge_sum[seq][k]) obs2_edge_sum[seq][k] = 0;
+        for (int k = 0; k < OBS2_EDGE_BLOCKS; k++) obs2_edge_sum[seq][k] = 0;
       end
       block = obs2_edge_index[seq] / OBS2_BLOCK;
       if (block < OBS2_EDGE_BLOCKS && obs2_fe_bus.clip !== 1'b1)
@@ -1353,15 +1347,23 @@
     mask = low | (high << CAUSE_MASK_LOW_W);
   endtask
 
-  // One window with the tone over block 5 at the floor now set. The window's
-  // own block sums must hold the case: block 5 exactly at the floor in every
-  // pair, and every other block at or above it.
+  function automatic int obs2_verdict_cause(input int unsigned verdict);
+    return int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+  endfunction
+
+  // One window with the tone over block 5 at the floor now set. The window
+  // must hold the case: block 5 on the tone in every pair, every other block
+  // and every segment at or above the floor, so that only block 5 can fall
+  // below it.
   task automatic obs2_edge_window(input string what, input int floor, output int seq,
                                   output int unsigned verdict, output int unsigned mask);
     framer_t     state;
     longint      plant_at;
     longint      n = window_cycles();
-    longint      lowest = -1;
+    longint      block_floor = longint'(floor) * OBS2_BLOCK;
+    longint      segment_floor = longint'(floor) * OBS2_SEGMENT;
+    longint      lowest_block = -1;
+    longint      lowest_segment = -1;
     int unsigned verdict_seq;
 
     obs2_wait_pair(OBS2_EDGE_START, state, plant_at);
@@ -1373,12 +1375,17 @@
     obs2_report(what, seq);
 
     for (int block = 0; block < OBS2_EDGE_BLOCKS; block++) begin
-      if (block == OBS2_EDGE_BLOCK) continue;
-      if (lowest < 0 || obs2_edge_sum[seq][block] < lowest) lowest = obs2_edge_sum[seq][block];
+      if (block != OBS2_EDGE_BLOCK &&
+          (lowest_block < 0 || obs2_edge_sum[seq][block] < lowest_block))
+        lowest_block = obs2_edge_sum[seq][block];
+      if (block % 2 == 1 && (lowest_segment < 0 || obs2_edge_sum[seq][block-1] +
+                             obs2_edge_sum[seq][block] < lowest_segment))
+        lowest_segment = obs2_edge_sum[seq][block-1] + obs2_edge_sum[seq][block];
     end
-    $display("%s: window %0d, GAP_FLOOR %0d, block %0d x sum %0d (%0d pairs off the tone), lowest other block %0d, floor times 64 is %0d",
+    $display("%s: window %0d, GAP_FLOOR %0d, block %0d x sum %0d (%0d pairs off the tone), lowest other block %0d, floor times B %0d, lowest segment %0d, floor times %0d %0d",
              what, seq, floor, OBS2_EDGE_BLOCK, obs2_edge_sum[seq][OBS2_EDGE_BLOCK],
-             obs2_edge_off[seq], lowest, longint'(floor) * OBS2_BLOCK);
+             obs2_edge_off[seq], lowest_block, block_floor, lowest_segment, OBS2_SEGMENT,
+             segment_floor);
     $display("%s: VERDICT 0x%04h, VERDICT_SEQ 0x%03h, CAUSE_MASK 0x%05h at the ports", what,
              verdict, verdict_seq, mask);
     expect_true(obs2_edge_index[seq] == int'(n) && obs2_edge_off[seq] == 0 &&
@@ -1387,14 +1394,17 @@
                           what, seq, obs2_edge_index[seq], OBS2_EDGE_BLOCK,
                           obs2_edge_sum[seq][OBS2_EDGE_BLOCK], obs2_edge_off[seq], n,
                           longint'(OBS2_EDGE_FLOOR) * OBS2_BLOCK));
-    expect_true(lowest >= longint'(floor) * OBS2_BLOCK, $sformatf(
-                "%s: window %0d has a block other than %0d at %0d, below the floor's %0d",
-                what, seq, OBS2_EDGE_BLOCK, lowest, longint'(floor) * OBS2_BLOCK));
+    expect_true(lowest_block >= block_floor && lowest_segment >= segment_floor, $sformatf(
+                "%s: window %0d has its lowest other block at %0d against %0d and its lowest segment at %0d against %0d",
+                what, seq, lowest_block, block_floor, lowest_segment, segment_floor));
     expect_true((verdict_seq & 'hFF) == seq, $sformatf(
                 "%s: VERDICT_SEQ reads window %0d under hold, expected %0d", what,
                 verdict_seq & 'hFF, seq));
   endtask
 
+  // GAP_FLOOR equal to the tone's |x|^2 leaves block 5 at the floor, and the
+  // window is accepted. One above it skips the block, and the window fails
+  // GAP first, with GAP_RUN from the 128 tone pairs below the floor.
   task automatic test_obs2_gap_floor_edge();
     longint      n = window_cycles();
     int unsigned estimate;
@@ -1404,6 +1414,7 @@
     int          cause;
 
     cfg.dc_en     = 1'b0;
+    cfg.level_tol = '0;
     cfg.gap_floor = POW_W'(OBS2_EDGE_FLOOR);
     void'(nsd_plant_set("tone_step", 0.25));
     void'(nsd_plant_set("ref_snr_db", 300.0));
@@ -1417,9 +1428,8 @@
     set_tx(1'b1);
     wait_verdicts(2, 4 * n + 20_000);
 
-    // Block mean equal to the floor: accepted, no cause
     obs2_edge_window("floor at the block mean", OBS2_EDGE_FLOOR, seq, verdict, mask);
-    cause = int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+    cause = obs2_verdict_cause(verdict);
     expect_true(verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_NONE && mask == 0, $sformatf(
                 "window %0d with block %0d's mean equal to GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected an accept",
                 seq, OBS2_EDGE_BLOCK, verdict[VERDICT_ACCEPT_BIT] ? "accept" : "reject",
@@ -1428,17 +1438,21 @@
                 "window %0d with block %0d's mean equal to GAP_FLOOR has mask 0x%05h at its verdict",
                 seq, OBS2_EDGE_BLOCK, obs2_window(seq).mask));
 
-    // One above the block mean: block 5 skipped, GAP first
     cfg.gap_floor = POW_W'(OBS2_EDGE_FLOOR + 1);
     reg_write(REG_GAP_FLOOR, cfg.gap_floor);
     do @(posedge clk); while (!(obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1));
     obs2_edge_window("floor above the block mean", OBS2_EDGE_FLOOR + 1, seq, verdict, mask);
-    cause = int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+    cause = obs2_verdict_cause(verdict);
     expect_true(!verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_GAP && mask[CAUSE_GAP] &&
                 mask[CAUSE_GAP_RUN], $sformatf(
                 "window %0d with block %0d's mean one below GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected GAP first with GAP and GAP_RUN",
                 seq, OBS2_EDGE_BLOCK, verdict[VERDICT_ACCEPT_BIT] ? "accept" : "reject",
                 cause_name(cause), mask));
+    expect_true(!obs2_window(seq).accept && obs2_window(seq).cause == CAUSE_GAP &&
+                obs2_window(seq).mask[CAUSE_GAP] && obs2_window(seq).mask[CAUSE_GAP_RUN],
+                $sformatf("window %0d with block %0d's mean one below GAP_FLOOR ends with %s, mask 0x%05h at its verdict",
+                          seq, OBS2_EDGE_BLOCK, cause_name(int'(obs2_window(seq).cause)),
+                          obs2_window(seq).mask));
     obs2_edge_on = 1'b0;
   endtask
 
