@@ -1054,7 +1054,8 @@ each run and are not recorded here.
 
 Table 15 lists the tests of dv/tests/obs2.list. They run at the register
 reset values, apart from the short-fault tests, which set their own limit,
-the gap floor test, which sets its own floor and freezes the DC estimates,
+the gap floor test, which sets its own floor, turns the block level test off
+and freezes the DC estimates,
 and the phi scale tests, which set occ_min to 0 because the reset occupancy
 limit refuses windows below about 0.05 of full scale at N = 1,024. The cycle
 counts are those of one run under the simulator.
@@ -1195,15 +1196,17 @@ counts are those of one run under the simulator.
      - 23,000 to 24,500
    * - gap_floor_edge_dpd1, gap_floor_edge_dpd4
      - A block whose mean equals the gap floor, with the engine disabled,
-       dc_en = 0 and the plant's reference offsets set to the frozen DC
-       estimates, and the reference noise off. A quarter-rate tone of 100
-       counts from pair 288 to pair 415 puts \|x\|^2 = 10,000 in every pair of
-       block 5 (pairs 320 to 383), which the test checks on fe_bus with every
-       other block at or above the floor. With gap_floor = 10,000 the window
-       is accepted with an empty mask; with 10,001 it fails GAP first, with
-       GAP_RUN in its mask. Both verdicts are read at the ports (VERDICT,
-       VERDICT_SEQ and both CAUSE_MASK words under TLM_HOLD). Mutant row M40
-       runs the Nisida-DPD-4 test.
+       level_tol = 0, dc_en = 0, the plant's reference offsets set to the
+       frozen DC estimates and the reference noise off. A quarter-rate tone
+       of 64 counts from pair 288 to pair 415 puts \|x\|^2 = 4,096 in every
+       pair of block 5 (pairs 320 to 383). The test checks on fe_bus that the
+       block holds the tone in every pair and that every other block and
+       every segment lies at or above the floor. With gap_floor = 4,096 the
+       window is accepted with an empty mask. With 4,097 it fails GAP first,
+       with GAP_RUN in its mask. Both verdicts are read at the ports
+       (VERDICT, VERDICT_SEQ and both CAUSE_MASK words under TLM_HOLD) and
+       at the qualifier's verdict. Mutant row M40 runs the Nisida-DPD-4
+       test.
      - 24,900 (dpd1), 26,200 (dpd4)
    * - short_fault_priority_dpd1, short_fault_priority_dpd4
      - Listed in dv/tests/audit.list. At the reset short-fault limits, with the segment gain test widened,

@@ -412,12 +412,13 @@ Weaknesses found by tests, proofs or reasoning:
   comparisons alone, because the spans of the block gain test start after
   the first block.
 - Of the qualifier's comparisons with the gap floor, only the block's and
-  the single pair's are held at equality by a test (`gap_floor_edge_dpd1`,
-  `_dpd4`). No test puts a segment's sum, a span's sum or the look-ahead
-  block's sum exactly on its floor. The one-line fault that turns "below the
-  floor" into "at or below" in each of those three comparisons passes
-  `gap_floor_edge` on copies of the sources; the other tests were not run
-  against them.
+  the single pair's are shown at equality by a test (`gap_floor_edge_dpd1`,
+  `_dpd4`). No test puts a segment's sum or the look-ahead block's sum
+  exactly on its floor. `gap_floor_edge` puts spans on their floor, but a
+  skipped span only leaves out a gain comparison, and that window has no
+  gain step to show it. The one-line fault that turns "below the floor" into
+  "at or below" in each of those three comparisons passes `gap_floor_edge`
+  on copies of the sources. The other tests were not run against them.
 - The DC limit can refuse clean windows above -9 dBFS, up to the level at
   which the clip limit takes over (largest clean need 475 against the limit
   of 512 at -9 dBFS and N = 1,024).
