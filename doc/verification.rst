@@ -341,7 +341,7 @@ excluded.
 
 make test-sim runs every list of dv/tests under the simulator on fixed seeds,
 with the core's registers at random values before reset. Table 6 gives the
-outcome of the lists in the last per-landing run (472 tests, 412 passing,
+outcome of the lists in the last per-landing run (474 tests, 414 passing,
 60 listed failures). Tests marked nightly run in make nightly and are not
 counted here.
 
@@ -388,8 +388,8 @@ counted here.
      - 2
      - none
    * - obs2.list
-     - 48
-     - 42
+     - 50
+     - 44
      - accuracy at -30 dBFS and with the occupancy limits open
    * - operating.list
      - 123
@@ -479,8 +479,8 @@ in their places. Table 7 gives the outcome of make mutants on this release.
      - Rows
      - Rows and how they were run
    * - Killed by their test
-     - 30
-     - Every live row, in make mutants on this release. M35 is killed by
+     - 31
+     - Every live row, in make mutants of the last per-landing run. M35 is killed by
        the sequencer checker's assertion that every alarm event earns a
        priority pick.
    * - Surviving
@@ -2318,15 +2318,15 @@ outcome in make test-sim. A test missing from either run, or ending
 differently, fails it. make test, the Verilator run of every per-landing
 list and its comparison with make test-sim, adds about the processor time
 of make test-sim again, so it runs outside make ci, beside make nightly. It
-has not been run over every list on the present sources. Of the 138 tests
-that have run under both (the coverage list, the register map, defence and
-rejection target runs, two operating tests and one test of the reduced
-build), every one ended the same way.
+has not been run over every list on the present sources. The 148 tests of
+the coverage list run under both in every per-landing run, and the register
+map, defence and rejection target runs, two operating tests and one test of
+the reduced build have run under both before. Every one ended the same way.
 
 The whole run of the present sources, .ci/run on a clean clone with an
-empty HOME, took 1,094 s of wall-clock time on the machine's eight cores.
-make test-sim took 105.9 processor minutes for 472 tests, the six Verilator
-coverage models 12.5 and the coverage runs 11.0, and the proof tasks 7.6.
+empty HOME, took 1,081 s of wall-clock time on the machine's eight cores.
+make test-sim took 101.6 processor minutes for 474 tests, the six Verilator
+coverage models 10.7 and the coverage runs 12.4, and the proof tasks 7.4.
 Table 26 gives processor times of the parts from earlier measurements,
 made one at a time while the machine carried other work.
 

@@ -170,9 +170,9 @@ requirements.
 | Hold after TX-off | bound tx_en delay + 832 cycles | within the stated bound | `make formal` (formal/hold), `make test-sim` (loop_txoff_ident) |
 | Proofs at N = 16 | 5 of 5 properties hold: code steps and bounds (k-induction depth 6, one and four elements), rollback (k-induction depth 4, one and four elements), bank writes (k-induction depth 8, and bounded to depth 24 for the identification centre load), hold after TX-off (PDR), rejected windows (controller link by k-induction depth 6; the chain split at the snapshot hand-off, the solver side by k-induction depth 4 under the hand-off contract, which lets an aborted window's verdict pass the one closed window waiting; the contract bounded at 40 cycles from reset at N = 16 and at 48 cycles with 32-pair windows, where such a pass occurs) | proved, depth stated where bounded | `make formal` |
 | Mutants (deliberate test bugs) | 38 rows, 31 live (16 in control logic): all 31 killed by their tests, none surviving; 5 proved equivalent on release 1.0, 2 waived as equivalent | no survivor | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage, Verilator, 146 tests of the coverage list | 982 of 999 lines (98.3 %) and 1,706 of 1,743 branches (97.9 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
-| Both simulators | the 146 tests of the coverage list end the same way under the simulator and Verilator | every test ends the same way | `make compare-cover`, `make test` |
-| Per-landing run time | 1,094 s on eight cores (test-sim 1,029 s and 105.9 processor minutes for 472 tests, the six Verilator coverage models 12.5 and their 146 runs 11.0 processor minutes, the proofs 7.6); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
+| Line and branch coverage, Verilator, 148 tests of the coverage list | 982 of 999 lines (98.3 %) and 1,706 of 1,743 branches (97.9 %) of the RTL, no exclusion; every cover point of the plan hit but one allowed (a drain never steps back to RUN) | 90 % of lines and branches, every cover point hit or listed | `make coverage` |
+| Both simulators | the 148 tests of the coverage list end the same way under the simulator and Verilator | every test ends the same way | `make compare-cover`, `make test` |
+| Per-landing run time | 1,081 s on eight cores (test-sim 943 s and 101.6 processor minutes for 474 tests, the six Verilator coverage models 10.7 and their 148 runs 12.4 processor minutes, the proofs 7.4); not timed on two cores, where the processor time of these parts gives about 70 minutes before the mutant runs | 30 minutes on 8 cores, 100 on 2 | `.ci/run` |
 | Clock and layout | met at both corners after layout on the release 1.0, 1.1 and 1.2 RTL, see the tables below | 12.5 ns, no negative slack | `make synth`, `make pnr` |
 
 The accuracy at N = 4,096 was measured by `make accuracy-tail` on the release
