@@ -729,8 +729,7 @@
     $display("%s: VERDICT 0x%04h, VERDICT_SEQ 0x%03h, CAUSE_MASK_HI 0x%0h", test_name, verdict,
              verdict_seq, mask_high);
     if (int'(verdict_seq & 8'hFF) == (seq & 8'hFF)) begin
-      expect_true(int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1)) ==
-                  int'(CAUSE_DC), "VERDICT does not hold cause DC");
+      expect_true(verdict_cause(verdict) == int'(CAUSE_DC), "VERDICT does not hold cause DC");
       expect_true(mask_high == 1 << (int'(CAUSE_DC) - CAUSE_MASK_LOW_W), $sformatf(
                   "CAUSE_MASK_HI reads 0x%0h", mask_high));
     end else begin

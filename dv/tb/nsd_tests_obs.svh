@@ -50,6 +50,10 @@ function automatic string cause_name(input int cause);
   return value.name();
 endfunction
 
+function automatic int verdict_cause(input int unsigned verdict);
+  return int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
+endfunction
+
 function automatic void expect_primary(input int cause, input bit alone);
   expect_true(obs_cause_count[cause] != 0, $sformatf(
               "no window rejected with primary cause %s", cause_name(cause)));

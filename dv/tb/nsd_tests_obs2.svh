@@ -1331,7 +1331,8 @@
     end
   end
 
-  // Verdict registers of the last verdict, read together under TLM_HOLD
+  // Verdict registers of the last verdict, read together under TLM_HOLD. mask
+  // joins CAUSE_MASK and CAUSE_MASK_HI.
   task automatic obs2_read_verdict(output int unsigned verdict, output int unsigned verdict_seq,
                                    output int unsigned mask);
     int unsigned low;
@@ -1346,10 +1347,6 @@
     reg_write(REG_CTRL, ctrl_word());
     mask = low | (high << CAUSE_MASK_LOW_W);
   endtask
-
-  function automatic int obs2_verdict_cause(input int unsigned verdict);
-    return int'((verdict >> VERDICT_CAUSE_LSB) & ((1 << VERDICT_CAUSE_W) - 1));
-  endfunction
 
   // One window with the tone over block 5 at the floor now set. The window
   // must hold the case: block 5 on the tone in every pair, every other block
@@ -1429,7 +1426,7 @@
     wait_verdicts(2, 4 * n + 20_000);
 
     obs2_edge_window("floor at the block mean", OBS2_EDGE_FLOOR, seq, verdict, mask);
-    cause = obs2_verdict_cause(verdict);
+    cause = verdict_cause(verdict);
     expect_true(verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_NONE && mask == 0, $sformatf(
                 "window %0d with block %0d's mean equal to GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected an accept",
                 seq, OBS2_EDGE_BLOCK, verdict[VERDICT_ACCEPT_BIT] ? "accept" : "reject",
@@ -1442,7 +1439,7 @@
     reg_write(REG_GAP_FLOOR, cfg.gap_floor);
     do @(posedge clk); while (!(obs2_fe_bus.pair === 1'b1 && obs2_fe_bus.first === 1'b1));
     obs2_edge_window("floor above the block mean", OBS2_EDGE_FLOOR + 1, seq, verdict, mask);
-    cause = obs2_verdict_cause(verdict);
+    cause = verdict_cause(verdict);
     expect_true(!verdict[VERDICT_ACCEPT_BIT] && cause == CAUSE_GAP && mask[CAUSE_GAP] &&
                 mask[CAUSE_GAP_RUN], $sformatf(
                 "window %0d with block %0d's mean one below GAP_FLOOR reads %s, cause %s, mask 0x%05h at the ports, expected GAP first with GAP and GAP_RUN",
