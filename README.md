@@ -419,6 +419,13 @@ Weaknesses found by tests, proofs or reasoning:
   gain step to show it. The one-line fault that turns "below the floor" into
   "at or below" in each of those three comparisons passes `gap_floor_edge`
   on copies of the sources. The other tests were not run against them.
+- `cover_short_4k_dpd1` and `_dpd4` read CAUSE_MASK after TLM_HOLD is
+  released, so the CAUSE_MASK they check can belong to a later verdict than
+  the CAUSE_MASK_HI and VERDICT_SEQ read under the hold. The cover tests
+  keep their own reader of three verdict words beside the gap floor test's
+  reader of all four. Sharing the four-word reader adds one register read,
+  which moved the stimulus of `cover_phi_clamp_dpd1` and `_dpd4` enough to
+  fail them when it was tried, so the cover tests were left as they were.
 - The DC limit can refuse clean windows above -9 dBFS, up to the level at
   which the clip limit takes over (largest clean need 475 against the limit
   of 512 at -9 dBFS and N = 1,024).
