@@ -1233,9 +1233,11 @@ LSB squared).
      - 0.25 code. An optimum at a half code then has 0.25 code of margin
        before the code moves, about six times the accumulator noise at
        N = 16,384, where the stability target is measured. TRACK holds a
-       code up to (0.5 + h) / g codes from the optimum (section 5.2), so
-       h = 0.25 keeps the final error within 1 LSB for a loop gain g of
-       0.75 or more. At N = 1,024 the margin is only 1.4 times the
+       code up to (0.5 + h) / g codes from the optimum plus twice the
+       noise of f (section 5.2). h = 0.25 keeps the hold band
+       (0.5 + h) / g within 1 LSB for a loop gain g of 0.75 or more, and
+       the noise of f adds up to twice its value in Table 4 (0.36 code at
+       N = 1,024). At N = 1,024 the margin is only 1.4 times the
        accumulator noise at the default level, and code changes there can
        come more often than once in 64 windows
    * - good_thresh
@@ -1275,8 +1277,9 @@ LSB squared).
        probability of about e^-5 per window
    * - wd_floor_f
      - 0x2000
-     - 2 codes. TRACK holds a code up to 0.5 + h = 0.75 code from the
-       optimum on each axis (1.06 codes for the element) and follows a
+     - 2 codes. TRACK holds f within 0.5 + h = 0.75 code on each axis
+       (1.06 codes for the element), and a code up to (0.5 + h) / g from
+       the optimum plus twice the noise of f (section 5.2). It follows a
        drift with a lag of 2^keff windows, and at -15 dBFS and N = 1,024
        the noise of f is near 0.45 LSB per axis. 2 codes keeps a clean
        element more than two sigma above its largest offset, and the walk

@@ -514,8 +514,8 @@ Weaknesses found by tests, proofs or reasoning:
   1.1, and 0.14 and 0.17 ns on release 1.0, below the aim of 0.2 ns but
   positive. The SPI minimum bounds leave 0.141 ns; the worst hold paths
   were not identified. Missed after two attempts.
-- The per-landing run (`.ci/run`) has not been timed on two cores. On
-  eight cores it took 18.2 minutes.
+- The per-landing run (`.ci/run`) has not been timed on two cores; its
+  eight-core time is in the measured results above.
 - The SPI input bound leaves 0.042 ns (Nisida-DPD-1) and 0.041 ns
   (Nisida-DPD-4) of setup slack at the slow corner after layout, the least of
   any path, so a layout change can miss it. The report check fails the
