@@ -1305,6 +1305,7 @@
   localparam int OBS2_EDGE_PAIRS     = 2 * OBS2_BLOCK;
   localparam int OBS2_EDGE_BLOCKS    = (1 << RESET_WIN_LOG2) / OBS2_BLOCK;
   localparam int OBS2_SEGMENT        = (1 << RESET_WIN_LOG2) / 8;
+  localparam int OBS2_SEGMENT_BLOCKS = OBS2_SEGMENT / OBS2_BLOCK;
 
   // Unclipped x sum of every block, and the pairs of block 5 off the tone
   bit     obs2_edge_on;
@@ -1375,9 +1376,12 @@
       if (block != OBS2_EDGE_BLOCK &&
           (lowest_block < 0 || obs2_edge_sum[seq][block] < lowest_block))
         lowest_block = obs2_edge_sum[seq][block];
-      if (block % 2 == 1 && (lowest_segment < 0 || obs2_edge_sum[seq][block-1] +
-                             obs2_edge_sum[seq][block] < lowest_segment))
-        lowest_segment = obs2_edge_sum[seq][block-1] + obs2_edge_sum[seq][block];
+    end
+    for (int segment = 0; segment < OBS2_EDGE_BLOCKS / OBS2_SEGMENT_BLOCKS; segment++) begin
+      longint sum = 0;
+      for (int k = 0; k < OBS2_SEGMENT_BLOCKS; k++)
+        sum += obs2_edge_sum[seq][segment * OBS2_SEGMENT_BLOCKS + k];
+      if (lowest_segment < 0 || sum < lowest_segment) lowest_segment = sum;
     end
     $display("%s: window %0d, GAP_FLOOR %0d, block %0d x sum %0d (%0d pairs off the tone), lowest other block %0d, floor times B %0d, lowest segment %0d, floor times %0d %0d",
              what, seq, floor, OBS2_EDGE_BLOCK, obs2_edge_sum[seq][OBS2_EDGE_BLOCK],
